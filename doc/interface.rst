@@ -1,0 +1,368 @@
+Interface
+=========
+
+This note specifies what is seen at the ports and registers of ``hii_dsp_top``: the ports and
+parameters, the program and data maps, the memory-mapped registers, the bus behaviour, debug,
+exceptions, the retirement trace, resets and every place where two requests can meet on one
+address or resource. The instruction set is in ``isa.rst``.
+
+The complex has two clock domains. ``clk_i`` runs the core, both tightly coupled memories, the
+instruction cache and both AXI ports (64 MHz on IHP SG13G2). ``tck_i`` runs the JTAG TAP and
+is asynchronous to it (up to 10 MHz).
+
+Parameters
+----------
+
+============== ======= ============ =========================================================
+Parameter      Default Range        Meaning
+============== ======= ============ =========================================================
+ITCM_KB        32      8 to 64      ITCM size in KB (power of two)
+DTCM_KB        64      16 to 64     DTCM size in KB (power of two)
+DTCM_BANKS     16      8 or 16      DTCM banks
+ICACHE_KB      8       4 to 16      instruction cache size in KB (power of two)
+IRQ_LINES      32      8 to 64      interrupt lines
+============== ======= ============ =========================================================
+
+Ports
+-----
+
+================== ===== ===== ===================================================================
+Port               Dir   Width Description
+================== ===== ===== ===================================================================
+clk_i              in    1     core clock
+rst_ni             in    1     asynchronous reset of the clk_i domain, active low
+fetch_en_i         in    1     the core makes its first fetch after reset only while this is high
+boot_addr_i        in    24    address of the first packet after reset
+test_en_i          in    1     test mode: clock gates open
+irq_i              in    N     interrupt lines (N = IRQ_LINES), asynchronous
+m_axi_*            both        AXI4 master, 64-bit data, 32-bit address, 4-bit ID
+s_axi_*            both        AXI4 slave, 32-bit data, 32-bit address, 4-bit ID
+tck_i              in    1     JTAG clock
+tms_i, tdi_i       in    1     JTAG mode select and data in
+trst_ni            in    1     JTAG reset, asynchronous, active low
+tdo_o, tdo_oe_o    out   1     JTAG data out and its output enable
+core_idle_o        out   1     the core is stopped by idle
+halted_o           out   1     the core is halted by debug
+err_nmi_o          out   1     the error NMI is pending
+reset_req_o        out   1     the watchdog asks for a reset (held until rst_ni)
+trace_o            out         retirement trace (hii_pkg::trace_t)
+================== ===== ===== ===================================================================
+
+The AXI signals follow the AXI4 names (``m_axi_awvalid``, ``m_axi_awready``, ``m_axi_awid``,
+``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``, ``m_axi_awcache``,
+``m_axi_awprot``, ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_bresp``,
+``m_axi_arlen`` and so on). Lock, QoS, region and user signals are not present.
+
+Program map
+-----------
+
+Program addresses are 24-bit byte addresses.
+
+======================= ==================================================================
+Range                   Target
+======================= ==================================================================
+0x000000 to ITCM - 1    ITCM
+ITCM to 0x0FFFFF        fetch access fault (slot 13)
+0x100000 to 0xFFFFFF    external program through the instruction cache; AXI address is
+                        0x8000_0000 + program address
+======================= ==================================================================
+
+Data map
+--------
+
+Data addresses are 16-bit word addresses.
+
+======================= ==================================================================
+Range                   Target
+======================= ==================================================================
+0x0000 to DTCM - 1      DTCM (32 K words by default)
+DTCM to 0x7FFF          data access fault (slot 12)
+0x8000 to 0x83FF        memory-mapped registers
+0x8400 to 0xBFFF        data access fault (slot 12)
+0xC000 to 0xFFFF        external window: AXI byte address is
+                        0x4000_0000 + 2 x (XPAGE x 0x4000 + offset)
+======================= ==================================================================
+
+The DTCM bank of a word address is its high address bits joined with bit 0. With W words per
+bank, bank = {addr[log2(DTCM words) - 1 : log2(2W)], addr[0]} and the row is
+addr[log2(2W) - 1 : 1]. An even word and the odd word above it are one row of an even and an
+odd bank, so a 32-bit operand is read in one cycle.
+
+The core cannot read the ITCM as data. DMA and debug reach both memories.
+
+Memory-mapped registers
+-----------------------
+
+Every register is 16 bits wide. Addresses not listed read as zero and ignore writes. The whole
+window is reachable by the core in supervisor mode, by the AXI slave and by debug. In user mode
+an access faults through the MPU unless a region allows it.
+
+Core registers
+~~~~~~~~~~~~~~
+
+The core register with index i (see ``isa.rst``) is at 0x8000 + 2i, and its bits 23:16 or 39:16
+at 0x8000 + 2i + 1. A write through this window is the same as a ``mov`` to the register. A
+write to the high half of an accumulator writes bits 39:16 as a sign-extended 16-bit value:
+bits 31:16 take the data and bits 39:32 copies of bit 15.
+
+Interrupt controller (0x8100)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============ ========= ======= ===============================================================
+Address      Name      Reset   Fields
+============ ========= ======= ===============================================================
+0x8100 + n   ICFG[n]   0x0000  bit 0 enable, bit 1 edge (0 level), bits 6:4 priority (7 is
+                               highest), for line n
+0x8140 + j   IPEND[j]  0x0000  pending bits of lines 16j to 16j + 15; write 1 clears an edge
+                               line's pending bit
+0x8144       IRUN      0x0000  bits 7:0 active priority levels (stack as a bit set), read only
+0x8145       ICTRL     0x0000  bit 0 acknowledge mode: 0 at entry commit (fixed), reserved
+============ ========= ======= ===============================================================
+
+Lines are synchronized, then sampled as level or edge. An edge line's pending bit is set by a
+rising edge and cleared when its entry commits. A level line is pending while its input is high.
+The controller offers the highest-priority pending enabled line whose priority is above the
+highest active level, the lower-numbered line first at equal priority. The error NMI is above
+every line and cannot be masked. The running priority is raised when an entry is injected,
+restored if that entry is flushed, made final when it commits and lowered by ``reti``.
+
+MPU (0x8180)
+~~~~~~~~~~~~
+
+============ ============ ======= ===========================================================
+Address      Name         Reset   Fields
+============ ============ ======= ===========================================================
+0x8180 + 4r  MPU_LO[r]    0x0000  region r start, bits 15:0
+0x8181 + 4r  MPU_HI[r]    0x0000  region r end (inclusive), bits 15:0
+0x8182 + 4r  MPU_EXT[r]   0x0000  bits 7:0 start bits 23:16, bits 15:8 end bits 23:16
+0x8183 + 4r  MPU_ATTR[r]  0x0000  bit 15 enable, bit 14 space (0 program, 1 data), bit 5 SR,
+                                  bit 4 SW, bit 3 SX, bit 2 UR, bit 1 UW, bit 0 UX
+============ ============ ======= ===========================================================
+
+Program regions compare 24-bit byte addresses and data regions 16-bit word addresses (bits
+23:16 ignored). The highest-numbered enabled region that contains the address decides.
+Outside every region, supervisor accesses are allowed and user accesses are denied. Fetch is
+checked in F2 under the mode carried with the fetch, data in AD under the packet's mode. The
+registers are writable in supervisor mode only and every write serializes.
+
+Error unit (0x8200)
+~~~~~~~~~~~~~~~~~~~
+
+============ =========== ======= =============================================================
+Address      Name        Reset   Fields
+============ =========== ======= =============================================================
+0x8200       FE_STATUS   0x0000  bit 15 valid, bit 8 uncorrectable, bits 3:0 array (0 ITCM,
+                                 1 DTCM, 2 cache tag, 3 cache data, 4 registers, 5 AXI store)
+0x8201       FE_ADDR_LO  0x0000  address bits 15:0 of the first error
+0x8202       FE_ADDR_HI  0x0000  bits 7:0 address bits 23:16, bits 12:8 DTCM bank
+0x8203       FE_SYND     0x0000  syndrome bits 6:0
+0x8204       FE_CLEAR    0x0000  write 1 to bit 0 clears FE_STATUS valid
+0x8210       CNT_ITCM_C  0x0000  ITCM corrected
+0x8211       CNT_ITCM_U  0x0000  ITCM uncorrectable
+0x8212       CNT_TAG     0x0000  cache tag errors (refetched)
+0x8213       CNT_DATA    0x0000  cache data errors (refetched)
+0x8214       CNT_REG     0x0000  register parity errors
+0x8215       CNT_AXI     0x0000  AXI store error responses
+0x8220 + b   CNT_DTCM_C  0x0000  DTCM bank b corrected
+0x8230 + b   CNT_DTCM_U  0x0000  DTCM bank b uncorrectable
+0x8240       WDT_CTRL    0x0000  bit 0 enable; writing 0x5A5A restarts the count
+0x8241       WDT_LOAD    0xFFFF  timeout in units of 256 cycles
+0x8242       WDT_COUNT   0x0000  current count, read only
+0x8243       NMI_STATUS  0x0000  bit 0 watchdog, bit 1 uncorrectable error outside a packet,
+                                 bit 2 AXI store error, bit 3 configuration parity; write 1
+                                 clears
+============ =========== ======= =============================================================
+
+Counters saturate at 0xFFFF and are cleared by a write. The first error is captured when
+FE_STATUS is not valid. The watchdog's first timeout raises the error NMI and restarts the
+count. A second timeout before the count is restarted by software asserts reset_req_o.
+
+Debug counters (0x8280), external data (0x8300), cache (0x8310) and DTCM (0x8320)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============ =========== ======= =============================================================
+Address      Name        Reset   Fields
+============ =========== ======= =============================================================
+0x8280       CYC_LO      0x0000  cycle counter bits 15:0 (reading it latches bits 31:16)
+0x8281       CYC_HI      0x0000  latched cycle counter bits 31:16
+0x8282       STALL_LO    0x0000  cycles with a hold at D, bits 15:0 (latching as above)
+0x8283       STALL_HI    0x0000  bits 31:16
+0x8300       XPAGE       0x0000  page of the external data window
+0x8310       ICCTRL      0x0000  bit 0 lock way 0, bit 1 cache enable
+0x8320       SCRUB_CTRL  0x0000  bit 0 DTCM scrub enable, bit 1 ITCM scrub enable
+0x8321       SCRUB_RATE  0x0100  cycles between scrub steps
+0x8322       SCRUB_ADDR  0x0000  next DTCM word to scrub, read only
+============ =========== ======= =============================================================
+
+Vectors and exceptions
+----------------------
+
+Vectors are 8-byte code slots at vbr + 8 x slot. The slots and causes are listed in ``isa.rst``.
+After reset vbr is 0. A precise exception is raised at W by the packet that consumed the
+faulting item: a fetch fault by the packet whose bytes carry it, a data fault by the packet
+whose operand it is, a parity fault by the packet that read the register. That packet commits
+nothing, every younger packet is flushed, and the committed pointer file and repeat state are
+restored before the entry. No write of the faulting packet or a younger one becomes visible.
+
+Interrupt entry
+~~~~~~~~~~~~~~~
+
+An interrupt is entered when its line is offered by the controller, st1.INTM is clear and no
+entry of the same or a higher level is in flight. The entry pseudo-packet is injected at D. It
+also flushes the packets in AD and AC1, which have no visible effect yet, and undoes their
+pointer and repeat-state changes as a mispredict does, so that a serializing access waiting in
+AC1 does not delay the handler. reta then points at the oldest flushed packet. A packet waiting
+in R on an external load or in W for write-buffer space is flushed too. The controller
+acknowledges the line when the entry commits, so an entry flushed by an older fault is taken
+again later.
+
+Latency from a line to the handler's first packet in D, with the handler in the ITCM: 2 cycles
+of synchronizer, 2 of pending and priority, 1 of injection and F0, 1 of F1, 1 of F2, and one
+more fetch word for a first packet that spans two, about 9 cycles against the limit of 14.
+
+Retirement trace
+----------------
+
+``trace_o`` reports at most one packet per cycle, in program order, in the cycle it commits.
+
+============= ===========================================================================
+Field         Meaning
+============= ===========================================================================
+valid         a packet retired in this cycle
+pc            address of the packet's first byte (vector address for an entry)
+len           packet bytes; 0 for an entry pseudo-packet
+entry         the packet is an entry pseudo-packet
+user          mode of the packet
+fault         non-zero when the packet faulted; it then reports no writes
+regs[0..11]   registers changed: index and value (40 bits, zero-extended for narrow ones)
+mems[0..3]    DTCM words written: word address and data
+============= ===========================================================================
+
+Each run of a packet repeated by ``rpt`` retires as its own packet. A register whose value did
+not change can appear, and two entries never name one register.
+
+AXI4 master
+-----------
+
+The master carries instruction-cache refills, external loads and posted stores.
+
+============= ===== ================================================================
+Source        ID    Transfers
+============= ===== ================================================================
+cache refill  0     one 2-beat INCR read of 64 bits per 16-byte line, wrapping order
+external load 1     single-beat read, 16 or 32 bits with size 1 or 2
+write buffer  2     single-beat write, 16 or 32 bits, strobes on the written bytes
+============= ===== ================================================================
+
+AxCACHE is 0b0010 for refills and 0b0000 for the data window. AxPROT bit 0 is set for a
+supervisor access and bit 2 for an instruction fetch.
+
+- The write buffer holds four posted stores and issues them in order. Each waits for its write
+  response before the next is issued.
+- An external load is issued only when no older packet remains in X or W and every posted
+  store has received its write response. A device therefore sees a store before a younger
+  load, and a load is never issued ahead of an older packet that can still fault.
+- A packet waiting in R for a load response can be flushed by an interrupt entry. The response
+  is kept in a buffer entry of the interrupt nesting level that flushed it, and it is given only
+  to the same packet when it is replayed after the matching ``reti``. Every other load goes to
+  the bus, so a device is never read twice and never answers the wrong load.
+- An error response on a load faults the packet (slot 8). An error response on a refill leaves
+  the line invalid and tags the bytes, so only a packet that consumes them faults (slot 7).
+  An error response on a posted store counts in CNT_AXI and raises the error NMI.
+
+AXI4 slave
+----------
+
+The slave is a 32-bit port for DMA into the ITCM, the DTCM and the register window.
+
+============================= ============================================================
+AXI byte address              Target
+============================= ============================================================
+0x0000_0000 to ITCM - 1       ITCM, byte-addressed like the program space
+0x0010_0000 to + 2 x DTCM - 1 DTCM, byte address = 0x0010_0000 + 2 x word address
+0x0020_0000 to 0x0020_07FF    register window, byte address = 0x0020_0000 + 2 x (word
+                              address - 0x8000)
+other                         DECERR
+============================= ============================================================
+
+INCR, WRAP and FIXED bursts of up to 256 beats are accepted, one beat per cycle while the banks
+are free. Reads and writes are served in order of acceptance, one transaction at a time per
+direction, and responses keep the request's ID. A 32-bit beat to the DTCM writes an even and an
+odd bank in one cycle. A partial write to the ITCM is a read, merge, encode and write. A DMA
+read of a word with an uncorrectable error returns SLVERR and counts the error. The slave holds
+its ready signals low while the clk_i domain is in reset.
+
+JTAG
+----
+
+The TAP follows IEEE 1149.1 with a 5-bit instruction register.
+
+============ ======== =====================================================================
+Instruction  Code     Data register
+============ ======== =====================================================================
+IDCODE       0x01     32-bit identification (reset instruction)
+DEBUG        0x08     41-bit debug command register
+BYPASS       0x1F     1 bit
+============ ======== =====================================================================
+
+The debug command register is {op[2:0], addr[21:0], data[15:0]} with op 0 nop, 1 halt,
+2 resume, 3 step, 4 read register (addr = index), 5 write register, 6 read memory, 7 write
+memory. For memory, addr bit 21 selects the program space (byte address in bits 20:0, 16-bit
+access) over the data space (word address in bits 15:0). Capture-DR loads {status[2:0], 22'b0,
+data[15:0]} of the previous command with status 0 done, 1 busy, 2 error, 3 core in reset, 4
+not halted. Update-DR starts the command, which crosses to clk_i through a four-phase
+handshake. Register access needs the core halted. Memory access works at any time. Breakpoints
+and watchpoints are set through register indices 0x3A to 0x3F (BP0 to BP3 program addresses,
+WP0 and WP1 data addresses with a mask in the following word).
+
+Run control: halt stops the core before the next packet leaves D, with the pipeline drained.
+Step runs exactly one packet. A breakpoint halts before the packet at its address executes. A
+watchpoint halts at the packet that accesses a matching word, before it commits. Halt-on-reset
+(a sticky bit set by a write command to register 0x39) halts before the first packet.
+
+Resets
+------
+
+================== =====================================================================
+Reset              Effect
+================== =====================================================================
+rst_ni             whole clk_i domain: core state, queues, buffers, controllers,
+                   counters. Memories keep their contents. The cache invalidates every
+                   tag in a sweep after reset before its first fetch. While rst_ni is
+                   low or its synchronized release is pending, the AXI slave holds its
+                   ready signals low, the master drives no valid, and a debug command
+                   completes with status "core in reset".
+trst_ni            the TAP and the TCK side of the crossing only. A reset in the middle
+                   of a handshake leaves the core side idle with no half-done access.
+================== =====================================================================
+
+Both resets are asserted asynchronously and released through a synchronizer. The first fetch
+after reset is from boot_addr_i once fetch_en_i is high.
+
+Requests that meet
+------------------
+
+=============================================== ===================================================
+Case                                            Outcome
+=============================================== ===================================================
+core read and DMA write of one DTCM word,       the order is free. A read that wins the bank
+same cycle                                      returns the old word and one that loses returns
+                                                the new word, never a mix
+correction write-back and any newer write to    the write-back is cancelled. Every write is
+the word (store, DMA, debug, scrubber)          compared from the cycle of the SRAM read on
+two stores of one packet to one bank            W takes two cycles, the first instruction's store
+                                                first, so the second's value is kept for one word
+core store and DMA write of one word, same      the core store is written first and DMA after it,
+cycle                                           so the DMA value is kept
+DMA or debug against the core on a bank         the core wins. A request that has waited 8 cycles
+                                                takes the bank, and the core's AC1 read waits one
+                                                cycle
+DMA against fetch on the ITCM                   fetch wins, with the same starvation bound
+alternate-path fill against sequential fetch    the fill goes first
+debug against DMA                               debug first
+core load after an older store to one word      the load waits until the store is written
+external load after an older posted store       the load waits for the store's write response
+DMA write into ITCM words already queued        the queued bytes stay old until a redirect outside
+                                                the queue or ``isync``; software runs ``isync``
+                                                after loading code
+=============================================== ===================================================
