@@ -1,0 +1,2 @@
+-F ../../../rtl/prim.f
+tb_clock_gate.sv

@@ -1,0 +1,1 @@
+$(eval $(call unit_test,clock-gate,tb_clock_gate))

@@ -1,0 +1,3 @@
+-F ../../../rtl/prim.f
+tb_secded_width.sv
+tb_secded.sv

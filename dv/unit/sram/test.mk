@@ -1,0 +1,1 @@
+$(eval $(call unit_test,sram,tb_sram))

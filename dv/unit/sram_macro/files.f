@@ -1,0 +1,1 @@
+-F ../sram/files.f

@@ -1,0 +1,2 @@
+-F ../../../rtl/prim.f
+tb_sync.sv
