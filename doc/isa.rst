@@ -114,7 +114,8 @@ Smem, one byte, is a single memory operand: ``mode[3:0] ptr[2:0] pct``. ``ptr`` 
 and ``pct`` is the ``%`` suffix that asks for circular addressing. Modes 8 to 12 need a 16-bit
 constant k16 and are only allowed in the long forms (opcodes 0x40 to 0x48, 0x51), which carry
 k16 in their last two bytes. The long forms allow only modes 8 to 12, and the short forms only
-modes 0 to 7. Modes 11 and 12 require ptr and pct to be zero.
+modes 0 to 7. Modes 11 and 12 require ptr and pct to be zero. An instruction whose two operands step the same
+pointer is illegal.
 
 ===== ================ =========================== ===========================================
 Mode  Syntax           Address                     Pointer after
@@ -128,7 +129,7 @@ Mode  Syntax           Address                     Pointer after
 6     ``*rN-t1``       rN                          rN - t1
 7     ``*rN+t0b``      rN                          bit-reversed rN + t0
 8     ``*rN(#k)``      rN + k16                    unchanged
-9     ``*+rN(#k)``     rN + k16                    rN + k16
+9     ``*+rN(#k)``     new rN                      rN + k16
 10    ``*rN+(#k)``     rN                          rN + k16
 11    ``*(#k)``        k16                         no pointer
 12    ``*sp(#k)``      sp + k16                    sp unchanged
@@ -236,7 +237,7 @@ Opcode Byte 1                                Syntax and operation
 0x09   ``fn[1:0] aS[1:0] aD[1:0] 0 0``       dual 16-bit ``add2/sub2/addsub/subadd aS, aD``
 0x0A   ``aS[1:0] aD[1:0] tN[1:0] trn 0``     ``cmpsel aS, aD, tN[, trn1]``
 0x0B   ``kind[1:0] aS[1:0] aD[1:0] tN[1:0]`` ``sfta/sftl/rol aS, tN, aD``: shift by t register
-0x0C   ``op aS[1:0] aD[1:0] tN[1:0] 0``      op 0 ``exp aS, tN``, op 1 ``norm aS, aD, tN``
+0x0C   ``op aS[1:0] aD[1:0] tN[1:0] 0``      op 0 ``exp aS, tN`` (aD is 0), op 1 ``norm aS, aD, tN``
 0x0D   ``0 0 X[5:0]``                        ``push X``
 0x0E   ``0 0 X[5:0]``                        ``pop X``
 0x0F   ``k[7:0]``                            ``rpt #k``: the next packet runs k + 1 times
@@ -245,31 +246,31 @@ Opcode Byte 1                                Syntax and operation
 Three bytes
 ~~~~~~~~~~~
 
-====== ========================================== ========== =============================================
-Opcode Byte 1                                     Byte 2     Syntax and operation
-====== ========================================== ========== =============================================
-0x10   ``hi 0 X[5:0]``                            Smem       ``ld Smem, X`` (``ldh Smem, aD`` when hi)
-0x11   ``0 0 X[5:0]``                             Smem       ``st X, Smem``
-0x12   ``aS[1:0] rnd sh[4:0]``                    Smem       ``sth aS, Smem[, #sh][, rnd]``
-0x13   ``0 0 X[5:0]``                             Lmem       ``ldl Lmem, X``
-0x14   ``0 0 X[5:0]``                             Lmem       ``stl X, Lmem``
-0x15   ``fn[3:0] aD[1:0] hi 0``                   Smem       ALU with memory, ``fn Smem, aD``
-0x16   ``fn[1:0] aD[1:0] 0 0 0 0``                Lmem       dual 16-bit with a 32-bit memory operand
-0x17   ``kind[1:0] rnd tS[1:0] aD[1:0] 0``        Smem       ``mpy/mac/mas[r] Smem, tS, aD``
-0x18   ``kind[1:0] rnd tX[1:0] aD[1:0] 0``        ``tY 0..`` ``mpy/mac/mas[r] tX, tY, aD``
-0x19   ``kind[1:0] rnd aD[1:0] Cmem[2:0]``        ``Xmem 0`` ``mpy/mac/mas[r] Xmem, Cmem, aD``
-0x1A   ``kind[1:0] tc 0 k[3:0]``                  Smem       ``btst/bset/bclr/bnot #k, Smem, TCx``
+====== ========================================== ============== =============================================
+Opcode Byte 1                                     Byte 2         Syntax and operation
+====== ========================================== ============== =============================================
+0x10   ``hi 0 X[5:0]``                            Smem           ``ld Smem, X`` (``ldh Smem, aD`` when hi)
+0x11   ``0 0 X[5:0]``                             Smem           ``st X, Smem``
+0x12   ``aS[1:0] rnd sh[4:0]``                    Smem           ``sth aS, Smem[, #sh][, rnd]``
+0x13   ``0 0 X[5:0]``                             Lmem           ``ldl Lmem, X``
+0x14   ``0 0 X[5:0]``                             Lmem           ``stl X, Lmem``
+0x15   ``fn[3:0] aD[1:0] hi 0``                   Smem           ALU with memory, ``fn Smem, aD``
+0x16   ``fn[1:0] aD[1:0] 0 0 0 0``                Lmem           dual 16-bit with a 32-bit memory operand
+0x17   ``kind[1:0] rnd tS[1:0] aD[1:0] 0``        Smem           ``mpy/mac/mas[r] Smem, tS, aD``
+0x18   ``kind[1:0] rnd tX[1:0] aD[1:0] 0``        ``tY 0..``     ``mpy/mac/mas[r] tX, tY, aD``
+0x19   ``kind[1:0] rnd aD[1:0] Cmem[2:0]``        ``Xmem 0``     ``mpy/mac/mas[r] Xmem, Cmem, aD``
+0x1A   ``kind[1:0] tc 0 k[3:0]``                  Smem           ``btst/bset/bclr/bnot #k, Smem, TCx``
 0x1B   ``kind[1:0] aS[1:0] aD[1:0] 0 0``          ``k[5:0] 0 0`` ``sfta/sftl/rol aS, #k, aD``
-0x1C   ``0 0 X[5:0]``                             ``0 0 Y``  ``mov X, Y``
-0x1D   ``Xmem 0``                                 ``Ymem 0`` ``mov Xmem, Ymem``
-0x1E   ``fn[3:0] d[3:0]``                         ``s 0000`` AU op ``fn s, d`` in X
-0x1F   ``fn[3:0] d[3:0]``                         ``s 0000`` AU op ``afn s, d`` in AD
-0x20   k16 in bytes 1 and 2                                  ``b label``: PC = packet PC + k16
-0x21   k16 in bytes 1 and 2                                  ``call label``
-0x22   ``k[7:0]``                                 ``e[7:0]`` ``rptb #k, label``
+0x1C   ``0 0 X[5:0]``                             ``0 0 Y``      ``mov X, Y``
+0x1D   ``Xmem 0``                                 ``Ymem 0``     ``mov Xmem, Ymem``
+0x1E   ``fn[3:0] d[3:0]``                         ``s 0000``     AU op ``fn s, d`` in X
+0x1F   ``fn[3:0] d[3:0]``                         ``s 0000``     AU op ``afn s, d`` in AD
+0x20   k16 in bytes 1 and 2                                      ``b label``: PC = packet PC + k16
+0x21   k16 in bytes 1 and 2                                      ``call label``
+0x22   ``k[7:0]``                                 ``e[7:0]``     ``rptb #k, label``
 0x23   ``aS[1:0] tc 0 0 0 0 0``                   ``k[5:0] 0 0`` ``btst #k, aS, TCx`` (k up to 39)
-0x28+N k16 in bytes 1 and 2                                  ``lda rN, #k16`` in AD
-====== ========================================== ========== =============================================
+0x28+N k16 in bytes 1 and 2                                      ``lda rN, #k16`` in AD
+====== ========================================== ============== =============================================
 
 Four bytes
 ~~~~~~~~~~
@@ -330,7 +331,8 @@ ALU
 ~~~
 
 The 40-bit ALU computes ``aD = aD fn src`` with src an accumulator (0x08), a memory word
-(0x15, extended as a 16-bit operand) or k16 (0x31). The unary functions use src alone.
+(0x15, extended as a 16-bit operand) or k16 (0x31). The unary functions use src alone. The hi
+forms are written with an h suffix (``addh *r1, a0``, ``movh #0x1234, a2``).
 
 ========== =========================================================================== ==========
 fn         Result                                                                      Flags
@@ -361,7 +363,7 @@ m0 = aS[31:16], m1 = aS[15:0] and b = tN, it computes the 16-bit lane values u =
 v = m1 - b, w = m0 - b and z = m1 + b (saturated as the dual operations). Then
 aD[31:16] = max(u, v) and aD[15:0] = max(w, z), signed, with bits 39:32 copied from bit 31.
 The decision bits d1 = (v > u) and d0 = (z > w) are shifted into the selected transition
-register: trn = (trn << 2) | (d1 << 1) | d0.
+register: trn = (trn << 2) | (d1 << 1) | d0. cmpsel changes no flag.
 
 Shifts
 ~~~~~~
@@ -386,14 +388,18 @@ Loads, stores and moves
 of an accumulator. ``ldl`` and ``stl`` move 32 bits. An accumulator takes them sign-extended
 when st1.SXMD is set, and a 24-bit register takes bits 23:0. ``st`` stores bits 15:0 of X.
 ``stl`` of an accumulator stores bits 31:0. ``ld #k16, X`` and ``ldl #k32, X`` write a
-constant. ``mov X, Y`` copies X to Y with the width rules above. ``mov Xmem, Ymem`` copies a
+constant. ``mov X, Y`` copies X to Y with the width rules above. Between two accumulators the
+assembler uses the ALU form and between two AU registers the AU form, and ``mov.reg``,
+``mov.alu`` and ``mov.au`` choose one explicitly. ``mov Xmem, Ymem`` copies a
 memory word. ``st #k16, Smem`` stores a constant. A destination of rptc is illegal.
 
 ``push X`` of a 16-bit register subtracts 1 from sp and stores X at the new sp. A register
 wider than 16 bits (an accumulator, reta, rsa, rea, vbr) is pushed as 32 bits: sp is set to
 (sp with bit 0 cleared) - 2 and the pair at sp receives bits 31:0. ``pop X`` reverses this: it
 reads the word at sp and adds 1, or for a wide register reads the pair at (sp with bit 0
-cleared), extends it as ``ldl`` does and sets sp to that address + 2.
+cleared), extends it as ``ldl`` does and sets sp to that address + 2. A wide push after a
+16-bit push at an even sp leaves one word unused, so code that mixes them pushes the wide
+registers first and pops in reverse order.
 
 A data address outside the DTCM, the register window (0x8000 to 0x83FF) and the external window
 (0xC000 to 0xFFFF) faults with slot 12. Every access to the register window waits until the
@@ -413,7 +419,7 @@ Bit operations
 
 ``btst #k, Smem, TCx`` copies bit k of the word to TCx. ``bset``, ``bclr`` and ``bnot`` also
 copy the old bit to TCx and write the word back with the bit set, cleared or inverted.
-``btst #k, aS, TCx`` tests bit k of an accumulator.
+``btst #k, aS, TCx`` tests bit k of an accumulator. k above 39 is reserved.
 
 AU operations
 ~~~~~~~~~~~~~
@@ -421,7 +427,7 @@ AU operations
 The 16-bit AU computes ``d = d fn s`` with s a register (the ``s`` field is an AU register
 number in bits 7:4) or k16. ``mov`` copies s and ``neg`` negates it. ``sfta`` and ``sftl``
 shift d by the signed value in bits 4:0 of s. With st1.SATA set, add, sub, neg and sfta
-saturate to the signed 16-bit range. The X form (0x1E, 0x32, mnemonics ``add``, ``sub``, ...)
+saturate to the signed 16-bit range, in both forms. The X form (0x1E, 0x32, mnemonics ``add``, ``sub``, ...)
 writes d at W. The address-stage form (0x1F, 0x33, mnemonics prefixed with ``a``: ``aadd``,
 ``amov``, ...) and ``lda`` write d in AD, so the next packet can use it as a pointer without a
 stall. The address-stage form allows only r0-r7, c and sp as d.
@@ -455,15 +461,16 @@ ignored) and adds 4 to sp.
 Repeats
 ~~~~~~~
 
-``rpt #k`` makes the next packet run k + 1 times. The count is rptc, which counts down. The
+``rpt #k`` makes the next packet run k + 1 times. rptc holds the number of runs left after the
+current one, so the runs see k, k - 1 down to 0. The
 repeated packet must not contain a branch, call, return, repeat, ``idle``, ``trap`` or
 ``isync``, or it is illegal.
 
 ``rptb #k, label`` runs the block from the next packet to the packet at label k + 1 times.
 label is the address of the first byte of the last packet of the body. The encoded e is label
 minus the address of the packet after the rptb packet (0 to 255 for rptb, 0 to 65535 for
-rptb.l). The rptb takes level 0 when no block repeat is active and level 1 when level 0 is
-active. An rptb with both levels active is illegal. The level's counter brc is loaded with k,
+rptb.l). The rptb takes level 0 when level 0 is inactive and level 1 when only level 0 is active.
+An rptb with both levels active is illegal. The level's counter brc is loaded with k,
 rsa with the start and rea with label.
 
 When a packet at address rea of an active level is dispatched, the level loops back to rsa if
@@ -538,7 +545,12 @@ A packet is an illegal pair, and faults with slot 2 without any effect, when:
 - either instruction is not pairable, or a flow instruction is second,
 - the two need more of a unit than there is,
 - the two need more read or write ports than there are,
-- both write the same register or flag, including a pointer stepped by both.
+- both write the same register or flag, including a pointer stepped by both (a write of st0
+  conflicts with any TC, C or OV writer).
+
+An rpt or rptb as the second instruction is a flow instruction second and so illegal. Loads,
+stores, immediates, register moves and memory-to-memory moves use no unit, only ports. A
+32-bit operand uses one read or write port.
 
 The flow instructions ``b``, ``b.l``, ``bcc``, ``call``, ``call.l``, ``ccall``, ``ret``,
 ``reti``, ``idle``, ``trap``, ``isync``, ``ei``, ``di`` and ``rptb.l`` are not pairable, nor
@@ -587,5 +599,7 @@ Source                                     Meaning
 ``rpt 63``                                 the next packet runs 64 times
 ``cmpsel a2, a3, t0``                      ACS butterfly, two decision bits into trn0
 ``bcc.nz a0, loop``                        branch to loop when a0 is not zero
+``bcc tc1, label``                         branch when TC1 is set (also ntc1, tc2, ntc2, c, nc)
+``add2 *r2, a1``                           dual 16-bit add of a 32-bit memory operand
 ``idle``                                   sleep until an enabled interrupt
 ========================================== =========================================================

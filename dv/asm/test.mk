@@ -1,0 +1,10 @@
+# Assembler self-tests, which also assemble every directed program
+TESTS += asm
+.PHONY: test-asm
+test-asm:
+	@mkdir -p $(BUILD)/asm
+	@rm -f $(BUILD)/asm/status
+	@echo "test-asm: running dv/asm/test_hiias.py, log in $(BUILD)/asm/test.log"
+	@code=0; \
+	python3 dv/asm/test_hiias.py >$(BUILD)/asm/test.log 2>&1 || code=$$?; \
+	dv/test_result.sh record asm $$code $(BUILD)/asm/test.log $(BUILD)/asm/status

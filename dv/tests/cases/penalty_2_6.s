@@ -1,0 +1,27 @@
+; Mispredict penalty, target packet of 6 bytes at byte 2 of its word: a forward
+; taken branch (predicted not taken) and a backward branch not taken (predicted taken)
+        .data 0x1b00
+d:      .word 0x0b01, 0x0b02, 0x0b03, 0x0b04
+        .org 0
+        lda r1, #d
+        ld #1, a0
+        ld #0, a1
+        bcc.nz a0, fwd                  ; mispredicted
+        ld #0xdead, t3
+        ld #0xdead, t3
+        .align 4
+        nop
+        nop
+fwd:    add a2, a3 || ld #0x66, t3
+        nop
+        b skip
+back:   ld #0xdead, t3
+        b halt
+skip:   nop
+        .align 4
+        nop
+        nop
+        bcc.z a0, back                  ; mispredicted, falls through
+        add a2, a3 || ld #0x66, t3
+        nop
+halt:   b halt
