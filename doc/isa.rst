@@ -537,6 +537,10 @@ set, that instruction too. Both run as one: every register and memory read of th
 the state before the packet, and every write happens after them. When both instructions store
 to one address, the second instruction's value is kept.
 
+Whether an instruction pairs is decided by its opcode and the P bit of the byte that follows
+it. An instruction that is illegal for a reserved field value still forms a packet with a
+following instruction that has P set, and the whole packet then faults.
+
 A packet is an illegal pair, and faults with slot 2 without any effect, when:
 
 - its first instruction has P set (this includes an instruction with P set that follows an
@@ -548,7 +552,14 @@ A packet is an illegal pair, and faults with slot 2 without any effect, when:
 - both write the same register or flag, including a pointer stepped by both (a write of st0
   conflicts with any TC, C or OV writer).
 
-An rpt or rptb as the second instruction is a flow instruction second and so illegal. Loads,
+An rpt or rptb as the second instruction is a flow instruction second and so illegal.
+
+Decode reads the bytes of the packet and, after a pairable first instruction, the byte that
+follows it to see its P bit. When any of these bytes carries a fetch error (an uncorrectable
+code error, a bus error, an MPU or access fault) the packet faults with that cause. The
+error of the lowest byte decides. When the error is in the first instruction or in the byte
+after it, the faulting packet's length is the first instruction's length. A fetch fault takes
+priority over an illegal instruction or pair, and that over a privilege fault. Loads,
 stores, immediates, register moves and memory-to-memory moves use no unit, only ports. A
 32-bit operand uses one read or write port.
 
@@ -564,6 +575,8 @@ MAC        2 lanes   single MAC (one lane), dual MAC (both)
 ALU        1         ALU, dual 16-bit, cmpsel, ``btst`` on an accumulator
 shifter    1         shifts, exp, norm, sth
 AU         1         AU op in X, memory bit operations
+memory     1         memory-to-memory move, and bset, bclr and bnot on memory (their read and
+move                 write-back)
 AD unit    1         lda and the address-stage AU op
 ========== ========= ===========================================================================
 

@@ -1,0 +1,1 @@
+$(eval $(call unit_test,decode,tb_decode))
