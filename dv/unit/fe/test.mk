@@ -1,0 +1,1 @@
+$(eval $(call unit_test,fe,tb_fe,,+test=all))

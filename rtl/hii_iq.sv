@@ -1,0 +1,400 @@
+// Instruction queue of fetched words with the decode window at its head.
+`include "hii_assert.svh"
+
+module hii_iq
+  import hii_pkg::*;
+#(
+    parameter int unsigned Entries = 16,  // 4-byte words
+    parameter int unsigned RetainBytes = 56,
+    localparam int unsigned CountWidth = $clog2(Entries + 1),
+    localparam int unsigned WordAddrWidth = PcWidth - 2,
+    localparam int unsigned AltWords = 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // word from F2
+    input logic                           fill_valid_i,
+    input logic       [WordAddrWidth-1:0] fill_word_i,
+    input logic       [             31:0] fill_data_i,
+    input fetch_err_e                     fill_err_i,
+    input logic                           fill_user_i,
+    input logic       [              1:0] fill_first_i,
+    input logic                           fill_taken_i,
+    input logic       [              1:0] fill_taken_offset_i,
+
+    // alternate-path words that restart the queue on a redirect it misses
+    input logic       [AltWords-1:0]       alt_valid_i,
+    input logic       [AltWords-1:0][31:0] alt_data_i,
+    input fetch_err_e [AltWords-1:0]       alt_err_i,
+    input logic       [AltWords-1:0]       alt_taken_i,
+    input logic       [AltWords-1:0][ 1:0] alt_taken_offset_i,
+
+    // The alternate-buffer fields are for fetch
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  redirect_t redirect_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      redirect_hit_o,
+
+    input loop_level_t [1:0] loop_i,
+
+    // decode
+    output iq_window_t       window_o,
+    input  logic             consume_i,
+    input  logic       [3:0] consume_len_i,
+
+    output logic [CountWidth-1:0] free_o
+);
+
+  localparam int unsigned IndexWidth = $clog2(Entries);
+  localparam int unsigned PtrWidth = IndexWidth + 1;
+  localparam int unsigned HeadWords = 3;
+  localparam int unsigned HeadBytes = 4 * HeadWords;
+  localparam int unsigned CandWords = 6;
+  localparam pc_t RetainSpan = pc_t'(RetainBytes - MaxPacketBytes);
+  localparam pc_t PacketTail = pc_t'(MaxPacketBytes - 1);
+  localparam int unsigned DecideBytes = MaxPacketBytes + 1;  // a packet and the next pair bit
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [PtrWidth-1:0] ptr_t;
+
+  typedef struct packed {
+    logic [WordAddrWidth-1:0] word;
+    logic [31:0]              data;
+    fetch_err_e               err;
+    logic                     user;
+    logic [1:0]               first;         // first byte on the fetched path
+    logic                     taken;
+    logic [1:0]               taken_offset;  // fetch left the path after this byte
+  } entry_t;
+
+  // STATE
+  entry_t entry_q[Entries];
+  ptr_t wr_q;
+  ptr_t rd_q;
+  ptr_t base_q;  // oldest byte kept
+  logic [1:0] offset_q;
+  pc_t pc_q;
+  logic pending_q;  // head is the first byte of the next word to arrive
+  logic overrun_q;
+  logic retain_q;
+  logic retain_level_q;
+  pc_t retain_start_q;
+  iq_byte_t [HeadBytes-1:0] head_q;  // copy of the three words from rd_q
+
+  ptr_t wr_d;
+  ptr_t rd_d;
+  ptr_t base_d;
+  logic [1:0] offset_d;
+  pc_t pc_d;
+  logic pending_d;
+  logic overrun_d;
+  logic retain_d;
+  logic retain_level_d;
+  pc_t retain_start_d;
+  iq_byte_t [HeadBytes-1:0] head_d;
+
+  ptr_t ahead;
+  ptr_t live;
+  entry_t fill_entry;
+
+  assign ahead = wr_q - rd_q;
+  assign live = wr_q - base_q;
+  assign free_o = CountWidth'(Entries) - CountWidth'(live);
+
+  assign fill_entry = '{
+          word: fill_word_i,
+          data: fill_data_i,
+          err: fill_err_i,
+          user: fill_user_i,
+          first: fill_first_i,
+          taken: fill_taken_i,
+          taken_offset: fill_taken_offset_i
+      };
+
+  // WINDOW
+  // A register read and one rotate by the head offset
+  logic [3:0] window_count;
+  logic window_ends_taken;
+
+  always_comb begin
+    window_o.pc = pc_q;
+    for (int i = 0; i < WindowBytes; i++) begin
+      window_o.bytes[i] = head_q[32'(offset_q)+i];
+    end
+
+    window_count = '0;
+    window_ends_taken = 1'b0;
+    for (int i = 0; i < WindowBytes; i++) begin
+      if (window_o.bytes[i].valid) begin
+        window_count = 4'(i + 1);
+        window_ends_taken = window_o.bytes[i].btb_taken;
+      end
+    end
+  end
+
+  // CANDIDATE HEAD WORDS
+  // Words rd_q to rd_q + 5 with this cycle's fill, so that a consume only picks among them
+  entry_t cand      [CandWords];
+  logic   cand_valid[CandWords];
+
+  always_comb begin
+    for (int m = 0; m < CandWords; m++) begin
+      cand[m] = entry_q[index_t'(rd_q+ptr_t'(m))];
+      cand_valid[m] = ptr_t'(m) < ahead;
+      if (fill_valid_i && ahead == ptr_t'(m)) begin
+        cand[m] = fill_entry;
+        cand_valid[m] = 1'b1;
+      end
+    end
+  end
+
+  // REDIRECT SEARCH
+  // The oldest kept word holding the target on a contiguous path, under the same mode and
+  // without a fetch error. Corrections made in D and isync always refetch, so that a stale
+  // btb_taken mark is never found again.
+  index_t base_rel;
+  logic [Entries-1:0] match;
+  logic kind_hits;
+  logic hit;
+  ptr_t hit_ptr;
+  logic [1:0] target_offset;
+
+  always_comb begin
+    target_offset = redirect_i.target[1:0];
+    kind_hits = redirect_i.kind inside {RedirLoop, RedirMispred, RedirFlush};
+    for (int i = 0; i < Entries; i++) begin
+      base_rel = index_t'(i) - index_t'(base_q);
+      match[i] = kind_hits && {1'b0, base_rel} < live &&
+          entry_q[i].word == redirect_i.target[PcWidth-1:2] &&
+          entry_q[i].first <= target_offset &&
+          (!entry_q[i].taken || entry_q[i].taken_offset >= target_offset) &&
+          entry_q[i].user == redirect_i.user && entry_q[i].err == FetchOk;
+    end
+
+    hit_ptr = base_q;
+    for (int j = Entries - 1; j >= 0; j--) begin
+      if (match[index_t'(base_q)+index_t'(j)]) begin
+        hit_ptr = base_q + ptr_t'(j);
+      end
+    end
+    hit = redirect_i.valid && |match;
+  end
+
+  assign redirect_hit_o = hit;
+
+  // CONSUME
+  logic consume;
+  logic overrun_now;
+  logic jump;
+  logic [4:0] consume_end;
+  logic [1:0] advance;  // words, up to 3 when the consume is not an overrun
+
+  always_comb begin
+    consume = consume_i && !overrun_q;
+    overrun_now = consume && consume_len_i > window_count;
+    jump = consume && !overrun_now && consume_len_i == window_count && window_ends_taken;
+    consume_end = 5'(offset_q) + 5'(consume_len_i);
+    if (jump) begin
+      advance = 2'((consume_end - 5'd1) >> 2) + 2'd1;
+    end else begin
+      advance = 2'(consume_end >> 2);
+    end
+  end
+
+  // RETENTION
+  // A short level is kept from its start, the outer one when both start at the head.
+  // Retention ends with the level, when the head leaves the body, or when the queue is full
+  // and the window is too short for D to size the next packet, which only a predicted path
+  // that leaves and re-enters the body can cause.
+  logic [1:0] level_short;
+  logic arm_level;
+  logic arm;
+  logic release_retain;
+  logic held_active;
+  pc_t held_start;
+  pc_t held_last;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      level_short[l] = loop_i[l].active && loop_i[l].last >= loop_i[l].start &&
+          loop_i[l].last - loop_i[l].start <= RetainSpan;
+    end
+    arm_level = !(level_short[0] && pc_q == loop_i[0].start);
+    arm = !retain_q && level_short[arm_level] && pc_q == loop_i[arm_level].start &&
+        !pending_q && !overrun_q;
+
+    held_active = loop_i[retain_level_q].active;
+    held_start = loop_i[retain_level_q].start;
+    held_last = loop_i[retain_level_q].last;
+    release_retain = retain_q && (!held_active || held_start != retain_start_q ||
+        (!pending_q && (pc_q < held_start || pc_q > held_last + PacketTail)) ||
+        (live == ptr_t'(Entries) && window_count < 4'(DecideBytes) && !window_ends_taken));
+  end
+
+  // NEXT HEAD
+  entry_t next_word[HeadWords];
+  logic next_valid[HeadWords];
+  logic restart;
+  logic [AltWords-1:0] alt_load;
+
+  always_comb begin
+    restart = redirect_i.valid && !hit;
+    alt_load = restart ? alt_valid_i : '0;
+
+    wr_d = restart ? '0 : wr_q + ptr_t'(fill_valid_i);
+    rd_d = rd_q;
+    offset_d = offset_q;
+    pc_d = pc_q;
+    pending_d = pending_q;
+    overrun_d = overrun_q;
+
+    for (int j = 0; j < HeadWords; j++) begin
+      next_word[j]  = cand[j];
+      next_valid[j] = cand_valid[j];
+    end
+
+    if (restart) begin
+      for (int k = 0; k < AltWords; k++) begin
+        wr_d = wr_d + ptr_t'(alt_load[k]);
+      end
+      rd_d = '0;
+      offset_d = target_offset;
+      pc_d = redirect_i.target;
+      pending_d = 1'b0;
+      overrun_d = 1'b0;
+      for (int j = 0; j < HeadWords; j++) begin
+        next_word[j] = '{
+            word: redirect_i.target[PcWidth-1:2] + WordAddrWidth'(j),
+            data: alt_data_i[j],
+            err: alt_err_i[j],
+            user: redirect_i.user,
+            first: j == 0 ? target_offset : 2'd0,
+            taken: alt_taken_i[j],
+            taken_offset: alt_taken_offset_i[j]
+        };
+        next_valid[j] = alt_load[j];
+      end
+    end else if (hit) begin
+      rd_d = hit_ptr;
+      offset_d = target_offset;
+      pc_d = redirect_i.target;
+      pending_d = 1'b0;
+      overrun_d = 1'b0;
+      for (int j = 0; j < HeadWords; j++) begin
+        next_word[j]  = entry_q[index_t'(hit_ptr+ptr_t'(j))];
+        next_valid[j] = ptr_t'(j) < wr_q - hit_ptr;
+        if (fill_valid_i && wr_q - hit_ptr == ptr_t'(j)) begin
+          next_word[j]  = fill_entry;
+          next_valid[j] = 1'b1;
+        end
+      end
+    end else if (overrun_now) begin
+      overrun_d = 1'b1;
+    end else if (consume) begin
+      rd_d = rd_q + ptr_t'(advance);
+      for (int j = 0; j < HeadWords; j++) begin
+        next_word[j]  = cand[32'(advance)+j];
+        next_valid[j] = cand_valid[32'(advance)+j];
+      end
+      if (!jump) begin
+        offset_d = consume_end[1:0];
+        pc_d = pc_q + pc_t'(consume_len_i);
+      end else if (cand_valid[32'(advance)]) begin
+        offset_d = cand[32'(advance)].first;
+        pc_d = {cand[32'(advance)].word, cand[32'(advance)].first};
+      end else begin
+        pending_d = 1'b1;
+      end
+    end else if (pending_q && fill_valid_i) begin
+      offset_d = fill_first_i;
+      pc_d = {fill_word_i, fill_first_i};
+      pending_d = 1'b0;
+    end
+
+    retain_d = !restart && (arm || (retain_q && !release_retain));
+    retain_level_d = arm ? arm_level : retain_level_q;
+    retain_start_d = arm ? loop_i[arm_level].start : retain_start_q;
+    base_d = retain_d ? base_q : rd_d;
+
+    // Byte flags: valid up to and including the first taken byte
+    for (int p = 0; p < HeadBytes; p++) begin
+      head_d[p].data = next_word[p/4].data[8*(p%4)+:8];
+      head_d[p].err = next_word[p/4].err;
+      head_d[p].user = next_word[p/4].user;
+      head_d[p].btb_taken = next_word[p/4].taken && next_word[p/4].taken_offset == 2'(p % 4);
+      head_d[p].valid = next_valid[p/4] && !overrun_d && !pending_d;
+      for (int q = 0; q < p; q++) begin
+        if (next_word[q/4].taken && next_word[q/4].taken_offset == 2'(q % 4)) begin
+          head_d[p].valid = 1'b0;
+        end
+      end
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q           <= '0;
+      rd_q           <= '0;
+      base_q         <= '0;
+      offset_q       <= '0;
+      pc_q           <= '0;
+      pending_q      <= 1'b0;
+      overrun_q      <= 1'b0;
+      retain_q       <= 1'b0;
+      retain_level_q <= 1'b0;
+      retain_start_q <= '0;
+      head_q         <= '0;
+    end else begin
+      wr_q           <= wr_d;
+      rd_q           <= rd_d;
+      base_q         <= base_d;
+      offset_q       <= offset_d;
+      pc_q           <= pc_d;
+      pending_q      <= pending_d;
+      overrun_q      <= overrun_d;
+      retain_q       <= retain_d;
+      retain_level_q <= retain_level_d;
+      retain_start_q <= retain_start_d;
+      head_q         <= head_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (restart) begin
+      for (int k = 0; k < AltWords; k++) begin
+        if (alt_load[k]) begin
+          entry_q[k] <= next_word[k];
+        end
+      end
+    end else if (fill_valid_i) begin
+      entry_q[index_t'(wr_q)] <= fill_entry;
+    end
+  end
+
+  // ASSERTIONS
+  `HII_ASSERT_INIT(IqEntriesPow2, Entries >= 4 && (Entries & (Entries - 1)) == 0)
+  `HII_ASSERT_INIT(IqRetainFits, RetainBytes + 8 <= 4 * Entries)
+  `HII_ASSERT(IqNoOverflow, fill_valid_i && !restart |-> live < ptr_t'(Entries), clk_i, rst_ni)
+  `HII_ASSERT(IqNoFillOnRestart, restart |-> !fill_valid_i, clk_i, rst_ni)
+  `HII_ASSERT(IqReadInside, rd_q - base_q <= wr_q - base_q, clk_i, rst_ni)
+  `HII_ASSERT(IqBaseFollowsRead, !retain_q |-> base_q == rd_q, clk_i, rst_ni)
+  `HII_ASSERT(IqPendingEmpty, pending_q |-> wr_q == rd_q, clk_i, rst_ni)
+  `HII_ASSERT(IqConsumeLength, consume_i |-> consume_len_i inside {[4'd1 : 4'd12]}, clk_i, rst_ni)
+  `HII_ASSERT(IqAltPrefix, alt_valid_i inside {3'b000, 3'b001, 3'b011, 3'b111}, clk_i, rst_ni)
+`ifndef SYNTHESIS
+  logic mark_behind;
+  always_comb begin
+    mark_behind = 1'b0;
+    for (int p = 0; p < 3; p++) begin
+      if (2'(p) < offset_q && head_q[p].valid && head_q[p].btb_taken) begin
+        mark_behind = 1'b1;
+      end
+    end
+  end
+`endif
+  `HII_ASSERT(IqNoMarkBehindHead, !pending_q |-> !mark_behind, clk_i, rst_ni)
+  `HII_ASSERT_KNOWN(IqWindowValidKnown, window_count, clk_i, rst_ni)
+
+endmodule
