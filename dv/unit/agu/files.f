@@ -1,0 +1,7 @@
+lint.vlt
++incdir+../../../rtl
+tb_lint.vlt
+../../../rtl/hii_pkg.sv
+../../../rtl/hii_arith_pkg.sv
+../../../rtl/hii_agu.sv
+tb_agu.sv

@@ -1,0 +1,1 @@
+$(eval $(call unit_test,agu,tb_agu))
