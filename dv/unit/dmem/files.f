@@ -1,0 +1,9 @@
+-F ../../../rtl/prim.f
+../../../rtl/hii_pkg.sv
+../../../rtl/hii_ecc_queue.sv
+../../../rtl/hii_dmem_arb.sv
+../../../rtl/hii_dmem_port.sv
+../../../rtl/hii_dmem_wb.sv
+../../../rtl/hii_dmem_scrub.sv
+../../../rtl/hii_dmem.sv
+tb_dmem.sv

@@ -1,0 +1,592 @@
+// Banked DTCM with SECDED, core read and write ports, DMA and debug port and scrubber.
+`include "hii_assert.svh"
+
+module hii_dmem #(
+    parameter int unsigned DTCM_WORDS = 32768,
+    parameter int unsigned BANKS      = 16
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // AC1 to R
+    input  hii_pkg::dm_read_t   rd_b_i,
+    input  hii_pkg::dm_read_t   rd_c_i,
+    input  hii_pkg::dm_read_t   rd_d_i,
+    input  logic                ac1_valid_i,      // the packet in AC1 may read in this cycle
+    input  logic                ac1_advance_i,
+    output logic                ac1_hold_o,
+    input  logic                ac2_advance_i,
+    input  logic                r_advance_i,
+    input  logic                flush_i,
+    output hii_pkg::dm_rdata_t  rdata_b_o,
+    output hii_pkg::dm_rdata_t  rdata_c_o,
+    output hii_pkg::dm_rdata_t  rdata_d_o,
+    // W
+    input  hii_pkg::dm_write_t  wr_e_i,
+    input  hii_pkg::dm_write_t  wr_f_i,
+    output logic                w_hold_o,
+    // DMA and debug
+    input  hii_pkg::tcm_req_t   ext_req_i,
+    output logic                ext_ready_o,
+    output hii_pkg::tcm_rsp_t   ext_rsp_o,
+    // scrub registers
+    input  hii_pkg::mmr_req_t   mmr_req_i,
+    output hii_pkg::mmr_rsp_t   mmr_rsp_o,
+    output logic                itcm_scrub_en_o,
+    // errors
+    output hii_pkg::err_event_t err_event_o
+);
+
+  localparam int unsigned Words = DTCM_WORDS / BANKS;
+  localparam int unsigned AddrWidth = $clog2(DTCM_WORDS);
+  localparam int unsigned BankWidth = $clog2(BANKS);
+  localparam int unsigned RowWidth = AddrWidth - BankWidth;
+  localparam int unsigned DataWidth = hii_pkg::WordWidth;
+  localparam int unsigned CheckWidth = hii_pkg::DmemCheckWidth;
+  localparam int unsigned CodeWidth = DataWidth + CheckWidth;
+  localparam int unsigned ReadPorts = 3;
+  localparam int unsigned WbDepth = 4;
+  localparam int unsigned StarveLimit = 8;
+
+  // Every word read counts against the event queue until its check, so a read starts only
+  // when the queue could take an error from every word that may still be in flight: three
+  // core packets of six words (AC1, AC2, first cycle of R), three DMA beats of two words and
+  // the scrubber's word.
+  localparam int unsigned EventReserve = 3 * 2 * ReadPorts + 3 * 2 + 1;
+  localparam int unsigned EventDepth = EventReserve + 3;
+  localparam int unsigned EventSources = 2 * ReadPorts + 2 + 1;
+  localparam int unsigned EventWidth = 1 + BankWidth + RowWidth + CheckWidth;
+
+  // Arbiter requesters in priority order
+  localparam int unsigned ReqE = 0;
+  localparam int unsigned ReqF = 1;
+  localparam int unsigned ReqExtForced = 2;
+  localparam int unsigned ReqRead = 3;
+  localparam int unsigned ReqWb = ReqRead + ReadPorts;
+  localparam int unsigned ReqScrub = ReqWb + WbDepth;
+  localparam int unsigned ReqExt = ReqScrub + 1;
+  localparam int unsigned Requesters = ReqExt + 1;
+
+  // ---------------------------------------------------------------------------
+  // BANKS
+  // ---------------------------------------------------------------------------
+  logic [BANKS-1:0] sram_req;
+  logic [BANKS-1:0] sram_we;
+  logic [BANKS-1:0][RowWidth-1:0] sram_addr;
+  logic [BANKS-1:0][CodeWidth-1:0] sram_wdata;
+  logic [BANKS-1:0][CodeWidth-1:0] sram_rdata;
+  logic [BANKS-1:0] write_en;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
+    hii_sram_sp #(
+        .DEPTH(Words),
+        .WIDTH(CodeWidth)
+    ) u_sram (
+        .clk_i  (clk_i),
+        .req_i  (sram_req[bank]),
+        .we_i   (sram_we[bank]),
+        .addr_i (sram_addr[bank]),
+        .wdata_i(sram_wdata[bank]),
+        .rdata_o(sram_rdata[bank])
+    );
+  end
+
+  assign write_en = sram_req & sram_we;
+
+  // ---------------------------------------------------------------------------
+  // ARBITER
+  // ---------------------------------------------------------------------------
+  logic [Requesters-1:0][1:0] req_valid;
+  logic [Requesters-1:0][1:0][BankWidth-1:0] req_bank;
+  logic [Requesters-1:0][RowWidth-1:0] req_row;
+  logic [Requesters-1:0] req_write;
+  logic [Requesters-1:0][1:0][CodeWidth-1:0] req_code;
+  logic [Requesters-1:0] req_block;
+  logic [Requesters-1:0] grant;
+  logic read_gate;
+
+  hii_dmem_arb #(
+      .BANKS     (BANKS),
+      .ROW_WIDTH (RowWidth),
+      .REQUESTERS(Requesters),
+      .CODE_WIDTH(CodeWidth)
+  ) u_arb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (req_valid),
+      .req_bank_i  (req_bank),
+      .req_row_i   (req_row),
+      .req_write_i (req_write),
+      .req_code_i  (req_code),
+      .req_block_i (req_block),
+      .grant_o     (grant),
+      .sram_req_o  (sram_req),
+      .sram_we_o   (sram_we),
+      .sram_addr_o (sram_addr),
+      .sram_wdata_o(sram_wdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // W STAGE WRITES
+  // ---------------------------------------------------------------------------
+  // E is first in priority and never blocked, so F follows it on a shared bank and the
+  // second store of a packet lands last on a shared word.
+  hii_pkg::dm_write_t [1:0] wr;
+  logic [1:0] wr_done_q;
+  logic [1:0] wr_pending;
+  logic [1:0] wr_grant;
+  logic [1:0][1:0][CodeWidth-1:0] wr_code;
+
+  assign wr[0] = wr_e_i;
+  assign wr[1] = wr_f_i;
+
+  for (genvar port = 0; port < 2; port++) begin : gen_wr
+    logic [AddrWidth-1:0] addr;
+    logic [1:0][DataWidth-1:0] word;
+
+    assign addr = wr[port].addr[AddrWidth-1:0];
+    assign word = wr[port].data;
+    assign wr_pending[port] = wr[port].valid && !wr_done_q[port];
+
+    for (genvar half = 0; half < 2; half++) begin : gen_enc
+      hii_secded_enc #(
+          .DATA_WIDTH (DataWidth),
+          .CHECK_WIDTH(CheckWidth)
+      ) u_enc (
+          .data_i(word[half]),
+          .code_o(wr_code[port][half])
+      );
+    end
+
+    assign req_valid[ReqE+port][0] = wr_pending[port];
+    assign req_valid[ReqE+port][1] = wr_pending[port] && wr[port].wide;
+    assign req_bank[ReqE+port][0] = {addr[AddrWidth-1:RowWidth+1], addr[0] && !wr[port].wide};
+    assign req_bank[ReqE+port][1] = {addr[AddrWidth-1:RowWidth+1], 1'b1};
+    assign req_row[ReqE+port] = addr[RowWidth:1];
+    assign req_write[ReqE+port] = 1'b1;
+    assign req_code[ReqE+port] = wr_code[port];
+    assign req_block[ReqE+port] = 1'b0;
+    assign wr_grant[port] = grant[port==0?ReqE : ReqF];
+  end
+
+  assign w_hold_o = |(wr_pending & ~wr_grant);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_done_q <= '0;
+    end else if (w_hold_o) begin
+      wr_done_q <= wr_done_q | wr_grant;
+    end else begin
+      wr_done_q <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ PORTS
+  // ---------------------------------------------------------------------------
+  hii_pkg::dm_read_t [ReadPorts-1:0] rd;
+  hii_pkg::dm_rdata_t [ReadPorts-1:0] rdata;
+  logic [ReadPorts-1:0] rd_pending;
+  logic [ReadPorts-1:0][1:0] rd_err_valid;
+  logic [ReadPorts-1:0][1:0] rd_err_uncorr;
+  logic [ReadPorts-1:0][1:0][BankWidth-1:0] rd_err_bank;
+  logic [ReadPorts-1:0][RowWidth-1:0] rd_err_row;
+  logic [ReadPorts-1:0][1:0][CheckWidth-1:0] rd_err_syndrome;
+  logic [ReadPorts-1:0][1:0] rd_wb_valid;
+  logic [ReadPorts-1:0][1:0][DataWidth-1:0] rd_wb_data;
+
+  assign rd[0] = rd_b_i;
+  assign rd[1] = rd_c_i;
+  assign rd[2] = rd_d_i;
+
+  for (genvar port = 0; port < ReadPorts; port++) begin : gen_rd
+    logic [RowWidth-1:0] row;
+
+    hii_dmem_port #(
+        .BANKS     (BANKS),
+        .ADDR_WIDTH(AddrWidth)
+    ) u_port (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .rd_i          (rd[port]),
+        .ac1_valid_i   (ac1_valid_i),
+        .ac1_advance_i (ac1_advance_i),
+        .ac2_advance_i (ac2_advance_i),
+        .r_advance_i   (r_advance_i),
+        .flush_i       (flush_i),
+        .req_valid_o   (req_valid[ReqRead+port]),
+        .req_bank_o    (req_bank[ReqRead+port]),
+        .req_row_o     (row),
+        .grant_i       (grant[ReqRead+port]),
+        .write_en_i    (write_en),
+        .write_row_i   (sram_addr),
+        .sram_rdata_i  (sram_rdata),
+        .rdata_o       (rdata[port]),
+        .err_valid_o   (rd_err_valid[port]),
+        .err_uncorr_o  (rd_err_uncorr[port]),
+        .err_bank_o    (rd_err_bank[port]),
+        .err_row_o     (rd_err_row[port]),
+        .err_syndrome_o(rd_err_syndrome[port]),
+        .wb_valid_o    (rd_wb_valid[port]),
+        .wb_data_o     (rd_wb_data[port])
+    );
+
+    assign rd_pending[port] = |req_valid[ReqRead+port];
+    assign req_row[ReqRead+port] = row;
+    assign req_write[ReqRead+port] = 1'b0;
+    assign req_code[ReqRead+port] = '0;
+    assign req_block[ReqRead+port] = !read_gate;
+  end
+
+  assign rdata_b_o  = rdata[0];
+  assign rdata_c_o  = rdata[1];
+  assign rdata_d_o  = rdata[2];
+  assign ac1_hold_o = |(rd_pending & ~grant[ReqRead+:ReadPorts]);
+
+  // ---------------------------------------------------------------------------
+  // DMA AND DEBUG
+  // ---------------------------------------------------------------------------
+  // A beat covers the even word (strobes 1:0) and the odd word (strobes 3:2) of one row.
+  // A half is written only with both of its strobes; a single byte strobe, or an address
+  // past the DTCM, is answered with an error and changes nothing.
+  typedef struct packed {
+    logic                      read;
+    logic                      error;
+    logic [1:0][BankWidth-1:0] bank;
+    logic [RowWidth-1:0]       row;
+  } ext_stage_t;
+
+  logic [AddrWidth-1:1] ext_pair;
+  logic [1:0] ext_half;
+  logic ext_reject;
+  logic ext_no_bank;
+  logic ext_force;
+  logic ext_accept;
+  logic [$clog2(StarveLimit+1)-1:0] starve_q;
+  logic [1:0][CodeWidth-1:0] ext_code;
+  ext_stage_t ext_new;
+  ext_stage_t ext_s1_q;
+  ext_stage_t ext_s2_q;
+  logic ext_s1_valid_q;
+  logic ext_s2_valid_q;
+  logic [1:0][CodeWidth-1:0] ext_raw_q;
+  logic [1:0] ext_stale_s1_q, ext_stale_s2_q;
+  logic [1:0] ext_hit_s1, ext_hit_s2;
+
+  assign ext_pair = ext_req_i.addr[AddrWidth-1:1];
+  assign ext_reject = ext_req_i.valid && (
+      (|ext_req_i.addr[23:AddrWidth]) ||
+      (ext_req_i.write && (^ext_req_i.strb[1:0] || ^ext_req_i.strb[3:2])));
+  assign ext_half[0] = !ext_req_i.write || &ext_req_i.strb[1:0];
+  assign ext_half[1] = !ext_req_i.write || &ext_req_i.strb[3:2];
+  assign ext_no_bank = ext_req_i.valid && (ext_reject || ext_half == 2'b00);
+  assign ext_force = 32'(starve_q) >= StarveLimit;
+
+  for (genvar half = 0; half < 2; half++) begin : gen_ext_enc
+    hii_secded_enc #(
+        .DATA_WIDTH (DataWidth),
+        .CHECK_WIDTH(CheckWidth)
+    ) u_enc (
+        .data_i(ext_req_i.wdata[16*half+:16]),
+        .code_o(ext_code[half])
+    );
+  end
+
+  always_comb begin
+    ext_new.read    = !ext_req_i.write;
+    ext_new.error   = ext_reject;
+    ext_new.bank[0] = {ext_pair[AddrWidth-1:RowWidth+1], 1'b0};
+    ext_new.bank[1] = {ext_pair[AddrWidth-1:RowWidth+1], 1'b1};
+    ext_new.row     = ext_pair[RowWidth:1];
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_ext_req
+    localparam int unsigned Req = slot == 0 ? ReqExtForced : ReqExt;
+    logic active;
+
+    assign active = ext_req_i.valid && !ext_no_bank && (slot == 0 ? ext_force : !ext_force);
+    assign req_valid[Req] = {2{active}} & ext_half;
+    assign req_bank[Req] = ext_new.bank;
+    assign req_row[Req] = ext_new.row;
+    assign req_write[Req] = ext_req_i.write;
+    assign req_code[Req] = ext_code;
+    assign req_block[Req] = !ext_req_i.write && !read_gate;
+  end
+
+  assign ext_accept  = ext_no_bank || grant[ReqExtForced] || grant[ReqExt];
+  assign ext_ready_o = ext_accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starve_q <= '0;
+    end else if (ext_req_i.valid && !ext_accept) begin
+      if (!ext_force) begin
+        starve_q <= starve_q + 1'b1;
+      end
+    end else begin
+      starve_q <= '0;
+    end
+  end
+
+  // Read data one cycle after the grant, decoded in the next one
+  for (genvar half = 0; half < 2; half++) begin : gen_ext_hit
+    assign ext_hit_s1[half] = write_en[ext_s1_q.bank[half]] &&
+        sram_addr[ext_s1_q.bank[half]] == ext_s1_q.row;
+    assign ext_hit_s2[half] = write_en[ext_s2_q.bank[half]] &&
+        sram_addr[ext_s2_q.bank[half]] == ext_s2_q.row;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ext_s1_valid_q <= 1'b0;
+      ext_s2_valid_q <= 1'b0;
+      ext_stale_s1_q <= '0;
+      ext_stale_s2_q <= '0;
+    end else begin
+      ext_s1_valid_q <= ext_accept;
+      ext_s2_valid_q <= ext_s1_valid_q;
+      ext_stale_s1_q <= '0;
+      ext_stale_s2_q <= ext_stale_s1_q | ext_hit_s1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ext_s1_q     <= ext_new;
+    ext_s2_q     <= ext_s1_q;
+    ext_raw_q[0] <= sram_rdata[ext_s1_q.bank[0]];
+    ext_raw_q[1] <= sram_rdata[ext_s1_q.bank[1]];
+  end
+
+  logic [1:0][DataWidth-1:0] ext_data;
+  logic [1:0][CheckWidth-1:0] ext_syndrome;
+  logic [1:0] ext_single;
+  logic [1:0] ext_double;
+  logic ext_checked;
+  logic [1:0] ext_err_valid;
+  logic [1:0] ext_wb_valid;
+
+  for (genvar half = 0; half < 2; half++) begin : gen_ext_dec
+    hii_secded_dec #(
+        .DATA_WIDTH (DataWidth),
+        .CHECK_WIDTH(CheckWidth)
+    ) u_dec (
+        .code_i    (ext_raw_q[half]),
+        .data_o    (ext_data[half]),
+        .syndrome_o(ext_syndrome[half]),
+        .single_o  (ext_single[half]),
+        .double_o  (ext_double[half])
+    );
+  end
+
+  assign ext_checked   = ext_s2_valid_q && ext_s2_q.read && !ext_s2_q.error;
+  assign ext_err_valid = {2{ext_checked}} & (ext_single | ext_double);
+  assign ext_wb_valid  = {2{ext_checked}} & ext_single & ~ext_stale_s2_q & ~ext_hit_s2;
+
+  always_comb begin
+    ext_rsp_o       = '0;
+    ext_rsp_o.valid = ext_s2_valid_q;
+    if (ext_checked) begin
+      ext_rsp_o.rdata = ext_data;
+      ext_rsp_o.error = |ext_double;
+    end
+    if (ext_s2_valid_q && ext_s2_q.error) begin
+      ext_rsp_o.error = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WRITE-BACK
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WbSources = 2 * ReadPorts + 2;
+
+  logic [WbSources-1:0] wb_push;
+  logic [WbSources-1:0][BankWidth-1:0] wb_push_bank;
+  logic [WbSources-1:0][RowWidth-1:0] wb_push_row;
+  logic [WbSources-1:0][DataWidth-1:0] wb_push_data;
+  logic [WbDepth-1:0] wb_valid;
+  logic [WbDepth-1:0][BankWidth-1:0] wb_bank;
+  logic [WbDepth-1:0][RowWidth-1:0] wb_row;
+  logic [WbDepth-1:0][CodeWidth-1:0] wb_code;
+  logic wb_drop;
+
+  always_comb begin
+    for (int unsigned port = 0; port < ReadPorts; port++) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        wb_push[2*port+half]      = rd_wb_valid[port][half];
+        wb_push_bank[2*port+half] = rd_err_bank[port][half];
+        wb_push_row[2*port+half]  = rd_err_row[port];
+        wb_push_data[2*port+half] = rd_wb_data[port][half];
+      end
+    end
+    for (int unsigned half = 0; half < 2; half++) begin
+      wb_push[2*ReadPorts+half]      = ext_wb_valid[half];
+      wb_push_bank[2*ReadPorts+half] = ext_s2_q.bank[half];
+      wb_push_row[2*ReadPorts+half]  = ext_s2_q.row;
+      wb_push_data[2*ReadPorts+half] = ext_data[half];
+    end
+  end
+
+  hii_dmem_wb #(
+      .BANKS     (BANKS),
+      .ADDR_WIDTH(AddrWidth),
+      .DEPTH     (WbDepth),
+      .SOURCES   (WbSources)
+  ) u_wb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (wb_push),
+      .push_bank_i(wb_push_bank),
+      .push_row_i (wb_push_row),
+      .push_data_i(wb_push_data),
+      .drop_o     (wb_drop),
+      .req_valid_o(wb_valid),
+      .req_bank_o (wb_bank),
+      .req_row_o  (wb_row),
+      .req_code_o (wb_code),
+      .grant_i    (grant[ReqWb+:WbDepth]),
+      .write_en_i (write_en),
+      .write_row_i(sram_addr)
+  );
+
+  for (genvar entry = 0; entry < WbDepth; entry++) begin : gen_wb_req
+    assign req_valid[ReqWb+entry] = {1'b0, wb_valid[entry]};
+    assign req_bank[ReqWb+entry]  = {wb_bank[entry], wb_bank[entry]};
+    assign req_row[ReqWb+entry]   = wb_row[entry];
+    assign req_write[ReqWb+entry] = 1'b1;
+    assign req_code[ReqWb+entry]  = {wb_code[entry], wb_code[entry]};
+    assign req_block[ReqWb+entry] = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // SCRUBBER
+  // ---------------------------------------------------------------------------
+  logic scrub_valid;
+  logic scrub_write;
+  logic [BankWidth-1:0] scrub_bank;
+  logic [RowWidth-1:0] scrub_row;
+  logic [CodeWidth-1:0] scrub_code;
+  logic scrub_err_valid;
+  logic scrub_err_uncorr;
+  logic [BankWidth-1:0] scrub_err_bank;
+  logic [RowWidth-1:0] scrub_err_row;
+  logic [CheckWidth-1:0] scrub_err_syndrome;
+
+  hii_dmem_scrub #(
+      .BANKS     (BANKS),
+      .ADDR_WIDTH(AddrWidth)
+  ) u_scrub (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mmr_req_i      (mmr_req_i),
+      .mmr_rsp_o      (mmr_rsp_o),
+      .itcm_scrub_en_o(itcm_scrub_en_o),
+      .read_gate_i    (read_gate),
+      .req_valid_o    (scrub_valid),
+      .req_write_o    (scrub_write),
+      .req_bank_o     (scrub_bank),
+      .req_row_o      (scrub_row),
+      .req_code_o     (scrub_code),
+      .grant_i        (grant[ReqScrub]),
+      .write_en_i     (write_en),
+      .write_row_i    (sram_addr),
+      .sram_rdata_i   (sram_rdata),
+      .err_valid_o    (scrub_err_valid),
+      .err_uncorr_o   (scrub_err_uncorr),
+      .err_bank_o     (scrub_err_bank),
+      .err_row_o      (scrub_err_row),
+      .err_syndrome_o (scrub_err_syndrome)
+  );
+
+  assign req_valid[ReqScrub] = {1'b0, scrub_valid};
+  assign req_bank[ReqScrub]  = {scrub_bank, scrub_bank};
+  assign req_row[ReqScrub]   = scrub_row;
+  assign req_write[ReqScrub] = scrub_write;
+  assign req_code[ReqScrub]  = {scrub_code, scrub_code};
+  assign req_block[ReqScrub] = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // ERROR EVENTS
+  // ---------------------------------------------------------------------------
+  // Events of one cycle enter the queue together in source order (B, C, D, DMA, scrubber)
+  // and leave one per cycle, so none is merged or lost.
+  logic [EventSources-1:0] ev_push;
+  logic [EventSources-1:0][EventWidth-1:0] ev_data;
+  logic ev_valid;
+  logic [EventWidth-1:0] ev_head;
+  logic [$clog2(EventDepth+1)-1:0] ev_free;
+
+  always_comb begin
+    for (int unsigned port = 0; port < ReadPorts; port++) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        ev_push[2*port+half] = rd_err_valid[port][half];
+        ev_data[2*port+half] = {
+          rd_err_uncorr[port][half],
+          rd_err_bank[port][half],
+          rd_err_row[port],
+          rd_err_syndrome[port][half]
+        };
+      end
+    end
+    for (int unsigned half = 0; half < 2; half++) begin
+      ev_push[2*ReadPorts+half] = ext_err_valid[half];
+      ev_data[2*ReadPorts+half] = {
+        ext_double[half], ext_s2_q.bank[half], ext_s2_q.row, ext_syndrome[half]
+      };
+    end
+    ev_push[EventSources-1] = scrub_err_valid;
+    ev_data[EventSources-1] = {scrub_err_uncorr, scrub_err_bank, scrub_err_row, scrub_err_syndrome};
+  end
+
+  hii_ecc_queue #(
+      .WIDTH  (EventWidth),
+      .DEPTH  (EventDepth),
+      .SOURCES(EventSources)
+  ) u_events (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (ev_push),
+      .data_i (ev_data),
+      .valid_o(ev_valid),
+      .data_o (ev_head),
+      .free_o (ev_free)
+  );
+
+  assign read_gate = 32'(ev_free) >= EventReserve;
+
+  always_comb begin
+    logic uncorr;
+    logic [BankWidth-1:0] bank;
+    logic [RowWidth-1:0] row;
+    logic [CheckWidth-1:0] syndrome;
+    {uncorr, bank, row, syndrome} = ev_head;
+    err_event_o                   = '0;
+    err_event_o.valid             = ev_valid;
+    err_event_o.array             = hii_pkg::ArrDtcm;
+    err_event_o.uncorr            = uncorr;
+    err_event_o.bank              = 5'(bank);
+    err_event_o.addr              = 24'({bank[BankWidth-1:1], row, bank[0]});
+    err_event_o.syndrome          = 7'(syndrome);
+  end
+
+  // ---------------------------------------------------------------------------
+  // INVARIANTS
+  // ---------------------------------------------------------------------------
+  `HII_ASSERT_INIT(BanksSupported_A, BANKS == 8 || BANKS == 16)
+  `HII_ASSERT_INIT(
+      SizeSupported_A,
+      DTCM_WORDS >= 8192 && DTCM_WORDS <= 32768 && (DTCM_WORDS & (DTCM_WORDS - 1)) == 0)
+  `HII_ASSERT(SplitTakesTwoCycles_A, w_hold_o |=> !w_hold_o, clk_i, rst_ni)
+  `HII_ASSERT(WritesStableWhileHeld_A, w_hold_o |=> $stable(wr_e_i) && $stable(wr_f_i), clk_i,
+              rst_ni)
+`ifndef SYNTHESIS
+  logic ext_force_free;  // forced request with no store in W and room for a read
+
+  assign ext_force_free = ext_force && ext_req_i.valid && !ext_no_bank && !(|wr_pending) &&
+      (ext_req_i.write || read_gate);
+
+  `HII_ASSERT(ForcedBeatsReads_A, ext_force_free |-> ext_accept, clk_i, rst_ni)
+`endif
+  `HII_ASSERT_KNOWN(HoldKnown_A, {ac1_hold_o, w_hold_o, ext_ready_o}, clk_i, rst_ni)
+  `HII_COVER(WriteBackDropped_C, wb_drop, clk_i, rst_ni)
+  `HII_COVER(ExtForced_C, ext_force && ext_accept, clk_i, rst_ni)
+
+endmodule
