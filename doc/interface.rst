@@ -190,8 +190,10 @@ Address      Name        Reset   Fields
 0x8300       XPAGE       0x0000  page of the external data window
 0x8310       ICCTRL      0x0000  bit 0 lock way 0, bit 1 cache enable
 0x8320       SCRUB_CTRL  0x0000  bit 0 DTCM scrub enable, bit 1 ITCM scrub enable
-0x8321       SCRUB_RATE  0x0100  cycles between scrub steps
+0x8321       SCRUB_RATE  0x0100  cycles between DTCM scrub steps (the ITCM steps every 256)
 0x8322       SCRUB_ADDR  0x0000  next DTCM word to scrub, read only
+0x8323       SCRUB_FIXED 0x0000  DTCM words corrected by the scrubber, saturating, cleared by
+                                 a write
 ============ =========== ======= =============================================================
 
 Vectors and exceptions
@@ -284,6 +286,9 @@ AXI byte address              Target
                               address - 0x8000)
 other                         DECERR
 ============================= ============================================================
+
+A 16-bit half of a DTCM beat is written only when both of its strobes are set. A beat with a
+single byte strobe on a DTCM half writes nothing and answers SLVERR.
 
 INCR, WRAP and FIXED bursts of up to 256 beats are accepted, one beat per cycle while the banks
 are free. Reads and writes are served in order of acceptance, one transaction at a time per

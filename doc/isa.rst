@@ -363,7 +363,8 @@ m0 = aS[31:16], m1 = aS[15:0] and b = tN, it computes the 16-bit lane values u =
 v = m1 - b, w = m0 - b and z = m1 + b (saturated as the dual operations). Then
 aD[31:16] = max(u, v) and aD[15:0] = max(w, z), signed, with bits 39:32 copied from bit 31.
 The decision bits d1 = (v > u) and d0 = (z > w) are shifted into the selected transition
-register: trn = (trn << 2) | (d1 << 1) | d0. cmpsel changes no flag.
+register: trn = (trn << 2) | (d1 << 1) | d0. A lane overflow sets OVd as for the dual
+operations.
 
 Shifts
 ~~~~~~
@@ -377,8 +378,8 @@ the count modulo 32 (a negative count rotates right) and clears bits 39:32.
 value from -8 to 31, and 0 when aS is zero. ``norm aS, aD, tN`` writes the same to tN and aS
 shifted arithmetically left by it (right when negative) to aD, without an overflow check.
 
-``sth aS, Smem, #sh, rnd`` stores bits 31:16 of aS shifted arithmetically by the signed 5-bit
-sh, rounded when rnd is set and, when st1.SATD is set, saturated to the 32-bit range first.
+``sth aS, Smem, #sh, rnd`` shifts aS arithmetically by the signed 5-bit sh, rounds the result
+when rnd is set, saturates it to the 32-bit range when st1.SATD is set, and stores bits 31:16.
 OV flags are not changed.
 
 Loads, stores and moves
@@ -430,7 +431,8 @@ shift d by the signed value in bits 4:0 of s. With st1.SATA set, add, sub, neg a
 saturate to the signed 16-bit range, in both forms. The X form (0x1E, 0x32, mnemonics ``add``, ``sub``, ...)
 writes d at W. The address-stage form (0x1F, 0x33, mnemonics prefixed with ``a``: ``aadd``,
 ``amov``, ...) and ``lda`` write d in AD, so the next packet can use it as a pointer without a
-stall. The address-stage form allows only r0-r7, c and sp as d.
+stall. The address-stage form allows only r0-r7, c and sp as d, and only those and t0, t1 as s. Other
+values are illegal.
 
 Program flow
 ------------

@@ -142,5 +142,6 @@
 #define HII_SCRUB_CTRL        0x8320u
 #define HII_SCRUB_RATE        0x8321u
 #define HII_SCRUB_ADDR        0x8322u
+#define HII_SCRUB_FIXED       0x8323u
 
 #endif

@@ -504,7 +504,9 @@ module hii_decode_insn
         wr_ad = reg_bit(au_reg(au_d));
         if (au_reads_dst(op.adop.fn)) rd_ad = reg_bit(au_reg(au_d));
         if (opcode == OpAdR) begin
-          legal = legal && au_reg_exists(au_s) && byte2[3:0] == '0;
+          // AD reads only the pointer file and the offset registers t0 and t1
+          legal = legal && (au_reg_is_ptr(au_s) || au_s == 4'd8 || au_s == 4'd9) &&
+              byte2[3:0] == '0;
           op.adop.src = au_s;
           rd_ad |= reg_bit(au_reg(au_s));
         end else begin

@@ -1315,7 +1315,7 @@ module tb_decode;
                  "1F %02h %02h", fn * 16 + dst, src * 16));
           check(
               (pkt.fault == FaultNone) == (fn <= 8 && (dst <= 7 || dst == 12 || dst == 13)
-                                             && src <= 13),
+                                             && (src <= 9 || src == 12 || src == 13)),
               "AD-stage AU op");
         end
       end
