@@ -164,6 +164,10 @@ package hii_arith_pkg;
       default: wide = 18'({2'b00, dst});
     endcase
     result = wide[WordWidth-1:0];
+    // wide holds a clamped marker for an out-of-range shift, so take the wrapped bits
+    if (fn == AuSfta && !sata) begin
+      result = shifted[WordWidth-1:0];
+    end
     if (saturate && sata) begin
       if (wide > 18'sd32767) begin
         result = 16'h7FFF;
