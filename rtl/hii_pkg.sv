@@ -1,6 +1,9 @@
 // Shared widths, encodings and inter-unit structures of the Hiiumaa-DSP complex.
 package hii_pkg;
 
+  // Constants of units not built yet are part of the package already
+  /* verilator lint_off UNUSEDPARAM */
+
   // ---------------------------------------------------------------------------
   // WIDTHS
   // ---------------------------------------------------------------------------
@@ -199,6 +202,8 @@ package hii_pkg;
   } opcode_e;
 
   // Instruction length from the first byte
+  // The length depends on opcode bits 6:3 only
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [2:0] insn_length(logic [7:0] first_byte);
     unique case (first_byte[6:3])
       4'h0: return 3'd1;
@@ -210,6 +215,7 @@ package hii_pkg;
       default: return 3'd1;
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // FIELD ENCODINGS
@@ -749,5 +755,7 @@ package hii_pkg;
     trace_reg_t [TraceRegWrites-1:0] regs;
     trace_mem_t [TraceMemWrites-1:0] mems;
   } trace_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

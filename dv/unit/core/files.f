@@ -1,0 +1,2 @@
+-F ../../../rtl/hii_dsp_top.f
+tb_core.sv

@@ -1,0 +1,546 @@
+// Hiiumaa-DSP core: fetch, decode and the seven execution stages.
+`include "hii_assert.svh"
+
+module hii_core
+  import hii_pkg::*;
+  import hii_core_pkg::*;
+#(
+    parameter int unsigned ITCM_WORDS = 8192,
+    parameter int unsigned DTCM_WORDS = 32768
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              fetch_en_i,
+    input  pc_t               boot_addr_i,
+    // ITCM fetch port
+    output ifetch_req_t       itcm_req_o,
+    input  logic              itcm_gnt_i,
+    input  ifetch_rsp_t       itcm_rsp_i,
+    // instruction cache port
+    output ifetch_req_t       icache_req_o,
+    input  logic              icache_gnt_i,
+    input  ifetch_rsp_t       icache_rsp_i,
+    // DTCM core side
+    output dm_read_t          dm_rd_b_o,
+    output dm_read_t          dm_rd_c_o,
+    output dm_read_t          dm_rd_d_o,
+    output logic              dm_ac1_valid_o,
+    output logic              dm_ac1_advance_o,
+    output logic              dm_ac2_advance_o,
+    output logic              dm_r_advance_o,
+    output logic              dm_flush_o,
+    input  logic              dm_ac1_hold_i,
+    input  dm_rdata_t         dm_rdata_b_i,
+    input  dm_rdata_t         dm_rdata_c_i,
+    input  dm_rdata_t         dm_rdata_d_i,
+    output dm_write_t         dm_wr_e_o,
+    output dm_write_t         dm_wr_f_o,
+    input  logic              dm_w_hold_i,
+    // registers of the other units
+    output mmr_req_t          mmr_req_o,
+    input  mmr_rsp_t          mmr_rsp_i,
+    // interrupt request
+    input  logic              irq_valid_i,
+    input  logic        [7:0] irq_slot_i,
+    input  logic        [2:0] irq_level_i,
+    output logic              irq_ack_o,
+    output logic              core_idle_o,
+    output trace_t            trace_o
+);
+
+  // ---------------------------------------------------------------------------
+  // HELPERS
+  // ---------------------------------------------------------------------------
+  // Helpers look at a few fields of whole memops and read data.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic in_mmr(input daddr_t addr);
+    return addr >= MmrBase && addr <= MmrLast;
+  endfunction
+
+  function automatic logic in_ext(input daddr_t addr);
+    return addr >= ExtDataBase;
+  endfunction
+
+  function automatic logic in_dtcm(input daddr_t addr);
+    return 32'(addr) < DTCM_WORDS;
+  endfunction
+
+  // Store into the core window at ssp or vbr
+  function automatic logic guarded_store(input memop_t op);
+    return op.valid && op.addr >= MmrCoreBase && op.addr < MmrCoreBase + 16'h0080 &&
+           (op.addr[6:1] == RegSsp || op.addr[6:1] == RegVbr);
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // STAGE REGISTERS
+  // ---------------------------------------------------------------------------
+  packet_t [NumStages-1:1] pkt_q;
+  side_t [NumStages-1:1] side_q;
+  packet_t [NumStages-1:1] pkt_in;  // what each stage takes when it advances
+  side_t [NumStages-1:1] side_in;
+
+  stage_vec_t hold;
+  stage_vec_t flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pkt_q  <= '0;
+      side_q <= '0;
+    end else begin
+      for (int unsigned stage = 1; stage < NumStages; stage++) begin
+        if (hold[stage]) begin
+          if (flush[stage]) begin
+            pkt_q[stage].valid <= 1'b0;
+          end
+        end else if (hold[stage-1] || flush[stage-1]) begin
+          pkt_q[stage].valid <= 1'b0;
+        end else begin
+          pkt_q[stage]  <= pkt_in[stage];
+          side_q[stage] <= side_in[stage];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FETCH AND QUEUE
+  // ---------------------------------------------------------------------------
+  redirect_t         redirect;
+  alt_fill_t         alt_fill;
+  logic        [1:0] alt_free;
+  logic        [1:0] alt_release;
+  loop_level_t [1:0] loop;
+  logic              loop_load;
+  btb_update_t       btb_update;
+  iq_window_t        window;
+  logic        [3:0] consume;
+  logic              fetch_alt;
+  logic        [1:0] alt_done;
+  pc_t               mpu_addr;
+  logic              mpu_user;
+
+  hii_fetch #(
+      .ItcmBytes (4 * ITCM_WORDS),
+      .BtbEntries(16)
+  ) u_fetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .itcm_req_o    (itcm_req_o),
+      .itcm_gnt_i    (itcm_gnt_i),
+      .itcm_rsp_i    (itcm_rsp_i),
+      .icache_req_o  (icache_req_o),
+      .icache_gnt_i  (icache_gnt_i),
+      .icache_rsp_i  (icache_rsp_i),
+      .fetch_alt_o   (fetch_alt),
+      .mpu_addr_o    (mpu_addr),
+      .mpu_user_o    (mpu_user),
+      .mpu_fetch_ok_i(1'b1),           // MPU not built yet
+      .redirect_i    (redirect),
+      .alt_fill_i    (alt_fill),
+      .alt_free_o    (alt_free),
+      .alt_done_o    (alt_done),
+      .alt_release_i (alt_release),
+      .loop_i        (loop),
+      .loop_load_i   (loop_load),
+      .btb_update_i  (btb_update),
+      .window_o      (window),
+      .consume_i     (consume != '0),
+      .consume_len_i (consume)
+  );
+
+  // ---------------------------------------------------------------------------
+  // D
+  // ---------------------------------------------------------------------------
+  packet_t dec_pkt;
+  logic    dec_btb_taken;
+  logic    dec_btb_wrong;
+  logic    user;
+
+  hii_decode u_decode (
+      .window_i   (window),
+      .user_i     (user),
+      .pkt_o      (dec_pkt),
+      .btb_taken_o(dec_btb_taken),
+      .btb_wrong_o(dec_btb_wrong)
+  );
+
+  logic              d_valid;
+  reg_use_t          d_regs;
+  logic              d_alt_block;
+  logic              d_dispatch;
+  packet_t           d_pkt;
+  side_t             d_side;
+  logic              r_mispredict;
+  packet_t           r_pkt_out;
+  side_t             r_side_out;
+  fault_e            w_fault;
+  logic              w_commit;
+  logic              w_flush;
+  reg_write_t  [6:0] w_ext;
+  reg_write_t  [9:0] w_pfu;
+  flow_state_t       com_state;
+  flow_par_t         com_par_bad;
+  pc_t               vbr;
+  word_t             st1;
+  acc_t        [3:0] acc_r;
+  word_t       [3:0] t_r;
+  word_t             st0_r;
+
+  hii_pfu u_pfu (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fetch_en_i     (fetch_en_i),
+      .boot_addr_i    (boot_addr_i),
+      .window_i       (window),
+      .dec_pkt_i      (dec_pkt),
+      .dec_btb_taken_i(dec_btb_taken),
+      .dec_btb_wrong_i(dec_btb_wrong),
+      .user_o         (user),
+      .d_valid_o      (d_valid),
+      .d_regs_o       (d_regs),
+      .d_alt_block_o  (d_alt_block),
+      .alt_free_i     (alt_free),
+      .alt_release_o  (alt_release),
+      .hold_i         (hold),
+      .d_dispatch_o   (d_dispatch),
+      .d_pkt_o        (d_pkt),
+      .d_side_o       (d_side),
+      .consume_o      (consume),
+      .redirect_o     (redirect),
+      .alt_fill_o     (alt_fill),
+      .btb_update_o   (btb_update),
+      .loop_o         (loop),
+      .loop_load_o    (loop_load),
+      .pkt_i          (pkt_q),
+      .side_i         (side_q),
+      .acc_r_i        (acc_r),
+      .t_r_i          (t_r),
+      .st0_r_i        (st0_r),
+      .r_mispredict_o (r_mispredict),
+      .r_pkt_o        (r_pkt_out),
+      .r_side_o       (r_side_out),
+      .w_fault_i      (w_fault),
+      .w_commit_o     (w_commit),
+      .w_flush_o      (w_flush),
+      .w_ext_i        (w_ext),
+      .w_pfu_o        (w_pfu),
+      .com_state_o    (com_state),
+      .com_par_bad_o  (com_par_bad),
+      .vbr_o          (vbr),
+      .st1_o          (st1),
+      .irq_valid_i    (irq_valid_i),
+      .irq_slot_i     (irq_slot_i),
+      .irq_level_i    (irq_level_i),
+      .irq_ack_o      (irq_ack_o),
+      .core_idle_o    (core_idle_o)
+  );
+
+  always_comb begin
+    pkt_in[StAd] = d_pkt;
+    pkt_in[StAd].valid = d_dispatch;
+    side_in[StAd] = d_side;
+  end
+
+  // ---------------------------------------------------------------------------
+  // AD
+  // ---------------------------------------------------------------------------
+  packet_t                                       ad_pkt;
+  logic                                          ad_mmr;
+  logic                                          ad_advance;
+  word_t                                         t0;
+  word_t                                         t1;
+  reg_write_t [TraceRegWrites-1:0]               w_bus;
+  ad_write_t  [               2:0][AdWrites-1:0] replay;
+  reg_idx_e                                      agu_rd_idx;
+  acc_t                                          agu_rd_val;
+
+  assign ad_advance = pkt_q[StAd].valid && !hold[StAd] && !flush[StAd];
+
+  always_comb begin
+    replay[0] = pkt_q[StW].valid ? pkt_q[StW].ad_wr : '0;
+    replay[1] = pkt_q[StX].valid ? pkt_q[StX].ad_wr : '0;
+    replay[2] = pkt_q[StR].valid ? r_pkt_out.ad_wr : '0;
+  end
+
+  hii_agu #(
+      .DTCM_WORDS(DTCM_WORDS)
+  ) u_agu (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ad_pkt_i    (pkt_q[StAd]),
+      .ad_advance_i(ad_advance),
+      .ad_pkt_o    (ad_pkt),
+      .ad_mmr_o    (ad_mmr),
+      .t0_i        (t0),
+      .t1_i        (t1),
+      .st1_i       (st1),
+      .w_bus_i     (w_bus),
+      .w_commit_i  (w_commit),
+      .flush_i     (w_flush),
+      .mispredict_i(r_mispredict),
+      .replay_i    (replay),
+      .rd_idx_i    (agu_rd_idx),
+      .rd_val_o    (agu_rd_val)
+  );
+
+  // external loads are not served yet and fault, stores there are dropped
+  always_comb begin
+    logic ext_load;
+    pkt_in[StAc1] = ad_pkt;
+    side_in[StAc1] = side_q[StAd];
+    side_in[StAc1].mmr = ad_mmr;
+    ext_load = ad_pkt.rd_b.valid && in_ext(ad_pkt.rd_b.addr) || ad_pkt.rd_c.valid &&
+        in_ext(ad_pkt.rd_c.addr) || ad_pkt.rd_d.valid && in_ext(ad_pkt.rd_d.addr);
+    if (ad_pkt.fault == FaultNone) begin
+      // an entry frame must lie wholly in the DTCM, or the entry falls back to slot 14
+      if (side_q[StAd].entry inside {EntryFault, EntryIrq} && !(in_dtcm(
+              ad_pkt.wr_e.addr
+          ) && in_dtcm(
+              ad_pkt.wr_f.addr | 16'h0001
+          ))) begin
+        pkt_in[StAc1].fault = FaultDataAccess;
+      end else if (ad_pkt.user && (guarded_store(ad_pkt.wr_e) || guarded_store(ad_pkt.wr_f))) begin
+        pkt_in[StAc1].fault = FaultPrivilege;
+      end else if (ext_load) begin
+        pkt_in[StAc1].fault = FaultLoadBus;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AC1 AND AC2
+  // ---------------------------------------------------------------------------
+  logic        ac1_read_ok;
+  logic        ac1_parity_fault;
+  logic        x_parity_fault;
+  logic        ac1_live;
+  logic [31:0] mmr_rdata;
+  logic        mmr_error;
+
+  assign ac1_live = pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone && ac1_read_ok;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic dm_read_t dtcm_read(input memop_t op, input logic live);
+    dm_read_t read;
+    read.valid = live && op.valid && in_dtcm(op.addr);
+    read.addr  = op.addr;
+    read.wide  = op.wide;
+    return read;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign dm_rd_b_o = dtcm_read(pkt_q[StAc1].rd_b, ac1_live);
+  assign dm_rd_c_o = dtcm_read(pkt_q[StAc1].rd_c, ac1_live);
+  assign dm_rd_d_o = dtcm_read(pkt_q[StAc1].rd_d, ac1_live);
+  assign dm_ac1_valid_o = ac1_live;
+  assign dm_ac1_advance_o = !hold[StAc1] && !flush[StAc1];
+  assign dm_ac2_advance_o = !hold[StAc2] && !flush[StAc2];
+  assign dm_r_advance_o = !hold[StR] && !flush[StR];
+  assign dm_flush_o = w_flush || r_mispredict;
+
+  always_comb begin
+    pkt_in[StAc2] = pkt_q[StAc1];
+    if (pkt_q[StAc1].fault == FaultNone && ac1_parity_fault) begin
+      pkt_in[StAc2].fault = FaultParity;
+    end
+    side_in[StAc2] = side_q[StAc1];
+    side_in[StAc2].mmr_data = mmr_rdata;
+    side_in[StAc2].mmr_error = mmr_error;
+    pkt_in[StR] = pkt_q[StAc2];
+    side_in[StR] = side_q[StAc2];
+  end
+
+  // ---------------------------------------------------------------------------
+  // R
+  // ---------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [31:0] operand(input memop_t op, input dm_rdata_t rdata,
+                                          input logic [31:0] window_data);
+    return in_mmr(op.addr) ? window_data : rdata.data;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic uncorrectable(input memop_t op, input dm_rdata_t rdata);
+    return op.valid && in_dtcm(op.addr) && (op.wide ? |rdata.uncorr : rdata.uncorr[0]);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    packet_t pkt;
+    pkt = r_pkt_out;
+    side_in[StX] = r_side_out;
+    side_in[StX].opnd_b = operand(pkt.rd_b, dm_rdata_b_i, side_q[StR].mmr_data);
+    side_in[StX].opnd_c = operand(pkt.rd_c, dm_rdata_c_i, side_q[StR].mmr_data);
+    side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i, side_q[StR].mmr_data);
+    if (pkt.fault == FaultNone && (uncorrectable(
+            pkt.rd_b, dm_rdata_b_i
+        ) || uncorrectable(
+            pkt.rd_c, dm_rdata_c_i
+        ) || uncorrectable(
+            pkt.rd_d, dm_rdata_d_i
+        ))) begin
+      pkt.fault = FaultEcc;
+    end
+    pkt_in[StX] = pkt;
+  end
+
+  // ---------------------------------------------------------------------------
+  // X
+  // ---------------------------------------------------------------------------
+  logic                      x_advance;
+  acc_t       [         1:0] ext_src;
+  acc_t                      st_ext_e;
+  acc_t                      st_ext_f;
+  word_t      [PtrReads-1:0] ptr_val;
+  reg_write_t [         5:0] du_writes;
+  logic       [        31:0] st_data_e;
+  logic       [        31:0] st_data_f;
+  logic                      parity_fault;
+  reg_idx_e                  du_rd_idx;
+  acc_t                      du_rd_val;
+
+  assign x_advance = pkt_q[StX].valid && !hold[StX] && !flush[StX];
+
+  for (genvar index = 0; index < PtrReads; index++) begin : gen_ptr_val
+    assign ptr_val[index] = pkt_q[StX].ptr_rd[index].value;
+  end
+
+  hii_du u_du (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .x_pkt_i         (pkt_q[StX]),
+      .x_advance_i     (x_advance),
+      .opnd_b_i        (side_q[StX].opnd_b),
+      .opnd_c_i        (side_q[StX].opnd_c),
+      .opnd_d_i        (side_q[StX].opnd_d),
+      .st1_i           (st1),
+      .ext_src_i       (ext_src),
+      .st_ext_e_i      (st_ext_e),
+      .st_ext_f_i      (st_ext_f),
+      .frame_i         (side_q[StX].frame),
+      .ptr_val_i       (ptr_val),
+      .w_writes_o      (du_writes),
+      .w_st_data_e_o   (st_data_e),
+      .w_st_data_f_o   (st_data_f),
+      .w_parity_fault_o(parity_fault),
+      .w_commit_i      (w_commit),
+      .w_bus_i         (w_bus),
+      .flush_i         (w_flush),
+      .acc_r_o         (acc_r),
+      .t_r_o           (t_r),
+      .st0_r_o         (st0_r),
+      .t0_o            (t0),
+      .t1_o            (t1),
+      .rd_idx_i        (du_rd_idx),
+      .rd_val_o        (du_rd_val)
+  );
+
+  always_comb begin
+    pkt_in[StW] = pkt_q[StX];
+    if (pkt_q[StX].fault == FaultNone && x_parity_fault) begin
+      pkt_in[StW].fault = FaultParity;
+    end
+    side_in[StW] = side_q[StX];
+  end
+
+  // ---------------------------------------------------------------------------
+  // W
+  // ---------------------------------------------------------------------------
+  logic w_leave;
+  logic w_store;
+
+  assign w_leave = pkt_q[StW].valid && !hold[StW];
+  assign w_store = pkt_q[StW].valid && w_fault == FaultNone && pkt_q[StW].flow.kind != FlowTrap;
+  assign w_fault = pkt_q[StW].fault != FaultNone ? pkt_q[StW].fault :
+                   parity_fault ? FaultParity : FaultNone;
+
+  hii_core_regs #(
+      .DTCM_WORDS(DTCM_WORDS)
+  ) u_regs (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .agu_rd_idx_o(agu_rd_idx),
+      .agu_rd_val_i(agu_rd_val),
+      .du_rd_idx_o(du_rd_idx),
+      .du_rd_val_i(du_rd_val),
+      .com_state_i(com_state),
+      .com_par_bad_i(com_par_bad),
+      .x_parity_fault_o(x_parity_fault),
+      .ac1_parity_fault_o(ac1_parity_fault),
+      .vbr_i(vbr),
+      .x_pkt_i(pkt_q[StX]),
+      .ext_src_o(ext_src),
+      .st_ext_e_o(st_ext_e),
+      .st_ext_f_o(st_ext_f),
+      .ac1_pkt_i(pkt_q[StAc1]),
+      .ac1_advance_i(dm_ac1_advance_o && pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone),
+      .mmr_rdata_o(mmr_rdata),
+      .mmr_error_o(mmr_error),
+      .mmr_req_o(mmr_req_o),
+      .mmr_rsp_i(mmr_rsp_i),
+      .w_pkt_i(pkt_q[StW]),
+      .w_side_i(side_q[StW]),
+      .w_leave_i(w_leave),
+      .w_commit_i(w_commit),
+      .w_store_i(w_store),
+      .w_fault_i(w_fault),
+      .du_writes_i(du_writes),
+      .st_data_e_i(st_data_e),
+      .st_data_f_i(st_data_f),
+      .w_ext_o(w_ext),
+      .w_pfu_i(w_pfu),
+      .w_bus_o(w_bus),
+      .dm_wr_e_o(dm_wr_e_o),
+      .dm_wr_f_o(dm_wr_f_o),
+      .trace_o(trace_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // INTERLOCKS
+  // ---------------------------------------------------------------------------
+  logic [NumStages-1:1] stage_mmr;
+
+  always_comb begin
+    for (int unsigned stage = 1; stage < NumStages; stage++) begin
+      stage_mmr[stage] = side_q[stage].mmr;
+    end
+    stage_mmr[StAd] = ad_mmr;
+  end
+
+  hii_hazard u_hazard (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .d_valid_i     (d_valid),
+      .d_regs_i      (d_regs),
+      .d_alt_block_i (d_alt_block),
+      .pkt_i         (pkt_q),
+      .mmr_i         (stage_mmr),
+      .dm_ac1_hold_i (dm_ac1_hold_i),
+      .dm_w_hold_i   (dm_w_hold_i),
+      .w_flush_i     (w_flush),
+      .r_mispredict_i(r_mispredict),
+      .w_commit_i    (w_commit),
+      .ac1_read_ok_o (ac1_read_ok),
+      .hold_o        (hold),
+      .flush_o       (flush)
+  );
+
+  // ---------------------------------------------------------------------------
+  // UNUSED
+  // ---------------------------------------------------------------------------
+  logic unused_signals;
+
+  assign unused_signals = ^{fetch_alt, alt_done, mpu_addr, mpu_user};
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HII_ASSERT(TraceOnePerCycle_A, !trace_o.valid || $past(w_leave), clk_i, rst_ni)
+  `HII_ASSERT(NoStoreFromFault_A, !(dm_wr_e_o.valid || dm_wr_f_o.valid) || w_store, clk_i, rst_ni)
+  `HII_ASSERT(FaultedPacketSilent_A, w_fault == FaultNone || !(|w_bus), clk_i, rst_ni)
+  `HII_ASSERT_KNOWN(TraceValidKnown_A, trace_o.valid, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,533 @@
+// Core register window, X-stage read mux, W broadcast bus and retirement trace.
+`include "hii_assert.svh"
+
+module hii_core_regs
+  import hii_pkg::*;
+  import hii_core_pkg::*;
+#(
+    parameter int unsigned DTCM_WORDS = 32768
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // committed register files
+    output reg_idx_e agu_rd_idx_o,
+    input acc_t agu_rd_val_i,
+    output reg_idx_e du_rd_idx_o,
+    input acc_t du_rd_val_i,
+    input flow_state_t com_state_i,
+    input flow_par_t com_par_bad_i,  // committed flow registers failing parity
+    output logic x_parity_fault_o,  // an X source failed its parity check
+    output logic ac1_parity_fault_o,  // the window read failed its parity check
+    input pc_t vbr_i,
+    // only the register fields of the packets are read here
+    // verilator lint_off UNUSEDSIGNAL
+    // X: sources outside the DU
+    input packet_t x_pkt_i,
+    output acc_t [1:0] ext_src_o,
+    output acc_t st_ext_e_o,
+    output acc_t st_ext_f_o,
+    // AC1: register window reads
+    input packet_t ac1_pkt_i,
+    input logic ac1_advance_i,
+    output logic [31:0] mmr_rdata_o,
+    output logic mmr_error_o,
+    output mmr_req_t mmr_req_o,
+    input mmr_rsp_t mmr_rsp_i,
+    // W
+    input packet_t w_pkt_i,
+    input side_t w_side_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic w_leave_i,
+    input logic w_commit_i,
+    input logic w_store_i,  // clean packet in W, held or not
+    input fault_e w_fault_i,
+    input reg_write_t [5:0] du_writes_i,
+    input logic [31:0] st_data_e_i,
+    input logic [31:0] st_data_f_i,
+    output reg_write_t [6:0] w_ext_o,
+    input reg_write_t [9:0] w_pfu_i,
+    output reg_write_t [TraceRegWrites-1:0] w_bus_o,
+    output dm_write_t dm_wr_e_o,
+    output dm_write_t dm_wr_f_o,
+    output trace_t trace_o
+);
+
+  localparam daddr_t CoreWindowLast = MmrCoreBase + 16'h007F;
+
+  // ---------------------------------------------------------------------------
+  // REGISTER CLASSES
+  // ---------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic reg_exists(input logic [5:0] idx);
+    return idx <= 6'h2A || (idx >= 6'h30 && idx <= 6'h38);
+  endfunction
+
+  function automatic logic is_du_reg(input logic [5:0] idx);
+    return idx <= RegT3 || idx == RegTrn0 || idx == RegTrn1 || idx == RegSt0;
+  endfunction
+
+  function automatic logic is_agu_reg(input logic [5:0] idx);
+    return (idx >= RegR0 && idx <= RegSsp) || idx == RegSt2 || (idx >= RegBk0 && idx <= RegBkc) ||
+           (idx >= RegBsa0 && idx <= RegBsac);
+  endfunction
+
+  function automatic logic is_ptr(input logic [5:0] idx);
+    return idx >= RegR0 && idx <= RegSsp;
+  endfunction
+
+  // Bits of a register that hold state
+  function automatic acc_t reg_mask(input logic [5:0] idx);
+    unique case (idx)
+      RegA0, RegA1, RegA2, RegA3: return '1;
+      RegSt0: return acc_t'(St0WriteMask);
+      RegSt1: return acc_t'(St1WriteMask);
+      RegSt2: return acc_t'(St2WriteMask);
+      RegVbr: return acc_t'(24'hFF_FFF8);
+      RegReta, RegRsa0, RegRea0, RegRsa1, RegRea1: return acc_t'(24'hFF_FFFF);
+      RegRptc: return acc_t'(8'hFF);
+      default: return reg_exists(idx) ? acc_t'(16'hFFFF) : '0;
+    endcase
+  endfunction
+
+  // Committed value of a flow register
+  function automatic acc_t flow_value(input logic [5:0] idx, input flow_state_t state,
+                                      input pc_t vbr);
+    unique case (idx)
+      RegSt1:  return acc_t'(state.st1);
+      RegReta: return acc_t'(state.reta);
+      RegCfct: return acc_t'(state.cfct);
+      RegBrc0: return acc_t'(state.level[0].brc);
+      RegBrc1: return acc_t'(state.level[1].brc);
+      RegRsa0: return acc_t'(state.level[0].rsa);
+      RegRea0: return acc_t'(state.level[0].rea);
+      RegRsa1: return acc_t'(state.level[1].rsa);
+      RegRea1: return acc_t'(state.level[1].rea);
+      RegVbr:  return acc_t'(vbr);
+      RegRptc: return acc_t'(state.rptc);
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic reg_idx_e ptr_reg(input logic [3:0] ptr);
+    if (ptr == PtrIdxC) begin
+      return RegC;
+    end else if (ptr == PtrIdxSp) begin
+      return RegSp;
+    end else if (ptr == PtrIdxSsp) begin
+      return RegSsp;
+    end
+    return reg_idx_e'(RegR0 + 6'(ptr[2:0]));
+  endfunction
+
+  function automatic logic in_core_window(input daddr_t addr);
+    return addr >= MmrCoreBase && addr <= CoreWindowLast;
+  endfunction
+
+  function automatic logic in_mmr(input daddr_t addr);
+    return addr >= MmrBase && addr <= MmrLast;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // WINDOW ACCESSES
+  // ---------------------------------------------------------------------------
+  // Window accesses serialize, so while one is in AC1 or W no other packet
+  // uses the read ports.
+  // verilator lint_off UNUSEDSIGNAL
+  memop_t   ac1_op;
+  logic     ac1_window;
+  memop_t   w_op;
+  // verilator lint_on UNUSEDSIGNAL
+  logic     w_window;
+  logic     w_other_mmr;
+  logic     w_other_hi;
+  reg_idx_e ac1_idx;
+  reg_idx_e w_idx;
+
+  always_comb begin
+    ac1_op = '0;
+    if (ac1_pkt_i.rd_c.valid && in_mmr(ac1_pkt_i.rd_c.addr)) begin
+      ac1_op = ac1_pkt_i.rd_c;
+    end else if (ac1_pkt_i.rd_d.valid && in_mmr(ac1_pkt_i.rd_d.addr)) begin
+      ac1_op = ac1_pkt_i.rd_d;
+    end else if (ac1_pkt_i.rd_b.valid && in_mmr(ac1_pkt_i.rd_b.addr)) begin
+      ac1_op = ac1_pkt_i.rd_b;
+    end
+    ac1_window = ac1_pkt_i.valid && ac1_op.valid && in_core_window(ac1_op.addr);
+    ac1_idx = reg_idx_e'(ac1_op.addr[6:1]);
+
+    w_op = '0;
+    w_other_hi = 1'b0;
+    if (w_pkt_i.wr_e.valid && in_mmr(w_pkt_i.wr_e.addr)) begin
+      w_op = w_pkt_i.wr_e;
+    end else if (w_pkt_i.wr_f.valid && in_mmr(w_pkt_i.wr_f.addr)) begin
+      w_op = w_pkt_i.wr_f;
+      w_other_hi = 1'b1;
+    end
+    w_window = w_pkt_i.valid && w_op.valid && in_core_window(w_op.addr);
+    w_other_mmr = w_pkt_i.valid && w_op.valid && !in_core_window(w_op.addr);
+    w_idx = reg_idx_e'(w_op.addr[6:1]);
+  end
+
+  // Copy of the committed circular registers and st2 for X-stage sources. A
+  // packet can name two of them while the AGU has one read port, which serves
+  // the register window.
+  localparam int unsigned NumCirc = 9;
+
+  word_t [NumCirc-1:0] bk_q;
+  word_t [NumCirc-1:0] bsa_q;
+  word_t               st2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bk_q  <= '0;
+      bsa_q <= '0;
+      st2_q <= '0;
+    end else if (w_commit_i) begin
+      for (int unsigned index = 0; index < TraceRegWrites; index++) begin
+        if (w_bus_o[index].valid) begin
+          if (w_bus_o[index].idx >= RegBk0 && w_bus_o[index].idx <= RegBkc) begin
+            bk_q[4'(w_bus_o[index].idx-RegBk0)] <= w_bus_o[index].value[WordWidth-1:0];
+          end else if (w_bus_o[index].idx >= RegBsa0 && w_bus_o[index].idx <= RegBsac) begin
+            bsa_q[4'(w_bus_o[index].idx-RegBsa0)] <= w_bus_o[index].value[WordWidth-1:0];
+          end else if (w_bus_o[index].idx == RegSt2) begin
+            st2_q <= w_bus_o[index].value[WordWidth-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  function automatic acc_t circ_value(input reg_idx_e idx, input word_t [NumCirc-1:0] bk,
+                                      input word_t [NumCirc-1:0] bsa, input word_t st2);
+    if (idx >= RegBk0 && idx <= RegBkc) begin
+      return acc_t'(bk[4'(idx-RegBk0)]);
+    end else if (idx >= RegBsa0 && idx <= RegBsac) begin
+      return acc_t'(bsa[4'(idx-RegBsa0)]);
+    end else if (idx == RegSt2) begin
+      return acc_t'(st2);
+    end
+    return '0;
+  endfunction
+
+  assign agu_rd_idx_o = w_window ? w_idx : ac1_idx;
+  assign du_rd_idx_o  = w_window ? w_idx : ac1_idx;
+
+  function automatic acc_t window_value(input reg_idx_e idx, input acc_t du_value,
+                                        input acc_t agu_value, input flow_state_t state,
+                                        input pc_t vbr);
+    if (!reg_exists(idx)) begin
+      return '0;
+    end else if (is_du_reg(idx)) begin
+      return du_value;
+    end else if (is_agu_reg(idx)) begin
+      return agu_value;
+    end
+    return flow_value(idx, state, vbr);
+  endfunction
+
+  // AC1 read: a pair reads both halves of one register
+  // a window read returns 32 bits at most
+  // verilator lint_off UNUSEDSIGNAL
+  acc_t ac1_value;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    ac1_value   = window_value(ac1_idx, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i);
+    mmr_rdata_o = '0;
+    mmr_error_o = 1'b0;
+    if (ac1_window) begin
+      if (ac1_op.wide) begin
+        mmr_rdata_o = ac1_value[31:0];
+      end else begin
+        mmr_rdata_o = {16'h0000, ac1_op.addr[0] ? ac1_value[31:16] : ac1_value[15:0]};
+      end
+    end else if (ac1_pkt_i.valid && ac1_op.valid) begin
+      mmr_rdata_o = {16'h0000, mmr_rsp_i.rdata};
+      mmr_error_o = mmr_rsp_i.error;
+    end
+  end
+
+  // requests to the other units' registers
+  always_comb begin
+    mmr_req_o = '0;
+    if (w_other_mmr && w_commit_i) begin
+      mmr_req_o.valid = 1'b1;
+      mmr_req_o.write = 1'b1;
+      mmr_req_o.addr  = w_op.addr;
+      mmr_req_o.wdata = w_other_hi ? st_data_f_i[15:0] : st_data_e_i[15:0];
+      mmr_req_o.user  = w_pkt_i.user;
+    end else if (ac1_pkt_i.valid && ac1_op.valid && !ac1_window && ac1_advance_i) begin
+      mmr_req_o.valid = 1'b1;
+      mmr_req_o.write = 1'b0;
+      mmr_req_o.addr  = ac1_op.addr;
+      mmr_req_o.user  = ac1_pkt_i.user;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // X SOURCES
+  // ---------------------------------------------------------------------------
+  function automatic acc_t bypass(input reg_idx_e idx, input acc_t value,
+                                  input reg_write_t [TraceRegWrites-1:0] bus);
+    acc_t result;
+    result = value;
+    for (int unsigned index = 0; index < TraceRegWrites; index++) begin
+      if (bus[index].valid && bus[index].idx == idx) begin
+        result = bus[index].value;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic acc_t x_value(input reg_idx_e idx, input acc_t circ, input flow_state_t state,
+                                   input pc_t vbr, input reg_write_t [TraceRegWrites-1:0] bus);
+    acc_t value;
+    if (is_agu_reg(idx)) begin
+      value = circ;
+    end else begin
+      value = flow_value(idx, state, vbr);
+    end
+    return bypass(idx, value, bus);
+  endfunction
+
+  for (genvar index = 0; index < 2; index++) begin : gen_ext_src
+    assign ext_src_o[index] = x_value(
+        x_pkt_i.mov[index].src,
+        circ_value(
+            x_pkt_i.mov[index].src, bk_q, bsa_q, st2_q
+        ),
+        com_state_i,
+        vbr_i,
+        w_bus_o
+    );
+  end
+
+  assign st_ext_e_o = x_value(
+      x_pkt_i.st_e.src,
+      circ_value(
+          x_pkt_i.st_e.src, bk_q, bsa_q, st2_q
+      ),
+      com_state_i,
+      vbr_i,
+      w_bus_o
+  );
+  assign st_ext_f_o = x_value(
+      x_pkt_i.st_f.src,
+      circ_value(
+          x_pkt_i.st_f.src, bk_q, bsa_q, st2_q
+      ),
+      com_state_i,
+      vbr_i,
+      w_bus_o
+  );
+
+  // Parity of the committed flow registers, checked where X and the window
+  // read them
+  flow_par_t x_fields;
+
+  always_comb begin
+    x_fields = '0;
+    for (int unsigned index = 0; index < 2; index++) begin
+      if (x_pkt_i.mov[index].valid && x_pkt_i.mov[index].src_sel == SrcReg) begin
+        x_fields |= flow_field(x_pkt_i.mov[index].src);
+      end
+    end
+    if (x_pkt_i.st_e.sel == StReg) begin
+      x_fields |= flow_field(x_pkt_i.st_e.src);
+    end
+    if (x_pkt_i.st_f.sel == StReg) begin
+      x_fields |= flow_field(x_pkt_i.st_f.src);
+    end
+  end
+
+  assign x_parity_fault_o   = |(x_fields & com_par_bad_i);
+  assign ac1_parity_fault_o = ac1_window && |(flow_field(ac1_idx) & com_par_bad_i);
+
+  // ---------------------------------------------------------------------------
+  // W: REGISTER WRITES
+  // ---------------------------------------------------------------------------
+  function automatic reg_write_t normalize(input reg_write_t write, input logic user,
+                                           input word_t st1);
+    reg_write_t result;
+    result = write;
+    result.value = write.value & reg_mask(write.idx);
+    if (write.idx == RegSt1 && user) begin
+      result.value[St1Intm] = st1[St1Intm];
+      result.value[St1Um]   = st1[St1Um];
+    end
+    result.valid = write.valid && reg_exists(write.idx) && write.idx != RegRptc;
+    return result;
+  endfunction
+
+  acc_t w_value;
+
+  assign w_value = window_value(w_idx, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i);
+
+  always_comb begin
+    reg_write_t window_write;
+    for (int unsigned index = 0; index < 6; index++) begin
+      w_ext_o[index] = '0;
+      if (w_commit_i) begin
+        w_ext_o[index] = normalize(du_writes_i[index], w_pkt_i.user, com_state_i.st1);
+      end
+    end
+
+    // a store into the core window writes one half, or both for a pair
+    window_write.valid = w_commit_i && w_window;
+    window_write.idx   = w_idx;
+    window_write.value = w_value;
+    if (w_op.wide) begin
+      window_write.value[31:0] = w_other_hi ? st_data_f_i : st_data_e_i;
+    end else if (w_op.addr[0]) begin
+      window_write.value[31:16] = w_other_hi ? st_data_f_i[15:0] : st_data_e_i[15:0];
+    end else begin
+      window_write.value[15:0] = w_other_hi ? st_data_f_i[15:0] : st_data_e_i[15:0];
+    end
+    w_ext_o[6] = normalize(window_write, w_pkt_i.user, com_state_i.st1);
+
+    // the slot 14 entry puts ssp back at the top of the DTCM
+    if (w_commit_i && w_side_i.entry == EntryFallback) begin
+      w_ext_o[6].valid = 1'b1;
+      w_ext_o[6].idx   = RegSsp;
+      w_ext_o[6].value = acc_t'(DTCM_WORDS);
+    end
+  end
+
+  // Broadcast bus: every write packed into the lowest free entries
+  localparam int unsigned NumCand = 7 + AdWrites + 10;
+
+  reg_write_t  [NumCand-1:0] cand;
+  int unsigned               cand_count;
+
+  always_comb begin
+    for (int unsigned index = 0; index < 7; index++) begin
+      cand[index] = w_ext_o[index];
+    end
+    for (int unsigned index = 0; index < AdWrites; index++) begin
+      cand[7+index].valid = w_commit_i && w_pkt_i.ad_wr[index].valid;
+      cand[7+index].idx   = ptr_reg(w_pkt_i.ad_wr[index].ptr);
+      cand[7+index].value = acc_t'(w_pkt_i.ad_wr[index].value);
+    end
+    for (int unsigned index = 0; index < 10; index++) begin
+      cand[7+AdWrites+index] = w_pfu_i[index];
+    end
+
+    w_bus_o = '0;
+    cand_count = 0;
+    for (int unsigned index = 0; index < NumCand; index++) begin
+      if (cand[index].valid) begin
+        if (cand_count < TraceRegWrites) begin
+          w_bus_o[cand_count] = cand[index];
+        end
+        cand_count++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // W: STORES
+  // ---------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic dm_write_t dtcm_write(input memop_t op, input logic [31:0] data,
+                                           input logic commit);
+    dm_write_t write;
+    write.valid = commit && op.valid && 32'(op.addr) < DTCM_WORDS;
+    write.addr  = op.addr;
+    write.wide  = op.wide;
+    write.data  = data;
+    return write;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The stores stay presented while the data memory holds W, so they do not
+  // depend on the hold.
+  assign dm_wr_e_o = dtcm_write(w_pkt_i.wr_e, st_data_e_i, w_store_i);
+  assign dm_wr_f_o = dtcm_write(w_pkt_i.wr_f, st_data_f_i, w_store_i);
+
+  // ---------------------------------------------------------------------------
+  // RETIREMENT TRACE
+  // ---------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic traced_store(input memop_t op);
+    return op.valid && (32'(op.addr) < DTCM_WORDS || in_mmr(op.addr));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  trace_t trace_d;
+  trace_t trace_q;
+
+  always_comb begin
+    int unsigned count;
+    count = 0;
+    trace_d = '0;
+    // a failed frame push retires as the slot 14 entry that follows it
+    trace_d.valid = w_leave_i && !(w_side_i.entry != EntryNone && !w_commit_i);
+    trace_d.pc = w_pkt_i.pc;
+    trace_d.len = w_pkt_i.len;
+    trace_d.entry = w_side_i.entry != EntryNone;
+    trace_d.user = w_pkt_i.user;
+    if (!w_commit_i) begin
+      trace_d.fault = w_fault_i != FaultNone ? w_fault_i :
+                      w_pkt_i.flow.kind == FlowTrap ? FaultTrap : FaultNone;
+    end
+    if (w_commit_i) begin
+      trace_d.regs = w_bus_o;
+      count = 0;
+      if (traced_store(w_pkt_i.wr_e)) begin
+        trace_d.mems[count] = '{
+            valid: 1'b1,
+            addr: w_pkt_i.wr_e.addr & (w_pkt_i.wr_e.wide ? 16'hFFFE : 16'hFFFF),
+            data: st_data_e_i[15:0]
+        };
+        count++;
+        if (w_pkt_i.wr_e.wide) begin
+          trace_d.mems[count] = '{
+              valid: 1'b1,
+              addr: w_pkt_i.wr_e.addr | 16'h0001,
+              data: st_data_e_i[31:16]
+          };
+          count++;
+        end
+      end
+      if (traced_store(w_pkt_i.wr_f)) begin
+        trace_d.mems[count] = '{
+            valid: 1'b1,
+            addr: w_pkt_i.wr_f.addr & (w_pkt_i.wr_f.wide ? 16'hFFFE : 16'hFFFF),
+            data: st_data_f_i[15:0]
+        };
+        count++;
+        if (w_pkt_i.wr_f.wide) begin
+          trace_d.mems[count] = '{
+              valid: 1'b1,
+              addr: w_pkt_i.wr_f.addr | 16'h0001,
+              data: st_data_f_i[31:16]
+          };
+          count++;
+        end
+      end
+    end
+  end
+
+  // The trace leaves through a register, so it adds no path from the W-stage
+  // hold to the port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trace_q <= '0;
+    end else begin
+      trace_q <= trace_d;
+    end
+  end
+
+  assign trace_o = trace_q;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HII_ASSERT(BusFits_A, cand_count <= TraceRegWrites, clk_i, rst_ni)
+  `HII_ASSERT(WindowAlone_A, !(w_window && ac1_window), clk_i, rst_ni)
+  `HII_ASSERT(NoWriteUnlessCommit_A, w_commit_i || !(|w_bus_o), clk_i, rst_ni)
+  `HII_ASSERT(StoreOnlyClean_A, w_store_i || !(dm_wr_e_o.valid || dm_wr_f_o.valid), clk_i, rst_ni)
+
+endmodule

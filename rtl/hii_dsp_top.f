@@ -1,0 +1,32 @@
++incdir+.
+hii_pkg.sv
+-F prim.f
+hii_arith_pkg.sv
+hii_decode_pkg.sv
+hii_core_pkg.sv
+hii_ecc_queue.sv
+hii_dmem_arb.sv
+hii_dmem_port.sv
+hii_dmem_wb.sv
+hii_dmem_scrub.sv
+hii_dmem.sv
+hii_itcm_scrub.sv
+hii_itcm.sv
+hii_btb.sv
+hii_iq.sv
+hii_fetch.sv
+hii_decode_flow.sv
+hii_decode_insn.sv
+hii_decode.sv
+hii_agu.sv
+hii_du_regs.sv
+hii_du_mac.sv
+hii_du_alu.sv
+hii_du_shift.sv
+hii_du.sv
+hii_hazard.sv
+hii_pfu_dispatch.sv
+hii_pfu.sv
+hii_core_regs.sv
+hii_core.sv
+hii_dsp_top.sv

@@ -1,0 +1,330 @@
+// Hiiumaa-DSP core complex: core, tightly coupled memories and the system ports.
+`include "hii_assert.svh"
+
+module hii_dsp_top
+  import hii_pkg::*;
+#(
+    parameter int unsigned ITCM_KB    = 32,
+    parameter int unsigned DTCM_KB    = 64,
+    parameter int unsigned DTCM_BANKS = 16,
+    parameter int unsigned ICACHE_KB  = 8,
+    parameter int unsigned IRQ_LINES  = 32
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   fetch_en_i,
+    input  pc_t                    boot_addr_i,
+    input  logic                   test_en_i,
+    input  logic   [IRQ_LINES-1:0] irq_i,
+    // AXI4 master
+    output logic   [          3:0] m_axi_awid_o,
+    output logic   [         31:0] m_axi_awaddr_o,
+    output logic   [          7:0] m_axi_awlen_o,
+    output logic   [          2:0] m_axi_awsize_o,
+    output logic   [          1:0] m_axi_awburst_o,
+    output logic   [          3:0] m_axi_awcache_o,
+    output logic   [          2:0] m_axi_awprot_o,
+    output logic                   m_axi_awvalid_o,
+    input  logic                   m_axi_awready_i,
+    output logic   [         63:0] m_axi_wdata_o,
+    output logic   [          7:0] m_axi_wstrb_o,
+    output logic                   m_axi_wlast_o,
+    output logic                   m_axi_wvalid_o,
+    input  logic                   m_axi_wready_i,
+    input  logic   [          3:0] m_axi_bid_i,
+    input  logic   [          1:0] m_axi_bresp_i,
+    input  logic                   m_axi_bvalid_i,
+    output logic                   m_axi_bready_o,
+    output logic   [          3:0] m_axi_arid_o,
+    output logic   [         31:0] m_axi_araddr_o,
+    output logic   [          7:0] m_axi_arlen_o,
+    output logic   [          2:0] m_axi_arsize_o,
+    output logic   [          1:0] m_axi_arburst_o,
+    output logic   [          3:0] m_axi_arcache_o,
+    output logic   [          2:0] m_axi_arprot_o,
+    output logic                   m_axi_arvalid_o,
+    input  logic                   m_axi_arready_i,
+    input  logic   [          3:0] m_axi_rid_i,
+    input  logic   [         63:0] m_axi_rdata_i,
+    input  logic   [          1:0] m_axi_rresp_i,
+    input  logic                   m_axi_rlast_i,
+    input  logic                   m_axi_rvalid_i,
+    output logic                   m_axi_rready_o,
+    // AXI4 slave
+    input  logic   [          3:0] s_axi_awid_i,
+    input  logic   [         31:0] s_axi_awaddr_i,
+    input  logic   [          7:0] s_axi_awlen_i,
+    input  logic   [          2:0] s_axi_awsize_i,
+    input  logic   [          1:0] s_axi_awburst_i,
+    input  logic   [          3:0] s_axi_awcache_i,
+    input  logic   [          2:0] s_axi_awprot_i,
+    input  logic                   s_axi_awvalid_i,
+    output logic                   s_axi_awready_o,
+    input  logic   [         31:0] s_axi_wdata_i,
+    input  logic   [          3:0] s_axi_wstrb_i,
+    input  logic                   s_axi_wlast_i,
+    input  logic                   s_axi_wvalid_i,
+    output logic                   s_axi_wready_o,
+    output logic   [          3:0] s_axi_bid_o,
+    output logic   [          1:0] s_axi_bresp_o,
+    output logic                   s_axi_bvalid_o,
+    input  logic                   s_axi_bready_i,
+    input  logic   [          3:0] s_axi_arid_i,
+    input  logic   [         31:0] s_axi_araddr_i,
+    input  logic   [          7:0] s_axi_arlen_i,
+    input  logic   [          2:0] s_axi_arsize_i,
+    input  logic   [          1:0] s_axi_arburst_i,
+    input  logic   [          3:0] s_axi_arcache_i,
+    input  logic   [          2:0] s_axi_arprot_i,
+    input  logic                   s_axi_arvalid_i,
+    output logic                   s_axi_arready_o,
+    output logic   [          3:0] s_axi_rid_o,
+    output logic   [         31:0] s_axi_rdata_o,
+    output logic   [          1:0] s_axi_rresp_o,
+    output logic                   s_axi_rlast_o,
+    output logic                   s_axi_rvalid_o,
+    input  logic                   s_axi_rready_i,
+    // JTAG
+    input  logic                   tck_i,
+    input  logic                   tms_i,
+    input  logic                   tdi_i,
+    input  logic                   trst_ni,
+    output logic                   tdo_o,
+    output logic                   tdo_oe_o,
+    // status
+    output logic                   core_idle_o,
+    output logic                   halted_o,
+    output logic                   err_nmi_o,
+    output logic                   reset_req_o,
+    output trace_t                 trace_o
+);
+
+  localparam int unsigned ItcmWords = ITCM_KB * 1024 / 4;
+  localparam int unsigned DtcmWords = DTCM_KB * 512;
+
+  // ---------------------------------------------------------------------------
+  // RESET
+  // ---------------------------------------------------------------------------
+  logic rst_n;
+
+  hii_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CORE
+  // ---------------------------------------------------------------------------
+  ifetch_req_t itcm_req;
+  logic        itcm_gnt;
+  ifetch_rsp_t itcm_rsp;
+  ifetch_req_t icache_req;
+  ifetch_rsp_t icache_rsp_q;
+  dm_read_t    dm_rd_b;
+  dm_read_t    dm_rd_c;
+  dm_read_t    dm_rd_d;
+  logic        dm_ac1_valid;
+  logic        dm_ac1_advance;
+  logic        dm_ac2_advance;
+  logic        dm_r_advance;
+  logic        dm_flush;
+  logic        dm_ac1_hold;
+  dm_rdata_t   dm_rdata_b;
+  dm_rdata_t   dm_rdata_c;
+  dm_rdata_t   dm_rdata_d;
+  dm_write_t   dm_wr_e;
+  dm_write_t   dm_wr_f;
+  logic        dm_w_hold;
+  mmr_req_t    mmr_req;
+  mmr_rsp_t    mmr_rsp;
+  logic        irq_ack;
+
+  hii_core #(
+      .ITCM_WORDS(ItcmWords),
+      .DTCM_WORDS(DtcmWords)
+  ) u_core (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .fetch_en_i      (fetch_en_i),
+      .boot_addr_i     (boot_addr_i),
+      .itcm_req_o      (itcm_req),
+      .itcm_gnt_i      (itcm_gnt),
+      .itcm_rsp_i      (itcm_rsp),
+      .icache_req_o    (icache_req),
+      .icache_gnt_i    (1'b1),
+      .icache_rsp_i    (icache_rsp_q),
+      .dm_rd_b_o       (dm_rd_b),
+      .dm_rd_c_o       (dm_rd_c),
+      .dm_rd_d_o       (dm_rd_d),
+      .dm_ac1_valid_o  (dm_ac1_valid),
+      .dm_ac1_advance_o(dm_ac1_advance),
+      .dm_ac2_advance_o(dm_ac2_advance),
+      .dm_r_advance_o  (dm_r_advance),
+      .dm_flush_o      (dm_flush),
+      .dm_ac1_hold_i   (dm_ac1_hold),
+      .dm_rdata_b_i    (dm_rdata_b),
+      .dm_rdata_c_i    (dm_rdata_c),
+      .dm_rdata_d_i    (dm_rdata_d),
+      .dm_wr_e_o       (dm_wr_e),
+      .dm_wr_f_o       (dm_wr_f),
+      .dm_w_hold_i     (dm_w_hold),
+      .mmr_req_o       (mmr_req),
+      .mmr_rsp_i       (mmr_rsp),
+      // the interrupt controller will drive these
+      .irq_valid_i     (1'b0),
+      .irq_slot_i      (8'h00),
+      .irq_level_i     (3'd0),
+      .irq_ack_o       (irq_ack),
+      .core_idle_o     (core_idle_o),
+      .trace_o         (trace_o)
+  );
+
+  // The instruction cache is not built yet: every request is granted and
+  // answered one cycle later as a fetch access fault.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      icache_rsp_q <= '0;
+    end else begin
+      icache_rsp_q.valid <= icache_req.valid;
+      icache_rsp_q.data  <= '0;
+      icache_rsp_q.err   <= FetchAccess;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MEMORIES
+  // ---------------------------------------------------------------------------
+  logic       itcm_scrub_en;
+  logic       itcm_ext_ready;
+  tcm_rsp_t   itcm_ext_rsp;
+  err_event_t itcm_err;
+  logic       dmem_ext_ready;
+  tcm_rsp_t   dmem_ext_rsp;
+  err_event_t dmem_err;
+
+  hii_itcm #(
+      .ITCM_WORDS(ItcmWords)
+  ) u_itcm (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .fetch_req_i(itcm_req),
+      .fetch_gnt_o(itcm_gnt),
+      .fetch_rsp_o(itcm_rsp),
+      // the system slave and debug unit will drive this port
+      .ext_req_i  ('0),
+      .ext_ready_o(itcm_ext_ready),
+      .ext_rsp_o  (itcm_ext_rsp),
+      .scrub_en_i (itcm_scrub_en),
+      .err_event_o(itcm_err)
+  );
+
+  hii_dmem #(
+      .DTCM_WORDS(DtcmWords),
+      .BANKS     (DTCM_BANKS)
+  ) u_dmem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .rd_b_i         (dm_rd_b),
+      .rd_c_i         (dm_rd_c),
+      .rd_d_i         (dm_rd_d),
+      .ac1_valid_i    (dm_ac1_valid),
+      .ac1_advance_i  (dm_ac1_advance),
+      .ac1_hold_o     (dm_ac1_hold),
+      .ac2_advance_i  (dm_ac2_advance),
+      .r_advance_i    (dm_r_advance),
+      .flush_i        (dm_flush),
+      .rdata_b_o      (dm_rdata_b),
+      .rdata_c_o      (dm_rdata_c),
+      .rdata_d_o      (dm_rdata_d),
+      .wr_e_i         (dm_wr_e),
+      .wr_f_i         (dm_wr_f),
+      .w_hold_o       (dm_w_hold),
+      // the system slave and debug unit will drive this port
+      .ext_req_i      ('0),
+      .ext_ready_o    (dmem_ext_ready),
+      .ext_rsp_o      (dmem_ext_rsp),
+      .mmr_req_i      (mmr_req),
+      .mmr_rsp_o      (mmr_rsp),
+      .itcm_scrub_en_o(itcm_scrub_en),
+      .err_event_o    (dmem_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PORTS OF UNITS NOT BUILT YET
+  // ---------------------------------------------------------------------------
+  // AXI master: driven by hii_axi_master
+  assign m_axi_awid_o    = '0;
+  assign m_axi_awaddr_o  = '0;
+  assign m_axi_awlen_o   = '0;
+  assign m_axi_awsize_o  = '0;
+  assign m_axi_awburst_o = '0;
+  assign m_axi_awcache_o = '0;
+  assign m_axi_awprot_o  = '0;
+  assign m_axi_awvalid_o = 1'b0;
+  assign m_axi_wdata_o   = '0;
+  assign m_axi_wstrb_o   = '0;
+  assign m_axi_wlast_o   = 1'b0;
+  assign m_axi_wvalid_o  = 1'b0;
+  assign m_axi_bready_o  = 1'b0;
+  assign m_axi_arid_o    = '0;
+  assign m_axi_araddr_o  = '0;
+  assign m_axi_arlen_o   = '0;
+  assign m_axi_arsize_o  = '0;
+  assign m_axi_arburst_o = '0;
+  assign m_axi_arcache_o = '0;
+  assign m_axi_arprot_o  = '0;
+  assign m_axi_arvalid_o = 1'b0;
+  assign m_axi_rready_o  = 1'b0;
+
+  // AXI slave: driven by hii_sys_slave
+  assign s_axi_awready_o = 1'b0;
+  assign s_axi_wready_o  = 1'b0;
+  assign s_axi_bid_o     = '0;
+  assign s_axi_bresp_o   = '0;
+  assign s_axi_bvalid_o  = 1'b0;
+  assign s_axi_arready_o = 1'b0;
+  assign s_axi_rid_o     = '0;
+  assign s_axi_rdata_o   = '0;
+  assign s_axi_rresp_o   = '0;
+  assign s_axi_rlast_o   = 1'b0;
+  assign s_axi_rvalid_o  = 1'b0;
+
+  // JTAG: driven by hii_jtag_tap
+  assign tdo_o           = 1'b0;
+  assign tdo_oe_o        = 1'b0;
+
+  // status: halted by hii_dbg, error NMI and reset request by hii_err_unit
+  assign halted_o        = 1'b0;
+  assign err_nmi_o       = 1'b0;
+  assign reset_req_o     = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // UNUSED
+  // ---------------------------------------------------------------------------
+  logic unused_inputs;
+
+  assign unused_inputs = ^{test_en_i, irq_i, m_axi_awready_i, m_axi_wready_i, m_axi_bid_i,
+                           m_axi_bresp_i, m_axi_bvalid_i, m_axi_arready_i, m_axi_rid_i,
+                           m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, m_axi_rvalid_i,
+                           s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i,
+                           s_axi_awburst_i, s_axi_awcache_i, s_axi_awprot_i, s_axi_awvalid_i,
+                           s_axi_wdata_i, s_axi_wstrb_i, s_axi_wlast_i, s_axi_wvalid_i,
+                           s_axi_bready_i, s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i,
+                           s_axi_arsize_i, s_axi_arburst_i, s_axi_arcache_i, s_axi_arprot_i,
+                           s_axi_arvalid_i, s_axi_rready_i, tck_i, tms_i, tdi_i, trst_ni, irq_ack,
+                           icache_req.addr,
+                           itcm_ext_ready, itcm_ext_rsp, itcm_err, dmem_ext_ready, dmem_ext_rsp,
+                           dmem_err};
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HII_ASSERT_INIT(ItcmSizeRange_A, ITCM_KB >= 8 && ITCM_KB <= 64)
+  `HII_ASSERT_INIT(DtcmSizeRange_A, DTCM_KB >= 16 && DTCM_KB <= 64)
+  `HII_ASSERT_INIT(BanksRange_A, DTCM_BANKS >= 8 && DTCM_BANKS <= 16)
+  `HII_ASSERT_INIT(IcacheSizeRange_A, ICACHE_KB >= 4 && ICACHE_KB <= 16)
+  `HII_ASSERT_INIT(IrqLinesRange_A, IRQ_LINES >= 8 && IRQ_LINES <= 64)
+  `HII_ASSERT(ItcmOnlyFetch_A, !icache_rsp_q.valid || icache_rsp_q.err == FetchAccess, clk_i, rst_n)
+
+endmodule

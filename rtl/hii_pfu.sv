@@ -1,0 +1,788 @@
+// Program flow: dispatch, repeats, prediction, branch resolution, entries and returns.
+`include "hii_assert.svh"
+
+module hii_pfu
+  import hii_pkg::*;
+  import hii_core_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        fetch_en_i,
+    input  pc_t                         boot_addr_i,
+    // D: queue head and decode
+    input  iq_window_t                  window_i,
+    input  packet_t                     dec_pkt_i,
+    input  logic                        dec_btb_taken_i,
+    input  logic                        dec_btb_wrong_i,
+    output logic                        user_o,           // speculative mode for decode
+    // D: candidate, interlock and dispatch
+    output logic                        d_valid_o,
+    output reg_use_t                    d_regs_o,
+    output logic                        d_alt_block_o,
+    input  logic        [          1:0] alt_free_i,       // alternate buffers idle in fetch
+    output logic        [          1:0] alt_release_o,    // owner resolved or flushed
+    input  stage_vec_t                  hold_i,
+    output logic                        d_dispatch_o,
+    output packet_t                     d_pkt_o,
+    output side_t                       d_side_o,
+    output logic        [          3:0] consume_o,        // bytes leaving the queue head
+    // fetch control
+    output redirect_t                   redirect_o,
+    output alt_fill_t                   alt_fill_o,
+    output btb_update_t                 btb_update_o,
+    output loop_level_t [          1:0] loop_o,
+    output logic                        loop_load_o,
+    // packets in AD to W
+    input  packet_t     [NumStages-1:1] pkt_i,
+    input  side_t       [NumStages-1:1] side_i,
+    // R: condition operands bypassed from the X/W register
+    input  acc_t        [          3:0] acc_r_i,
+    input  word_t       [          3:0] t_r_i,
+    input  word_t                       st0_r_i,
+    output logic                        r_mispredict_o,
+    output packet_t                     r_pkt_o,          // packet leaving R, as it goes on
+    output side_t                       r_side_o,
+    // W
+    input  fault_e                      w_fault_i,        // packet fault or register parity
+    output logic                        w_commit_o,
+    output logic                        w_flush_o,        // flush everything younger than W
+    input  reg_write_t  [          6:0] w_ext_i,          // normalized DU and window writes
+    output reg_write_t  [          9:0] w_pfu_o,          // flow registers the packet changed
+    output flow_state_t                 com_state_o,      // committed copies
+    output flow_par_t                   com_par_bad_o,    // committed copies failing parity
+    output pc_t                         vbr_o,
+    output word_t                       st1_o,
+    // interrupts and idle
+    input  logic                        irq_valid_i,
+    input  logic        [          7:0] irq_slot_i,
+    input  logic        [          2:0] irq_level_i,
+    output logic                        irq_ack_o,
+    output logic                        core_idle_o
+);
+
+  // ---------------------------------------------------------------------------
+  // HELPERS
+  // ---------------------------------------------------------------------------
+  // Helpers take whole state words and use a part of them.
+  // verilator lint_off UNUSEDSIGNAL
+
+
+  function automatic logic written(input reg_write_t [6:0] writes, input reg_idx_e idx);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned index = 0; index < 7; index++) begin
+      hit |= writes[index].valid && writes[index].idx == idx;
+    end
+    return hit;
+  endfunction
+
+  function automatic reg_write_t change(input reg_idx_e idx, input acc_t after,
+                                        input acc_t previous, input logic skip);
+    reg_write_t write;
+    write.valid = after != previous && !skip;
+    write.idx   = idx;
+    write.value = after;
+    return write;
+  endfunction
+
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  flow_state_t       spec_q;
+  flow_state_t       spec_d;
+  flow_state_t       com_q;
+  flow_state_t       com_d;
+  flow_par_t         spec_par_q;
+  flow_par_t         spec_par_d;
+  flow_par_t         com_par_q;
+  flow_par_t         com_par_d;
+  pc_t               vbr_q;
+  pc_t               vbr_d;
+  pc_t               npc_q;  // address of the packet D dispatches next
+  pc_t               npc_d;
+  logic              npc_known_q;
+  logic              npc_known_d;
+  logic              npc_loop_q;  // npc is a loop-back start address
+  logic              npc_loop_d;
+  redirect_t         redirect_q;
+  redirect_t         redirect_d;
+  btb_update_t       btb_update_q;
+  btb_update_t       btb_update_d;
+  logic              loop_load_q;
+  logic              loop_load_d;
+  logic              idle_q;
+  logic              idle_d;
+  logic        [2:0] irq_level_q;
+  logic              started_q;
+  logic              fill_valid_q;  // alternate fill for the queue head
+  logic              fill_tag_q;
+  pc_t               fill_pc_q;
+
+
+  entry_req_t        entry_q;
+  entry_req_t        entry_d;
+
+  localparam flow_state_t ResetState = '{
+      rpt_active: 1'b0,
+      rptc: '0,
+      level: '0,
+      reta: '0,
+      cfct: '0,
+      st1: St1ResetValue
+  };
+
+  // ---------------------------------------------------------------------------
+  // IN-FLIGHT SUMMARY
+  // ---------------------------------------------------------------------------
+  logic [1:0] alt_busy;
+  logic       irq_in_flight;
+  logic       pipe_empty;
+
+  always_comb begin
+    alt_busy = '0;
+    irq_in_flight = 1'b0;
+    pipe_empty = 1'b1;
+    for (int unsigned stage = 1; stage < NumStages; stage++) begin
+      if (pkt_i[stage].valid) begin
+        pipe_empty = 1'b0;
+        if (side_i[stage].entry == EntryIrq) begin
+          irq_in_flight = 1'b1;
+        end
+        if (stage <= 32'(StR) && side_i[stage].alt) begin
+          alt_busy[side_i[stage].alt_tag] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // W: COMMIT, EXCEPTIONS AND RESTARTS
+  // ---------------------------------------------------------------------------
+  // W looks at the flow fields of its packet only
+  // verilator lint_off UNUSEDSIGNAL
+  packet_t     w_pkt;
+  side_t       w_side;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        w_leave;
+  logic        w_commit;
+  logic        w_except;
+  flow_state_t w_after;  // committed copy after the packet
+  logic        w_restart;  // D and fetch restart from W
+  redirect_t   w_redirect;
+  entry_req_t  w_entry;
+  logic        w_st1_write;
+  logic        w_trap;
+
+  assign w_pkt = pkt_i[StW];
+  assign w_side = side_i[StW];
+  assign w_leave = w_pkt.valid && !hold_i[StW];
+  assign w_trap = w_pkt.flow.kind == FlowTrap && (w_fault_i == FaultNone || w_fault_i == FaultTrap);
+  assign w_commit = w_leave && w_fault_i == FaultNone && w_pkt.flow.kind != FlowTrap;
+  assign w_except = w_leave && !w_commit;
+  assign w_st1_write = written(w_ext_i, RegSt1);
+
+  // The committed copy takes only the D-state bits the packet wrote, because
+  // its snapshot can predate an older packet's W write of the others.
+  function automatic flow_state_t merge(input flow_state_t base, input flow_state_t snapshot,
+                                        input flow_state_t changed);
+    return (base & ~changed) | (snapshot & changed);
+  endfunction
+
+  always_comb begin
+    flow_state_t after;
+    after = merge(com_q, w_side.state, w_side.changed);
+    unique case (w_pkt.flow.kind)
+      FlowRet: begin
+        after.reta = w_side.opnd_c[23:0];
+        after.cfct = w_side.opnd_d[15:0];
+      end
+      FlowReti: begin
+        after = restore_flags(after, after.cfct);
+        after.reta = w_side.opnd_c[23:0];
+        after.cfct = w_side.opnd_d[15:0];
+        after.st1 = w_side.opnd_d[31:16] & St1WriteMask;
+      end
+      default: ;
+    endcase
+    w_after = apply_writes(after, w_ext_i);
+  end
+
+  always_comb begin
+    w_restart = 1'b0;
+    w_redirect = '0;
+    w_entry = '0;
+    if (w_except) begin
+      w_restart = 1'b1;
+      w_entry.valid = 1'b1;
+      if (w_side.entry != EntryNone) begin
+        // the frame push itself failed
+        w_entry.kind   = EntryFallback;
+        w_entry.slot   = 8'(FaultEntry);
+        w_entry.ret_pc = '0;
+      end else if (w_trap) begin
+        w_entry.kind   = EntryFault;
+        w_entry.slot   = 8'(FaultTrap);
+        w_entry.ret_pc = w_side.next_pc;
+      end else begin
+        w_entry.kind   = EntryFault;
+        w_entry.slot   = 8'(w_fault_i);
+        w_entry.ret_pc = w_pkt.pc;
+      end
+      w_redirect.valid  = 1'b1;
+      w_redirect.kind   = RedirFlush;
+      w_redirect.target = vector_of(vbr_q, w_entry.slot);
+      w_redirect.user   = 1'b0;
+    end else if (w_commit) begin
+      if (w_pkt.flow.kind == FlowReti) begin
+        w_restart = 1'b1;
+        w_redirect.valid = 1'b1;
+        w_redirect.kind = RedirFlush;
+        w_redirect.target = w_side.state.reta;
+        w_redirect.user = w_after.st1[St1Um];
+      end else if (w_pkt.flow.kind == FlowIsync) begin
+        w_restart = 1'b1;
+        w_redirect.valid = 1'b1;
+        w_redirect.kind = RedirSync;
+        w_redirect.target = w_side.next_pc;
+        w_redirect.user = w_after.st1[St1Um];
+      end else if (w_st1_write) begin
+        // a mode change refetches under the new mode
+        w_restart = 1'b1;
+        w_redirect.valid = 1'b1;
+        w_redirect.kind = RedirFlush;
+        w_redirect.target = w_side.next_pc;
+        w_redirect.user = w_after.st1[St1Um];
+      end
+    end
+  end
+
+  assign w_commit_o = w_commit;
+  assign w_flush_o  = w_restart;
+
+  // flow registers changed by the packet, unless an X result already names them
+  always_comb begin
+    w_pfu_o = '0;
+    if (w_commit) begin
+      w_pfu_o[0] =
+          change(RegReta, acc_t'(w_after.reta), acc_t'(com_q.reta), written(w_ext_i, RegReta));
+      w_pfu_o[1] =
+          change(RegCfct, acc_t'(w_after.cfct), acc_t'(com_q.cfct), written(w_ext_i, RegCfct));
+      w_pfu_o[2] = change(RegSt1, acc_t'(w_after.st1), acc_t'(com_q.st1), w_st1_write);
+      w_pfu_o[3] = change(RegRptc, acc_t'(w_after.rptc), acc_t'(com_q.rptc), 1'b0);
+      w_pfu_o[4] = change(RegBrc0, acc_t'(w_after.level[0].brc), acc_t'(com_q.level[0].brc),
+                          written(w_ext_i, RegBrc0));
+      w_pfu_o[5] = change(RegBrc1, acc_t'(w_after.level[1].brc), acc_t'(com_q.level[1].brc),
+                          written(w_ext_i, RegBrc1));
+      w_pfu_o[6] = change(RegRsa0, acc_t'(w_after.level[0].rsa), acc_t'(com_q.level[0].rsa),
+                          written(w_ext_i, RegRsa0));
+      w_pfu_o[7] = change(RegRea0, acc_t'(w_after.level[0].rea), acc_t'(com_q.level[0].rea),
+                          written(w_ext_i, RegRea0));
+      w_pfu_o[8] = change(RegRsa1, acc_t'(w_after.level[1].rsa), acc_t'(com_q.level[1].rsa),
+                          written(w_ext_i, RegRsa1));
+      w_pfu_o[9] = change(RegRea1, acc_t'(w_after.level[1].rea), acc_t'(com_q.level[1].rea),
+                          written(w_ext_i, RegRea1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // R: BRANCH RESOLUTION
+  // ---------------------------------------------------------------------------
+  packet_t r_pkt;
+  side_t   r_side;
+  logic    r_cond;
+  logic    r_resolve;
+  logic    r_jump;
+  logic    r_ccall_skip;
+  logic    r_taken;
+  logic    r_mispredict;
+  pc_t     r_target;
+
+  assign r_pkt = pkt_i[StR];
+  assign r_side = side_i[StR];
+  assign r_cond = r_pkt.flow.kind == FlowBcc || r_pkt.flow.kind == FlowCcall;
+  assign r_resolve = r_pkt.valid && r_pkt.fault == FaultNone && r_cond && !hold_i[StR];
+  assign r_jump = r_pkt.valid && r_pkt.fault == FaultNone && !hold_i[StR] &&
+                  (r_pkt.flow.kind == FlowB || r_pkt.flow.kind == FlowCall);
+  assign r_taken = cond_true(r_pkt.flow.cond, acc_r_i, t_r_i, st0_r_i, r_pkt.ptr_rd);
+  assign r_ccall_skip = r_resolve && r_pkt.flow.kind == FlowCcall && !r_taken;
+  assign r_mispredict = r_resolve && (r_taken != r_pkt.flow.pred_taken || r_ccall_skip) &&
+                        !w_restart;
+  assign r_target = r_taken ? r_pkt.flow.target : r_pkt.pc + pc_t'(r_pkt.len);
+
+  // ccall is dispatched as not taken. Taken, it makes the call's D-state
+  // changes here; not taken, its frame stores and sp step are dropped and the
+  // pointer file is rebuilt without them.
+  always_comb begin
+    r_pkt_o  = r_pkt;
+    r_side_o = r_side;
+    if (r_resolve && r_pkt.flow.kind == FlowCcall) begin
+      if (r_taken) begin
+        r_side_o.state = clear_levels(r_side.state);
+        r_side_o.state.reta = r_pkt.pc + pc_t'(r_pkt.len);
+        r_side_o.state.cfct = flags_of(r_side.state);
+        r_side_o.next_pc = r_pkt.flow.target;
+        r_side_o.changed = r_side.changed | (r_side_o.state ^ r_side.state);
+      end else begin
+        r_pkt_o.wr_e.valid = 1'b0;
+        r_pkt_o.wr_f.valid = 1'b0;
+        r_pkt_o.ad_wr = '0;
+        r_pkt_o.st_e.sel = StNone;
+        r_pkt_o.st_f.sel = StNone;
+      end
+    end
+  end
+
+  assign r_mispredict_o = r_mispredict;
+
+  // ---------------------------------------------------------------------------
+  // D: CANDIDATE
+  // ---------------------------------------------------------------------------
+  logic       irq_take;
+  logic       win_valid;
+  logic       win_match;
+  logic       win_ready;
+  logic       cand_entry;
+  // verilator lint_off UNUSEDSIGNAL
+  entry_req_t cand_req;  // valid is implied by cand_entry
+  // verilator lint_on UNUSEDSIGNAL
+  packet_t    cand_pkt;
+  side_t      cand_side;
+  logic       cand_valid;
+  logic       repeat_again;
+  logic       alt_tag;
+  redirect_t  d_redirect;
+  redirect_t  cand_redirect;
+  logic       d_loop_load;
+  logic       d_npc_loop;
+  logic       dispatch;
+
+  assign win_valid = window_i.bytes[0].valid;
+  assign win_match = win_valid && (!npc_known_q || window_i.pc == npc_q);
+  assign win_ready = !idle_q && !redirect_q.valid && win_match && dec_pkt_i.valid;
+
+  assign irq_take = irq_valid_i && !spec_q.st1[St1Intm] && npc_known_q && !entry_q.valid &&
+                    !redirect_q.valid && (!irq_in_flight || irq_level_i > irq_level_q);
+
+  always_comb begin
+    cand_entry = 1'b0;
+    cand_req   = '0;
+    if (entry_q.valid) begin
+      cand_entry = 1'b1;
+      cand_req   = entry_q;
+    end else if (irq_take) begin
+      cand_entry = 1'b1;
+      cand_req.valid = 1'b1;
+      cand_req.kind = EntryIrq;
+      cand_req.slot = irq_slot_i;
+      cand_req.ret_pc = npc_q;
+    end
+  end
+
+  logic [1:0] alt_free;
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < 2; tag++) begin
+      alt_free[tag] = alt_free_i[tag] && !alt_busy[tag] && !(fill_valid_q && fill_tag_q == 1'(tag));
+    end
+  end
+
+  assign alt_tag = !alt_free[0];
+
+  hii_pfu_dispatch u_dispatch (
+      .pc_i           (window_i.pc),
+      .dec_pkt_i      (dec_pkt_i),
+      .dec_btb_taken_i(dec_btb_taken_i),
+      .spec_i         (spec_q),
+      .vbr_i          (vbr_q),
+      .entry_i        (cand_entry),
+      .entry_req_i    (cand_req),
+      .window_ready_i (win_ready),
+      .alt_tag_i      (alt_tag),
+      .valid_o        (cand_valid),
+      .pkt_o          (cand_pkt),
+      .side_o         (cand_side),
+      .repeat_o       (repeat_again),
+      .redirect_o     (cand_redirect),
+      .loop_load_o    (d_loop_load),
+      .npc_loop_o     (d_npc_loop)
+  );
+
+  // Queued bytes that are not from the expected address are refetched. A BTB
+  // mark inside a packet refetches it on the sequential path.
+  always_comb begin
+    d_redirect = cand_redirect;
+    if (!cand_valid && !idle_q && !redirect_q.valid && win_valid && npc_known_q &&
+        window_i.pc != npc_q) begin
+      d_redirect.valid  = 1'b1;
+      d_redirect.kind   = npc_loop_q ? RedirLoop : RedirDecode;
+      d_redirect.target = npc_q;
+      d_redirect.user   = spec_q.st1[St1Um];
+    end else if (!cand_valid && !idle_q && !redirect_q.valid && win_match && dec_btb_wrong_i) begin
+      d_redirect.valid  = 1'b1;
+      d_redirect.kind   = RedirDecode;
+      d_redirect.target = window_i.pc;
+      d_redirect.user   = spec_q.st1[St1Um];
+    end
+  end
+
+  // Parity of the speculative state the packet reads in D: the modes and the
+  // rpt state always, each level's flag and end, its count and start while it
+  // is active, and reta and cfct for calls, returns and entries.
+  flow_par_t spec_par_bad;
+  flow_par_t spec_par_read;
+  packet_t   d_pkt;
+
+  always_comb begin
+    spec_par_bad = flow_parity(spec_q) ^ spec_par_q;
+    spec_par_read = '0;
+    spec_par_read[0] = 1'b1;
+    spec_par_read[3] = 1'b1;
+    for (int unsigned level = 0; level < 2; level++) begin
+      spec_par_read[6+3*level] = 1'b1;
+      spec_par_read[4+3*level] = spec_q.level[level].active;
+      spec_par_read[5+3*level] = spec_q.level[level].active;
+    end
+    if (cand_entry || cand_pkt.flow.kind inside {FlowCall, FlowCcall, FlowRet}) begin
+      spec_par_read[1] = 1'b1;
+      spec_par_read[2] = 1'b1;
+    end
+    d_pkt = cand_pkt;
+    if (cand_pkt.fault == FaultNone && |(spec_par_bad & spec_par_read)) begin
+      d_pkt.fault = FaultParity;
+    end
+  end
+
+  assign d_valid_o = cand_valid;
+  assign d_regs_o  = cand_pkt.regs;
+  // ALTERNATE FILL
+  // A conditional branch at the queue head starts its fill before the
+  // interlocks decide its dispatch, which keeps them off the path to the fetch
+  // port and gets the last word in before the branch reaches R. The buffer
+  // stays with the head while it waits and is released if the head changes.
+  logic            head_branch;
+  logic            fill_own;
+  logic            fill_new;
+  alt_fill_t       alt_fill_d;
+  side_t           d_side;
+  logic            fill_taken;  // the buffer leaves with the dispatched branch
+
+  // The head is recognized from the window bytes alone: bcc and ccall are
+  // four bytes, condition then k16, and never the second of a pair.
+  logic      [6:0] head_opcode;
+  word_t           head_offset;
+  logic            head_backward;
+  pc_t             head_target;
+
+  assign head_opcode = window_i.bytes[0].data[6:0];
+  assign head_offset = {window_i.bytes[3].data, window_i.bytes[2].data};
+  assign head_backward = head_offset[WordWidth-1] && head_opcode == OpBcc;
+  assign head_target = window_i.pc + pc_t'(signed'(head_offset));
+  assign head_branch = !cand_entry && !idle_q && !redirect_q.valid && win_match &&
+                       window_i.bytes[3].valid && !window_i.bytes[0].data[7] &&
+                       (head_opcode == OpBcc || head_opcode == OpCcall);
+  assign fill_own = fill_valid_q && head_branch && window_i.pc == fill_pc_q;
+  assign fill_new = head_branch && !fill_own && |alt_free;
+
+  always_comb begin
+    alt_fill_d = '0;
+    if (fill_new) begin
+      alt_fill_d.valid = 1'b1;
+      alt_fill_d.tag = alt_tag;
+      alt_fill_d.target = head_backward || window_i.bytes[3].btb_taken && head_opcode == OpBcc ?
+          window_i.pc + pc_t'(4) : head_target;
+      alt_fill_d.user = spec_q.st1[St1Um];
+    end
+    d_side = cand_side;
+    if (fill_own) begin
+      d_side.alt_tag = fill_tag_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+      fill_tag_q <= 1'b0;
+      fill_pc_q <= '0;
+    end else if (fill_new && !fill_taken) begin
+      fill_valid_q <= 1'b1;
+      fill_tag_q <= alt_tag;
+      fill_pc_q <= window_i.pc;
+    end else if (!fill_own || fill_taken) begin
+      fill_valid_q <= 1'b0;
+    end
+  end
+
+  // A faulting packet takes no buffer: the fill stays pending and is released
+  // once the head moves on.
+  assign fill_taken = dispatch && !cand_entry && cand_side.alt;
+  assign d_alt_block_o = cand_valid && cand_side.alt && !fill_own && !fill_new;
+  assign dispatch = cand_valid && !hold_i[StD] && !w_restart && !r_mispredict;
+  assign d_dispatch_o = dispatch;
+  assign d_pkt_o = d_pkt;
+  assign d_side_o = d_side;
+  assign consume_o = dispatch && !cand_entry && !repeat_again ? dec_pkt_i.len : 4'd0;
+  assign user_o = spec_q.st1[St1Um];
+
+  // BTB mark on a packet that does not leave the sequential path, or inside one
+  logic       btb_mark_wrong;
+  logic [2:0] btb_mark_len;
+
+  always_comb begin
+    btb_mark_len = '0;
+    for (int index = WindowBytes - 1; index >= 0; index--) begin
+      if (window_i.bytes[index].valid && window_i.bytes[index].btb_taken) begin
+        btb_mark_len = 3'(index + 1);
+      end
+    end
+    btb_mark_wrong = win_match && !idle_q && !redirect_q.valid &&
+                     (dec_btb_wrong_i || dispatch && !cand_entry && dec_btb_taken_i &&
+                      cand_side.next_pc == window_i.pc + pc_t'(cand_pkt.len)) &&
+                     btb_mark_len != '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // NEXT STATE
+  // ---------------------------------------------------------------------------
+  flow_par_t ext_fields;
+
+  always_comb begin
+    ext_fields = '0;
+    for (int unsigned index = 0; index < 7; index++) begin
+      if (w_ext_i[index].valid) begin
+        ext_fields |= flow_field(w_ext_i[index].idx);
+      end
+    end
+  end
+
+  always_comb begin
+    spec_d = spec_q;
+    com_d = com_q;
+    vbr_d = vbr_q;
+    npc_d = npc_q;
+    npc_known_d = npc_known_q;
+    npc_loop_d = npc_loop_q;
+    redirect_d = '0;
+    btb_update_d = '0;
+    loop_load_d = 1'b0;
+    idle_d = idle_q;
+    entry_d = entry_q;
+
+    // W commit: the committed copy follows the packet, and both copies take
+    // the X results and window writes
+    if (w_commit) begin
+      com_d  = w_after;
+      spec_d = apply_writes(spec_q, w_ext_i);
+      if (w_pkt.flow.kind == FlowRet) begin
+        spec_d.reta = w_after.reta;
+        spec_d.cfct = w_after.cfct;
+      end
+      for (int unsigned index = 0; index < 7; index++) begin
+        if (w_ext_i[index].valid && w_ext_i[index].idx == RegVbr) begin
+          vbr_d = {w_ext_i[index].value[PcWidth-1:3], 3'b000};
+        end
+      end
+      if (w_pkt.flow.kind == FlowIdle) begin
+        idle_d = 1'b1;
+      end
+    end
+    if (irq_valid_i) begin
+      idle_d = 1'b0;
+    end
+
+    if (!started_q) begin
+      // first fetch from the boot address
+      if (fetch_en_i) begin
+        npc_d = boot_addr_i;
+        npc_known_d = 1'b1;
+        redirect_d.valid = 1'b1;
+        redirect_d.kind = RedirFlush;
+        redirect_d.target = boot_addr_i;
+        redirect_d.user = 1'b0;
+      end
+    end else if (w_restart) begin
+      // restore from the committed copy and restart D
+      spec_d = com_d;
+      npc_d = w_redirect.target;
+      npc_known_d = 1'b1;
+      npc_loop_d = 1'b0;
+      redirect_d = w_redirect;
+      loop_load_d = 1'b1;
+      entry_d = w_entry;
+    end else if (r_mispredict) begin
+      // keep everything up to the branch: D state from the branch packet
+      spec_d = merge(com_d, r_side_o.state,
+                     r_side_o.changed | (pkt_i[StX].valid ? side_i[StX].changed : '0));
+      npc_d = r_target;
+      npc_known_d = 1'b1;
+      npc_loop_d = 1'b0;
+      redirect_d.valid = 1'b1;
+      redirect_d.kind = RedirMispred;
+      redirect_d.target = r_target;
+      redirect_d.user = r_pkt.user;
+      redirect_d.use_alt = r_side.alt && !r_ccall_skip;
+      redirect_d.alt_tag = r_side.alt_tag;
+      loop_load_d = 1'b1;
+    end else begin
+      if (dispatch) begin
+        spec_d = cand_side.state;
+        if (w_commit) begin
+          spec_d = apply_writes(cand_side.state, w_ext_i);
+        end
+        npc_d = cand_side.next_pc;
+        npc_known_d = 1'b1;
+        npc_loop_d = d_npc_loop;
+        loop_load_d = d_loop_load;
+        if (cand_entry) begin
+          entry_d = '0;
+        end
+      end
+      if (d_redirect.valid && (dispatch || !cand_valid)) begin
+        redirect_d  = d_redirect;
+        loop_load_d = 1'b1;
+      end
+    end
+
+    // parity follows every update, and a restore takes the committed bits
+    com_par_d = next_parity(com_par_q, com_q, com_d, w_commit ? ext_fields : '0);
+    if (w_restart) begin
+      spec_par_d = com_par_d;
+    end else if (r_mispredict) begin
+      spec_par_d = next_parity(com_par_d, com_d, spec_d, '0);
+    end else begin
+      spec_par_d = next_parity(spec_par_q, spec_q, spec_d, w_commit ? ext_fields : '0);
+    end
+
+    // BTB learns every resolved conditional branch
+    if ((r_resolve || r_jump) && !w_restart) begin
+      btb_update_d.valid = 1'b1;
+      btb_update_d.pc = r_pkt.pc;
+      btb_update_d.target = r_pkt.flow.target;
+      btb_update_d.taken = r_taken || r_jump;
+      btb_update_d.len = r_pkt.len[2:0];
+    end else if (btb_mark_wrong && !w_restart && !r_mispredict) begin
+      // weaken a BTB mark where no taken branch ends
+      btb_update_d.valid = 1'b1;
+      btb_update_d.pc = window_i.pc;
+      btb_update_d.target = window_i.pc;
+      btb_update_d.taken = 1'b0;
+      btb_update_d.len = btb_mark_len;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spec_q <= ResetState;
+      com_q <= ResetState;
+      spec_par_q <= flow_parity(ResetState);
+      com_par_q <= flow_parity(ResetState);
+      vbr_q <= '0;
+      npc_q <= '0;
+      npc_known_q <= 1'b0;
+      npc_loop_q <= 1'b0;
+      redirect_q <= '0;
+      btb_update_q <= '0;
+      loop_load_q <= 1'b0;
+      idle_q <= 1'b0;
+      entry_q <= '0;
+      irq_level_q <= '0;
+      started_q <= 1'b0;
+    end else begin
+      started_q <= started_q || fetch_en_i;
+      spec_q <= spec_d;
+      com_q <= com_d;
+      spec_par_q <= spec_par_d;
+      com_par_q <= com_par_d;
+      vbr_q <= vbr_d;
+      npc_q <= npc_d;
+      npc_known_q <= npc_known_d;
+      npc_loop_q <= npc_loop_d;
+      redirect_q <= redirect_d;
+      btb_update_q <= btb_update_d;
+      loop_load_q <= loop_load_d;
+      idle_q <= idle_d;
+      entry_q <= entry_d;
+      if (dispatch && cand_entry && cand_req.kind == EntryIrq) begin
+        irq_level_q <= irq_level_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  assign redirect_o = redirect_q;
+  assign alt_fill_o = alt_fill_d;
+
+  // Release a buffer when its branch resolves as predicted or is flushed. A
+  // mispredict that takes its buffer frees it inside fetch.
+  always_comb begin
+    alt_release_o = '0;
+    if (fill_valid_q && !fill_own) begin
+      alt_release_o[fill_tag_q] = 1'b1;
+    end
+    if (r_pkt.valid && !hold_i[StR] && r_side.alt && !w_restart &&
+        (!r_mispredict || r_ccall_skip)) begin
+      alt_release_o[r_side.alt_tag] = 1'b1;
+    end
+    for (int unsigned stage = 1; stage <= 32'(StR); stage++) begin
+      if (pkt_i[stage].valid && side_i[stage].alt) begin
+        if (w_restart || (r_mispredict && stage < 32'(StR))) begin
+          alt_release_o[side_i[stage].alt_tag] = 1'b1;
+        end
+      end
+    end
+  end
+  assign btb_update_o = btb_update_q;
+  assign loop_load_o = loop_load_q;
+  assign com_state_o = com_q;
+  assign com_par_bad_o = flow_parity(com_q) ^ com_par_q;
+  assign vbr_o = vbr_q;
+  assign st1_o = com_q.st1;
+  assign irq_ack_o = w_commit && w_side.entry == EntryIrq;
+  assign core_idle_o = idle_q && pipe_empty;
+
+  for (genvar level = 0; level < 2; level++) begin : gen_loop
+    assign loop_o[level].active = spec_q.level[level].active;
+    assign loop_o[level].start  = spec_q.level[level].rsa;
+    assign loop_o[level].last   = spec_q.level[level].rea;
+    assign loop_o[level].count  = spec_q.level[level].brc;
+  end
+
+  // ---------------------------------------------------------------------------
+  // UNUSED
+  // ---------------------------------------------------------------------------
+  logic unused_hold;
+
+  assign unused_hold = ^{hold_i[StX], hold_i[StAc2], hold_i[StAc1], hold_i[StAd]};
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HII_ASSERT(DispatchNeedsCandidate_A, !dispatch || cand_valid, clk_i, rst_ni)
+  `HII_ASSERT(NoDispatchOnRedirect_A, !(dispatch && !cand_entry && redirect_q.valid), clk_i, rst_ni)
+  `HII_ASSERT(ConsumeFits_A, consume_o <= 4'(MaxPacketBytes) || cand_pkt.fault != FaultNone, clk_i,
+              rst_ni)
+  `HII_ASSERT(AltFillFree_A, !alt_fill_d.valid || !alt_busy[alt_fill_d.tag], clk_i, rst_ni)
+  `HII_ASSERT(FaultCommitsNothing_A, !(w_commit && w_fault_i != FaultNone), clk_i, rst_ni)
+  `HII_ASSERT(OneRestart_A, !(w_restart && r_mispredict), clk_i, rst_ni)
+  `HII_ASSERT_KNOWN(RedirectKnown_A, redirect_q.valid, clk_i, rst_ni)
+  `HII_ASSERT_KNOWN(DispatchKnown_A, dispatch, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // TESTBENCH HOOKS
+  // ---------------------------------------------------------------------------
+  // Flip the stored parity of a flow register, speculative or committed copy
+  task automatic flip_parity(input reg_idx_e idx, input bit committed);
+    if (committed) begin
+      com_par_q = com_par_q ^ flow_field(idx);
+    end else begin
+      spec_par_q = spec_par_q ^ flow_field(idx);
+    end
+  endtask
+`endif
+
+endmodule
