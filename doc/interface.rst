@@ -48,10 +48,10 @@ reset_req_o        out   1     the watchdog asks for a reset (held until rst_ni)
 trace_o            out         retirement trace (hii_pkg::trace_t)
 ================== ===== ===== ===================================================================
 
-The AXI signals follow the AXI4 names (``m_axi_awvalid``, ``m_axi_awready``, ``m_axi_awid``,
-``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``, ``m_axi_awcache``,
-``m_axi_awprot``, ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_bresp``,
-``m_axi_arlen`` and so on). Lock, QoS, region and user signals are not present.
+The AXI signals follow the AXI4 names with a direction suffix (``m_axi_awvalid_o``,
+``m_axi_awready_i``, ``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_awlen_o``,
+``s_axi_wdata_i``, ``s_axi_bresp_o`` and so on). Lock, QoS, region and user signals are not
+present.
 
 Program map
 -----------
@@ -100,10 +100,12 @@ an access faults through the MPU unless a region allows it.
 Core registers
 ~~~~~~~~~~~~~~
 
-The core register with index i (see ``isa.rst``) is at 0x8000 + 2i, and its bits 23:16 or 39:16
-at 0x8000 + 2i + 1. A write through this window is the same as a ``mov`` to the register. A
-write to the high half of an accumulator writes bits 39:16 as a sign-extended 16-bit value:
-bits 31:16 take the data and bits 39:32 copies of bit 15.
+The core register with index i (see ``isa.rst``) is at 0x8000 + 2i for bits 15:0 and at
+0x8000 + 2i + 1 for bits 31:16. A write to the low half is the same as a ``mov`` of a 16-bit
+value to the register. A write to the high half replaces bits 31:16 and leaves the other bits,
+so bits 39:32 of an accumulator are reached by ``mov`` only. The high half of a 16-bit register
+reads as zero and ignores writes, and rptc ignores writes. In user mode a window write to ssp
+or vbr faults with slot 3, and a write to st1 leaves INTM and UM unchanged.
 
 Interrupt controller (0x8100)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

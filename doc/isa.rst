@@ -497,9 +497,9 @@ the whole of st1 from the frame at ssp and adds 4 to ssp. The new code is fetche
 of the restored st1.UM.
 
 When the frame push of an entry would itself fault (a parity error in reta, cfct, st1 or ssp,
-or an ssp outside the DTCM) the entry pushes nothing. It goes to slot 14 instead with reta = 0,
-cfct = 0, ssp reset to the top of the DTCM and st1 = 0x4000, so that a handler is always
-reached and the part keeps running.
+or an ssp outside the DTCM) the entry pushes nothing. It goes to slot 14 instead with
+reta = 0, cfct = 0, ssp set to the DTCM size in words (one above the last word) and
+st1 = 0x4000, so that a handler is always reached and the part keeps running.
 
 ==== ======================================================
 Slot Cause
@@ -577,8 +577,8 @@ MAC        2 lanes   single MAC (one lane), dual MAC (both)
 ALU        1         ALU, dual 16-bit, cmpsel, ``btst`` on an accumulator
 shifter    1         shifts, exp, norm, sth
 AU         1         AU op in X, memory bit operations
-memory     1         memory-to-memory move, and bset, bclr and bnot on memory (their read and
-move                 write-back)
+memory     1         memory-to-memory move and the memory bit operations (btst, bset, bclr,
+move                 bnot), which read through the same path
 AD unit    1         lda and the address-stage AU op
 ========== ========= ===========================================================================
 

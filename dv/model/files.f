@@ -1,0 +1,5 @@
+../tb/lint.vlt
+../../rtl/hii_pkg.sv
+hii_iss.sv
+../tb/tb_image_pkg.sv
+test_iss.sv

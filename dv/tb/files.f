@@ -1,0 +1,6 @@
+lint.vlt
+-F ../../rtl/hii_dsp_top.f
+../model/hii_iss.sv
+tb_image_pkg.sv
+tb_random_pkg.sv
+tb_top.sv

@@ -1,0 +1,454 @@
+package tb_random_pkg;
+
+  import hii_pkg::*;
+  import hii_iss_pkg::*;
+  import tb_image_pkg::*;
+
+  // Random program: legal packets, pairs, repeats, forward branches and calls, with
+  // pointers kept inside the DTCM so that most runs end at the final `b halt`.
+  class tb_random;
+    localparam int unsigned VectorBase = 'h4000;
+    localparam int unsigned FaultHalt = 'h3F00;
+    localparam int unsigned SubBase = 'h3000;
+    localparam int unsigned TrapBase = 'h3100;
+    localparam int unsigned IllegalBase = 'h3200;
+
+    hii_iss checker_model;  // decodes candidate packets
+    logic [7:0] code[$];
+    int unsigned generated_packets;
+
+    function new();
+      checker_model = new();
+    endfunction
+
+    static function int rand_range(int lo, int hi);
+      return lo + int'($urandom_range(0, hi - lo));
+    endfunction
+
+    static function logic [7:0] pick(logic [7:0] values[]);
+      return values[$urandom_range(0, values.size()-1)];
+    endfunction
+
+    // DESTINATIONS THAT KEEP ADDRESSES AND OFFSETS BOUNDED
+    static function logic [7:0] safe_dst();
+      return pick('{8'h00, 8'h01, 8'h02, 8'h03, 8'h06, 8'h07, 8'h13, 8'h14, 8'h15});
+    endfunction
+
+    static function logic [7:0] any_src();
+      logic [5:0] idx;
+      do idx = 6'($urandom_range(0, 63)); while (!reg_exists(idx));
+      return {2'b00, idx};
+    endfunction
+
+    static function logic [7:0] acc();
+      return 8'($urandom_range(0, 3));
+    endfunction
+
+    // Short Smem byte. t0 stays in 0..8, so bit-reversed steps (mode 7) stay near the pointer.
+    static function logic [7:0] smem_short();
+      return {4'($urandom_range(0, 7)), 3'($urandom_range(0, 7)), 1'($urandom_range(0, 1))};
+    endfunction
+
+    // Long Smem byte and its k16
+    static function void smem_long(output logic [7:0] s, output logic [15:0] k);
+      int mode;
+      mode = rand_range(8, 12);
+      if (mode <= 10) begin
+        s = {4'(mode), 3'($urandom_range(0, 7)), 1'($urandom_range(0, 1))};
+        k = 16'(rand_range(-32, 32));
+      end else if (mode == 11) begin
+        s = 8'hB0;
+        if ($urandom_range(0, 9) == 0) k = 16'(rand_range('h8000, 'h8055)) & 16'hFFFF;
+        else k = 16'(rand_range('h1000, 'h6FFF));
+      end else begin
+        s = 8'hC0;
+        k = 16'(rand_range(-64, 64));
+      end
+    endfunction
+
+    // AU number of an address register, c or sp
+    static function logic [3:0] au_pointer();
+      int n;
+      n = $urandom_range(0, 9);
+      return 4'((n < 8) ? n : n + 4);
+    endfunction
+
+    static function logic [7:0] xmem();
+      return {3'($urandom_range(0, 6)), 3'($urandom_range(0, 7)), 1'($urandom_range(0, 1)), 1'b0};
+    endfunction
+
+    // One candidate instruction without flow, P clear
+    function void candidate(output logic [7:0] b[$]);
+      logic [7:0] s;
+      logic [15:0] k;
+      int choice;
+      b.delete();
+      choice = $urandom_range(0, 33);
+      case (choice)
+        0: b = '{8'h08, 8'($urandom())};
+        1: b = '{8'h09, {2'($urandom()), 2'($urandom()), 2'($urandom()), 2'b00}};
+        2: b = '{8'h0A, {2'($urandom()), 2'($urandom()), 2'($urandom()), 1'($urandom()), 1'b0}};
+        3: b = '{8'h0B, {2'($urandom_range(0, 2)), 6'($urandom())}};
+        4: b = '{8'h0C, {5'($urandom()), 1'b1, 1'($urandom()), 1'b0}};  // exp/norm into t2, t3
+        5: b = '{8'h10, {1'b0, 1'b0, 6'(safe_dst())}, smem_short()};
+        6: b = '{8'h10, {1'b1, 1'b0, 6'(acc())}, smem_short()};
+        7: b = '{8'h11, {2'b00, 6'(any_src())}, smem_short()};
+        8: b = '{8'h12, {2'($urandom()), 1'($urandom()), 5'($urandom())}, smem_short()};
+        9: b = '{8'h13, {2'b00, 6'(safe_dst())}, smem_short()};
+        10: b = '{8'h14, {2'b00, 6'(any_src())}, smem_short()};
+        11: b = '{8'h15, {4'($urandom()), 2'($urandom()), 1'($urandom()), 1'b0}, smem_short()};
+        12: b = '{8'h16, {2'($urandom()), 2'($urandom()), 4'h0}, smem_short()};
+        13:
+        b = '{
+            8'h17,
+            {2'($urandom_range(0, 2)), 1'($urandom()), 4'($urandom()), 1'b0},
+            smem_short()
+        };
+        14:
+        b = '{
+            8'h18,
+            {2'($urandom_range(0, 2)), 1'($urandom()), 4'($urandom()), 1'b0},
+            {2'($urandom()), 6'h00}
+        };
+        15: b = '{8'h19, {2'($urandom_range(0, 2)), 6'($urandom())}, xmem()};
+        16: b = '{8'h1A, {3'($urandom()), 1'b0, 4'($urandom())}, smem_short()};
+        17:
+        b = '{8'h1B, {2'($urandom_range(0, 2)), 4'($urandom()), 2'b00}, {6'($urandom()), 2'b00}};
+        18: b = '{8'h1C, {2'b00, 6'(any_src())}, {2'b00, 6'(safe_dst())}};
+        19: b = '{8'h1D, xmem(), xmem()};
+        20:
+        b = '{
+            8'h1E,
+            {4'($urandom_range(0, 8)), 4'($urandom_range(10, 11))},
+            {4'($urandom_range(0, 13)), 4'h0}
+        };
+        21: begin
+          // address-stage add of a small offset to a pointer
+          b = '{8'h1F, {4'($urandom_range(0, 1)), au_pointer()}, {4'($urandom_range(8, 9)), 4'h0}};
+        end
+        22:
+        b = '{8'h23, {2'($urandom()), 1'($urandom()), 5'h00}, {6'($urandom_range(0, 39)), 2'b00}};
+        23: begin
+          k = 16'(rand_range('h1000, 'h6000));
+          b = '{8'(8'h28 + $urandom_range(0, 7)), k[7:0], k[15:8]};
+        end
+        24: begin
+          k = 16'($urandom());
+          b = '{8'h30, {2'b00, 6'(safe_dst())}, k[7:0], k[15:8]};
+        end
+        25: begin
+          k = 16'($urandom());
+          b = '{8'h31, {4'($urandom()), 2'($urandom()), 1'($urandom()), 1'b0}, k[7:0], k[15:8]};
+        end
+        26: begin
+          // X-stage AU op: any function on t2/t3, a small step on a pointer
+          k = 16'($urandom());
+          if ($urandom_range(0, 1) == 0) begin
+            b = '{8'h32, {4'($urandom_range(0, 8)), 4'($urandom_range(10, 11))}, k[7:0], k[15:8]};
+          end else begin
+            k = 16'(rand_range(-16, 16));
+            b = '{8'h32, {4'($urandom_range(0, 1)), au_pointer()}, k[7:0], k[15:8]};
+          end
+        end
+        27: begin
+          k = 16'(rand_range(-16, 16));
+          b = '{8'h33, {4'($urandom_range(0, 1)), au_pointer()}, k[7:0], k[15:8]};
+        end
+        28:
+        b = '{
+            8'(8'h36 + $urandom_range(0, 2)),
+            {1'($urandom()), 4'($urandom()), 3'($urandom())},
+            xmem(),
+            xmem()
+        };
+        29: begin
+          k = 16'($urandom());
+          b = '{8'h3C, smem_short(), k[7:0], k[15:8]};
+        end
+        30: begin
+          // long forms 0x40..0x48
+          logic [6:0] op;
+          logic [7:0] first;
+          op = 7'(8'h40 + $urandom_range(0, 8));
+          smem_long(s, k);
+          case (op)
+            7'h40: first = {2'b00, 6'(safe_dst())};
+            7'h41, 7'h44: first = {2'b00, 6'(any_src())};
+            7'h42: first = {2'($urandom()), 1'($urandom()), 5'($urandom())};
+            7'h43: first = {2'b00, 6'(safe_dst())};
+            7'h45: first = {4'($urandom()), 2'($urandom()), 1'($urandom()), 1'b0};
+            7'h46: first = {2'($urandom()), 2'($urandom()), 4'h0};
+            7'h47: first = {2'($urandom_range(0, 2)), 1'($urandom()), 4'($urandom()), 1'b0};
+            default: first = {3'($urandom()), 1'b0, 4'($urandom())};
+          endcase
+          // stores into the register window only reach DU registers, so pointers stay put
+          if ((op == 7'h41 || op == 7'h44 || op == 7'h42 || op == 7'h48) && s == 8'hB0 &&
+              k >= 16'h8000)
+            k = 16'h8000 + 16'(2 * pick(
+                '{8'h00, 8'h01, 8'h02, 8'h03, 8'h06, 8'h07, 8'h13, 8'h14}
+            )) + 16'($urandom_range(
+                0, 1
+            ));
+          b = '{8'(op), first, s, k[7:0], k[15:8]};
+        end
+        31: begin
+          k = 16'($urandom());
+          b = '{8'h50, {2'b00, 6'(safe_dst())}, 8'($urandom()), 8'($urandom()), k[7:0], k[15:8]};
+        end
+        32: begin
+          logic [15:0] v;
+          smem_long(s, k);
+          if (s == 8'hB0 && k >= 16'h8000) k = 16'h2000;
+          v = 16'($urandom());
+          b = '{8'h51, s, k[7:0], k[15:8], v[7:0], v[15:8]};
+        end
+        default: begin
+          // push or pop
+          if ($urandom_range(0, 1) == 0) b = '{8'h0D, {2'b00, 6'(any_src())}};
+          else b = '{8'h0E, {2'b00, 6'(safe_dst())}};
+        end
+      endcase
+    endfunction
+
+    // Decode bytes with the model: legal, not flow, supervisor-safe
+    function bit usable(logic [7:0] bytes[$], output info_t info);
+      foreach (bytes[i]) checker_model.prog[i] = bytes[i];
+      for (int i = bytes.size(); i < 8; i++) checker_model.prog[i] = 8'h00;
+      info = checker_model.decode(24'h0);
+      return info.legal && !info.flow && !info.priv;
+    endfunction
+
+    // One packet: an instruction, paired with a second one when legal
+    function void packet();
+      logic [7:0] first[$], second[$], both[$];
+      info_t info_first, info_second;
+      do candidate(first); while (!usable(first, info_first));
+      if (info_first.pairable && $urandom_range(0, 99) < 40) begin
+        for (int attempt = 0; attempt < 8; attempt++) begin
+          candidate(second);
+          second[0][7] = 1'b1;
+          if (!usable(second, info_second)) continue;
+          if (!info_second.pairable) continue;
+          both = {first, second};
+          foreach (both[i]) checker_model.prog[i] = both[i];
+          if (checker_model.pair_ok(
+                  checker_model.decode(24'h0), checker_model.decode(24'(first.size()))
+              )) begin
+            first = both;
+            break;
+          end
+        end
+      end
+      code = {code, first};
+      generated_packets++;
+    endfunction
+
+    function void emit(logic [7:0] bytes[]);
+      foreach (bytes[i]) code.push_back(bytes[i]);
+    endfunction
+
+    function void ld_k(logic [5:0] idx, logic [15:0] k);
+      emit('{8'h30, {2'b00, idx}, k[7:0], k[15:8]});
+    endfunction
+
+    // Relative branch from the current address to target
+    function void branch_to(logic [7:0] opcode, int unsigned target);
+      logic [15:0] k;
+      k = 16'(target - code.size());
+      emit('{opcode, k[7:0], k[15:8]});
+    endfunction
+
+    function void prologue();
+      logic [15:0] ptr;
+      int bk;
+      ld_k(RegSsp, 16'h7E00);
+      ld_k(RegVbr, 16'(VectorBase));
+      ld_k(RegSp, 16'h7000);
+      for (int n = 0; n < 9; n++) begin
+        ptr = 16'(rand_range('h1000, 'h6000));
+        bk  = rand_range(0, 48);
+        if (n < 8) emit('{8'(8'h28 + n), ptr[7:0], ptr[15:8]});
+        else ld_k(RegC, ptr);
+        ld_k(6'((n < 8) ? (int'(RegBk0) + n) : int'(RegBkc)), 16'(bk));
+        ld_k(6'((n < 8) ? (int'(RegBsa0) + n) : int'(RegBsac)), ptr - 16'(rand_range(0, bk)));
+      end
+      ld_k(RegSt2, 16'($urandom_range(0, 'h1FF)));
+      ld_k(RegT0, 16'(rand_range(0, 8)));
+      ld_k(RegT1, 16'(rand_range(-8, 8)));
+      ld_k(RegT2, 16'($urandom()));
+      ld_k(RegT3, 16'($urandom()));
+      for (int n = 0; n < 4; n++)
+      emit('{8'h50, 8'(n), 8'($urandom()), 8'($urandom()), 8'($urandom()), 8'($urandom())});
+      ld_k(RegSt1, 16'h4000 | 16'($urandom_range(0, 63)));
+    endfunction
+
+    // Forward branch over one to three packets
+    function void skip_construct();
+      int unsigned at, skip_from;
+      bit long_branch;
+      logic [7:0] cond;
+      logic [15:0] k;
+      at = code.size();
+      long_branch = 0;
+      if ($urandom_range(0, 7) == 0) begin
+        emit('{8'h3A, 8'h00, 8'h00, 8'h00});
+        long_branch = 1;
+      end else if ($urandom_range(0, 3) == 0) begin
+        emit('{8'h20, 8'h00, 8'h00});
+      end else begin
+        do cond = 8'($urandom()); while (!hii_iss::cond_legal(cond) || cond[7:3] > 5'd16);
+        emit('{8'h34, cond, 8'h00, 8'h00});
+      end
+      skip_from = code.size();
+      for (int n = 0; n < rand_range(1, 3); n++) packet();
+      if (long_branch) begin
+        code[skip_from-3] = 8'(code.size());
+        code[skip_from-2] = 8'(code.size() >> 8);
+        code[skip_from-1] = 8'(code.size() >> 16);
+      end else begin
+        k = 16'(code.size() - at);
+        code[skip_from-2] = k[7:0];
+        code[skip_from-1] = k[15:8];
+      end
+    endfunction
+
+    // call, call.l or ccall of the subroutine
+    function void call_construct();
+      logic [ 7:0] cond;
+      logic [15:0] k;
+      case ($urandom_range(
+          0, 2
+      ))
+        0: branch_to(8'h21, SubBase);
+        1: emit('{8'h3B, 8'(SubBase), 8'(SubBase >> 8), 8'(SubBase >> 16)});
+        default: begin
+          do cond = 8'($urandom()); while (!hii_iss::cond_legal(cond) || cond[7:3] > 5'd16);
+          k = 16'(SubBase - code.size());
+          emit('{8'h35, cond, k[7:0], k[15:8]});
+        end
+      endcase
+    endfunction
+
+    // Block repeat whose body is a block of its own, ended by a plain packet
+    function void rptb_construct(int depth);
+      int unsigned body_start, last;
+      bit long_form;
+      long_form = $urandom_range(0, 3) == 0;
+      if (long_form) emit('{8'h49, 8'($urandom_range(0, 3)), 8'h00, 8'h00, 8'h00});
+      else emit('{8'h22, 8'($urandom_range(0, 3)), 8'h00});
+      body_start = code.size();
+      block(depth + 1, rand_range(0, 3));
+      if ($urandom_range(0, 3) == 0) emit('{8'h0F, 8'($urandom_range(0, 2))});
+      last = code.size();
+      packet();
+      if (long_form) begin
+        code[body_start-2] = 8'(last - body_start);
+        code[body_start-1] = 8'((last - body_start) >> 8);
+      end else begin
+        code[body_start-1] = 8'(last - body_start);
+      end
+    endfunction
+
+    // A sequence of constructs; nested block repeats use level 1
+    function void block(int depth, int count);
+      int kind;
+      for (int n = 0; n < count; n++) begin
+        kind = $urandom_range(0, 99);
+        if (kind < 70) begin
+          packet();
+        end else if (kind < 75) begin
+          emit('{8'h0F, 8'($urandom_range(0, 4))});
+          packet();
+        end else if (kind < 81) begin
+          skip_construct();
+        end else if (kind < 85) begin
+          call_construct();
+        end else if (kind < 87) begin
+          emit('{8'h04});  // trap
+        end else if (kind < 89) begin
+          emit('{8'h24, 8'h00, 8'h00});  // reserved opcode: illegal, skipped by the handler
+        end else if (kind < 96 && depth < 2) begin
+          rptb_construct(depth);
+        end else if (depth == 0 && !user_tail && kind < 98) begin
+          emit('{8'(pick('{8'h05, 8'h06, 8'h07}))});  // isync, ei, di
+        end else if (depth == 0) begin
+          ld_k(RegSt1, 16'h4000 | 16'($urandom_range(0, 63)));
+        end else begin
+          packet();
+        end
+      end
+    endfunction
+
+    function void handler_code(int unsigned base, logic [7:0] bytes[$]);
+      foreach (bytes[i]) image_prog[base+i] = bytes[i];
+    endfunction
+
+    logic [7:0] image_prog[int unsigned];
+    bit user_tail;
+    bit user_allowed;
+
+    // Program of about `count` packets into image
+    function void make(int count, tb_image image);
+      logic [7:0] part[$];
+      code.delete();
+      image_prog.delete();
+      generated_packets = 0;
+
+      // subroutine
+      for (int n = 0; n < 3; n++) packet();
+      emit('{8'h01});
+      handler_code(SubBase, code);
+
+      // trap handler: a few packets, then reti
+      code.delete();
+      for (int n = 0; n < 2; n++) packet();
+      emit('{8'h02});
+      handler_code(TrapBase, code);
+
+      // illegal-instruction handler: return past the three-byte reserved opcode
+      code.delete();
+      emit('{8'h1C, 8'h18, 8'h06});  // mov reta, t2
+      emit('{8'h32, 8'h0A, 8'h03, 8'h00});  // add #3, t2
+      emit('{8'h1C, 8'h06, 8'h18});  // mov t2, reta
+      emit('{8'h02});  // reti
+      handler_code(IllegalBase, code);
+
+      code.delete();
+      generated_packets = 0;
+      prologue();
+      user_tail = 0;
+      user_allowed = 1'($urandom_range(0, 1));
+      while (generated_packets < count) begin
+        // the last part of some programs runs in user mode
+        if (!user_tail && generated_packets > (count * 7) / 10 && user_allowed) begin
+          ld_k(RegSt1, 16'hC000 | 16'($urandom_range(0, 63)));
+          user_tail = 1;
+        end
+        block(0, 1);
+      end
+      emit('{8'h20, 8'h00, 8'h00});  // halt
+      if (code.size() >= SubBase) $fatal(1, "random program does not fit below %0h", SubBase);
+      foreach (code[i]) image_prog[i] = code[i];
+
+      // vectors: trap and illegal go to their handlers, every other slot halts
+      image_prog[FaultHalt]   = 8'h20;
+      image_prog[FaultHalt+1] = 8'h00;
+      image_prog[FaultHalt+2] = 8'h00;
+      for (int slot = 1; slot < 16; slot++) begin
+        int unsigned target;
+        logic [15:0] k;
+        target = (slot == 11) ? TrapBase : ((slot == 2) ? IllegalBase : FaultHalt);
+        k = 16'(target - (VectorBase + 8 * slot));
+        image_prog[VectorBase+8*slot] = 8'h20;
+        image_prog[VectorBase+8*slot+1] = k[7:0];
+        image_prog[VectorBase+8*slot+2] = k[15:8];
+      end
+
+      image.prog.delete();
+      foreach (image_prog[a]) image.prog[a] = image_prog[a];
+      image.data.delete();
+      for (int unsigned a = 'h0C00; a < 'h7000; a++) image.data[a] = 16'($urandom());
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,28 @@
+# Programs of dv/tests/cases/ and random programs on hii_dsp_top against the reference model
+TOP_RANDOM_SEEDS ?= 20
+TOP_RANDOM_PACKETS ?= 300
+TB_DIR := $(BUILD)/tb
+TB_BENCH := $(TB_DIR)/obj/Vtb_top
+TB_SOURCES := dv/model/hii_iss.sv dv/tb/tb_image_pkg.sv dv/tb/tb_random_pkg.sv dv/tb/tb_top.sv \
+  dv/tb/files.f dv/tb/lint.vlt
+TESTS += top
+
+.PHONY: tb test-top
+
+tb: $(TB_BENCH)
+
+$(TB_BENCH): $(RTL_SOURCES) $(TB_SOURCES)
+	@mkdir -p $(TB_DIR)
+	$(VERILATOR_SIM) -F dv/tb/files.f --top-module tb_top -Mdir $(TB_DIR)/obj
+
+test-top:
+	@mkdir -p $(TB_DIR) $(BUILD)/top
+	@rm -f $(BUILD)/top/status
+	@echo "test-top: building and running, log in $(TB_DIR)/test-top.log"
+	@code=0; \
+	{ $(MAKE) --no-print-directory tb && \
+	  RANDOM_SEEDS=$(TOP_RANDOM_SEEDS) RANDOM_PACKETS=$(TOP_RANDOM_PACKETS) \
+	    dv/tb/run_top.sh $(TB_BENCH) $(TB_DIR)/cases $(TEST_RUN_ARGS); \
+	} >$(TB_DIR)/test-top.log 2>&1 || code=$$?; \
+	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(TB_DIR)/test-top.log || true; \
+	dv/test_result.sh record top $$code $(TB_DIR)/test-top.log $(BUILD)/top/status
