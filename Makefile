@@ -143,3 +143,9 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS
+# One-line deliberate test bugs from dv/mutants/table.csv, each applied to a copy of the tree
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/mutate.py run

@@ -201,14 +201,14 @@ module hii_core_regs
 
   function automatic acc_t circ_value(input reg_idx_e idx, input word_t [NumCirc-1:0] bk,
                                       input word_t [NumCirc-1:0] bsa, input word_t st2);
-    if (idx >= RegBk0 && idx <= RegBkc) begin
-      return acc_t'(bk[4'(idx-RegBk0)]);
-    end else if (idx >= RegBsa0 && idx <= RegBsac) begin
-      return acc_t'(bsa[4'(idx-RegBsa0)]);
-    end else if (idx == RegSt2) begin
-      return acc_t'(st2);
+    acc_t value;
+    value = '0;
+    for (int unsigned i = 0; i < NumCirc; i++) begin
+      if (idx == reg_idx_e'(RegBk0 + 6'(i))) value = acc_t'(bk[i]);
+      if (idx == reg_idx_e'(RegBsa0 + 6'(i))) value = acc_t'(bsa[i]);
     end
-    return '0;
+    if (idx == RegSt2) value = acc_t'(st2);
+    return value;
   endfunction
 
   assign agu_rd_idx_o = w_window ? w_idx : ac1_idx;

@@ -26,3 +26,17 @@ test-top:
 	} >$(TB_DIR)/test-top.log 2>&1 || code=$$?; \
 	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(TB_DIR)/test-top.log || true; \
 	dv/test_result.sh record top $$code $(TB_DIR)/test-top.log $(BUILD)/top/status
+
+# Mispredict penalty of every target offset and length, from the retirement trace
+TESTS += penalty
+.PHONY: test-penalty
+test-penalty:
+	@mkdir -p $(BUILD)/penalty
+	@rm -f $(BUILD)/penalty/status
+	@echo "test-penalty: building and running, log in $(BUILD)/penalty/test.log"
+	@code=0; \
+	{ $(MAKE) --no-print-directory tb && \
+	  python3 dv/tb/penalty.py $(TB_BENCH) $(BUILD)/penalty; \
+	} >$(BUILD)/penalty/test.log 2>&1 || code=$$?; \
+	grep -E '^worst' $(BUILD)/penalty/test.log || true; \
+	dv/test_result.sh record penalty $$code $(BUILD)/penalty/test.log $(BUILD)/penalty/status
