@@ -204,7 +204,9 @@ module tb_agu;
         longint wide;
         wide = count >= 0 ? longint'(signed16(dst)) * (longint'(1) << count) :
             longint'(signed16(dst)) >>> (-count);
-        if (wide > 32767) value = 32768;
+        // without SATA the shift wraps to 16 bits; with it the clamp below applies
+        if (!sata) value = int'(wide & 64'hFFFF);
+        else if (wide > 32767) value = 32768;
         else if (wide < -32768) value = -32769;
         else value = int'(wide);
         saturating = 1;

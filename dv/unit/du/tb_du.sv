@@ -400,7 +400,8 @@ module tb_du;
       AuSfta: begin
         longint wide;
         wide = count >= 0 ? sx16(word_t'(dst)) << count : sx16(word_t'(dst)) >>> (-count);
-        value = wide > 32767 ? 32768 : wide < -32768 ? -32769 : int'(wide);
+        // without SATA the shift wraps to 16 bits; with it the clamp below applies
+        value = !sata ? int'(wide & 64'hFFFF) : wide > 32767 ? 32768 : wide < -32768 ? -32769 : int'(wide);
         saturating = 1;
       end
       AuSftl: value = count >= 0 ? (dst << count) & 16'hFFFF : (dst & 16'hFFFF) >> (-count);
