@@ -1,0 +1,69 @@
+# CORE CLOCK
+# 64 MHz on IHP SG13G2, timed at the slow corner (1.08 V, 125 C)
+set clk_period 15.625
+
+# A unit without registers, such as hii_decode, has no clock port and is timed
+# from port to port against a virtual clk_i
+if {[llength [get_ports -quiet clk_i]] > 0} {
+  create_clock -name clk_i -period $clk_period [get_ports clk_i]
+} else {
+  create_clock -name clk_i -period $clk_period
+}
+
+# Jitter and a margin for the clock tree that synthesis does not build
+set_clock_uncertainty -setup 0.30 [get_clocks clk_i]
+set_clock_uncertainty -hold 0.10 [get_clocks clk_i]
+set_clock_transition 0.25 [get_clocks clk_i]
+
+# JTAG CLOCK
+# The TAP runs on tck_i (up to 10 MHz) with no phase relation to clk_i, so the
+# two domains are exclusive and meet only in the handshake crossing.
+set tck_period 100.0
+set jtag_top [expr {[llength [get_ports -quiet tck_i]] > 0}]
+
+if {$jtag_top} {
+  create_clock -name tck_i -period $tck_period [get_ports tck_i]
+  set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks tck_i]
+}
+
+# PORT BUDGETS
+# Shares of the period taken by logic outside the block being timed. A unit
+# port leaves or reaches another unit of the core, so 30 % is kept for that
+# unit's logic on each side. The minimum of 5 % is for hold checks in layout.
+set in_max_share 0.30
+set in_min_share 0.05
+set out_max_share 0.30
+set out_min_share 0.05
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay -max [expr {$in_max_share * $clk_period}] -clock clk_i $data_inputs
+set_input_delay -min [expr {$in_min_share * $clk_period}] -clock clk_i $data_inputs
+set_output_delay -max [expr {$out_max_share * $clk_period}] -clock clk_i $data_outputs
+set_output_delay -min [expr {$out_min_share * $clk_period}] -clock clk_i $data_outputs
+
+# PORT LOADS
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+set_load 0.02 $data_outputs
+
+# ASYNCHRONOUS INPUTS OF THE TOP
+# At the top, rst_ni only reaches hii_rst_sync, whose output is the timed reset
+# of the clk_i domain, so the port itself needs no recovery check. The same
+# holds for trst_ni on the JTAG side and for irq_i, which enters through
+# hii_sync. Inside the core rst_ni is the synchronized reset and stays timed.
+if {$jtag_top} {
+  set_false_path -from [get_ports {rst_ni trst_ni}]
+  set_false_path -from [get_ports irq_i*]
+}
+
+# JTAG PORTS
+# TDO changes on the falling edge of TCK, as IEEE 1149.1 requires
+if {$jtag_top} {
+  set jtag_inputs [get_ports {tms_i tdi_i}]
+  set jtag_outputs [get_ports {tdo_o tdo_oe_o}]
+  set_input_delay -max [expr {$in_max_share * $tck_period}] -clock tck_i $jtag_inputs
+  set_input_delay -min [expr {$in_min_share * $tck_period}] -clock tck_i $jtag_inputs
+  set_output_delay -max [expr {$out_max_share * $tck_period}] -clock tck_i -clock_fall $jtag_outputs
+  set_output_delay -min [expr {$out_min_share * $tck_period}] -clock tck_i -clock_fall $jtag_outputs
+}
