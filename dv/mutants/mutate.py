@@ -184,7 +184,8 @@ def run(ids, timeout):
                     if name.endswith(".log"):
                         with open(os.path.join(folder, name), errors="replace") as handle:
                             log += handle.read()
-            if "Exiting due to" in log or "*** [V" in log:
+            if ("Exiting due to" in log or "*** [V" in log or "No rule to make target" in log
+                    or "No such file or directory" in proc.stderr):
                 row["result"] = "no build"
                 other += 1
             elif proc.returncode != 0:
