@@ -1,2 +1,3 @@
+tb_lint.vlt
 -F ../../../rtl/hii_dsp_top.f
 tb_core.sv

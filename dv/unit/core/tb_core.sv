@@ -285,6 +285,8 @@ module tb_core;
     logic [31:0] word;
     logic [ 7:0] image[int unsigned];
 
+    // The design starts from random state, so its assertions wait for the reset
+    $assertoff;
     foreach (Code[i]) image[i] = Code[i];
     foreach (Handler[i]) image[int'(HandlerPc)+i] = Handler[i];
     foreach (ParityHandler[i]) image[int'(ParityPc)+i] = ParityHandler[i];
@@ -300,6 +302,7 @@ module tb_core;
     end
 
     repeat (4) @(negedge clk);
+    $asserton;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     fetch_en = 1'b1;
