@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw, apply and run one-line RTL mutants (deliberate test bugs) against copies of the tree."""
 import argparse
+import concurrent.futures
 import csv
 import os
 import random
@@ -160,46 +161,46 @@ def known_mutants():
     return known
 
 
-def run(ids, timeout):
-    rows = read_table()
+def run_one(row, timeout, jobs):
+    """Apply one mutant to a copy of the tree and run its test there."""
+    work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
+    result = dict(row)
+    if not apply_copy(row, work):
+        result["result"] = "line gone"
+        return result
+    try:
+        proc = subprocess.run(["make", "-s", row["test"], f"VERILATOR_JOBS={jobs}"], cwd=work,
+                              capture_output=True, text=True, timeout=timeout)
+        log = proc.stdout + proc.stderr
+        for folder, _, names in os.walk(os.path.join(work, "build")):
+            for name in names:
+                if name.endswith(".log"):
+                    with open(os.path.join(folder, name), errors="replace") as handle:
+                        log += handle.read()
+        if ("Exiting due to" in log or "*** [V" in log or "No rule to make target" in log
+                or "No such file or directory" in proc.stderr):
+            result["result"] = "no build"
+        elif proc.returncode != 0:
+            result["result"] = "killed"
+        else:
+            result["result"] = "survived"
+    except subprocess.TimeoutExpired:
+        result["result"] = "time-out"
+    shutil.rmtree(work, ignore_errors=True)
+    return result
+
+
+def run(ids, timeout, workers):
+    rows = [r for r in read_table() if not ids or r["id"] in ids]
     known = known_mutants()
-    kills = survivors = other = 0
-    results = []
-    for row in rows:
-        if ids and row["id"] not in ids:
-            continue
-        work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
-        if not apply_copy(row, work):
-            row["result"] = "line gone"
-            other += 1
-            print(f"mutant {row['id']}: line gone")
-            results.append(row)
-            continue
-        try:
-            proc = subprocess.run(["make", "-s", row["test"]], cwd=work, capture_output=True,
-                                  text=True, timeout=timeout)
-            log = proc.stdout + proc.stderr
-            for folder, _, names in os.walk(os.path.join(work, "build")):
-                for name in names:
-                    if name.endswith(".log"):
-                        with open(os.path.join(folder, name), errors="replace") as handle:
-                            log += handle.read()
-            if ("Exiting due to" in log or "*** [V" in log or "No rule to make target" in log
-                    or "No such file or directory" in proc.stderr):
-                row["result"] = "no build"
-                other += 1
-            elif proc.returncode != 0:
-                row["result"] = "killed"
-                kills += 1
-            else:
-                row["result"] = "survived"
-                survivors += 1
-        except subprocess.TimeoutExpired:
-            row["result"] = "time-out"
-            other += 1
+    jobs = max(1, (os.cpu_count() or 2) // workers)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        results = list(pool.map(lambda row: run_one(row, timeout, jobs), rows))
+    kills = sum(1 for r in results if r["result"] == "killed")
+    survivors = sum(1 for r in results if r["result"] == "survived")
+    other = len(results) - kills - survivors
+    for row in results:
         print(f"mutant {row['id']} {row['file']}:{row['line']} {row['kind']}: {row['result']}")
-        results.append(row)
-        shutil.rmtree(work, ignore_errors=True)
     os.makedirs(os.path.dirname(RESULTS), exist_ok=True)
     with open(RESULTS, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS + ["result"])
@@ -222,12 +223,13 @@ def main():
     d.add_argument("--seed", type=int, required=True)
     r = sub.add_parser("run")
     r.add_argument("ids", nargs="*")
-    r.add_argument("--timeout", type=int, default=600)
+    r.add_argument("--timeout", type=int, default=900)
+    r.add_argument("--workers", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)))
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args.count, args.seed)
         return 0
-    return 0 if run(args.ids, args.timeout) else 1
+    return 0 if run(args.ids, args.timeout, args.workers) else 1
 
 
 if __name__ == "__main__":

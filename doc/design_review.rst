@@ -1,0 +1,70 @@
+Design review
+=============
+
+The plan was reviewed twice by reading it against the requirements and working concrete cases
+through it. The table keeps each fault that held for the plan, its fix and the test or run that
+covers it. "passes" means the named tests run in ``make test`` and pass, "partial" that part of
+the fix or its test waits for a unit that is not built, and "open" that the unit that carries
+the fix is not built yet and the case is in the test plan.
+
+First review
+------------
+
+===== ============================================ ======== ==================================================== ======================================== ========
+Case  Failing case                                 Severity Fix                                                  Test or run                              State
+===== ============================================ ======== ==================================================== ======================================== ========
+DR-1  mispredict restored pointers and repeat      high     keep everything up to the branch; repeat state and   ``mispredict_pointer``,                  passes
+      state from the committed copy, so a mac2              mode from the branch packet, pointer file rebuilt    ``mispredict_loop_end``,
+      in X lost its pointer steps                           from the committed copy and the AD writes carried    ``mispredict_in_loop_body`` in test-top
+                                                            in W, X and R
+DR-2  one interrupt entered twice while its entry  high     entry-in-flight flag with the entry's level;         test-core (two entries, each taken       partial
+      was in flight                                         running priority raised at injection, rolled back    once); controller not built
+                                                            on flush, acknowledge at commit
+DR-3  one alternate buffer could not hold the      medium   targets in D, two tagged alternate buffers, D hold   test-penalty (24 programs, 5 cycles),    partial
+      5-cycle mispredict bound                              when a fill cannot finish, fills first on the port,  ``branch_close_two``, ``branch_close_
+                                                            fetch not frozen by execution holds                  three``, ``mispredict_hold_fill``,
+                                                                                                                 test-fe; the D hold is not built
+DR-4  loop-back split between D and fetch drifted  high     D alone decides loop-back; fetch's jump is a         ``rptb_*``, ``rpt_single``,              passes
+                                                            prediction reloaded from D; queue replacement        ``call_in_loop``,
+                                                            clears retention                                     ``mispredict_in_loop_body``, test-fe
+DR-5  registers written in X or W but read in D    high     W writes both copies; D holds RAW and WAW for        ``interlock_*`` in test-top              passes
+      or AD read stale values                               D/AD-read registers; serializing writes
+DR-6  ECC write-back overwrote a newer write       high     write-back cancelled by any write to the word from   test-dmem, test-itcm                     passes
+                                                            the cycle of its read on
+DR-7  user-mode change not seen by fetch and       medium   mode is speculative D state carried per packet and   ``priv_user_fault``,                     partial
+      privilege checks                                      per redirect; a mode-bit write serializes            ``priv_user_writes``, ``trap_reti``;
+                                                                                                                 MPU not built
+DR-8  interrupt latency unbounded behind external  medium   a packet waiting on an external load or write-       interrupt latency tests (xmem)           open
+      accesses                                              buffer space can be flushed by an entry
+DR-9  cache parity missed double-bit upsets        medium   SECDED on cache data and tags, used to detect,       fault campaign (cache)                   open
+                                                            refetch on any error
+DR-10 register parity checked only in X            high     parity checked where each register is read (D, AD,   test-du, test-agu, test-core parity      partial
+                                                            R, X)                                                cases; t0/t1 offsets and condition
+                                                                                                                 operands are checked in X of the same
+                                                                                                                 packet, which still faults it
+===== ============================================ ======== ==================================================== ======================================== ========
+
+Second review
+-------------
+
+===== ============================================ ======== ==================================================== ===================================== ========
+Case  Failing case                                 Severity Fix                                                  Test or run                           State
+===== ============================================ ======== ==================================================== ===================================== ========
+R2-1  an external load reached the bus before an   high     an external load is issued only when no older        test plan: device model with          open
+      older external store, or before an older              packet is in X or W and every posted store has its   start/result registers and a
+      packet that then faulted                              write response (interface, AXI4 master)              faulting older packet
+R2-2  the one kept late read response went to the  high     one kept response per nesting level, given only to   test plan: polling load flushed by    open
+      wrong load or was overwritten by a nested             the replay of the flushed packet after the matching  an interrupt, nested FIFO loads
+      flushed load                                          reti (interface, AXI4 master)
+R2-3  a fault in the entry's own frame push        high     entries push on the supervisor-only ssp; an entry    test plan: reta, cfct, st1 and ssp    open
+      (parity of reta, cfct, st1 or sp, or sp in            whose push would fault goes to slot 14 without a     upsets and a bad ssp before an
+      an unmapped area) repeated forever                    push and reloads ssp, reta, cfct and st1 (isa,       exception
+                                                            Entries and returns)
+R2-4  interrupt latency reached about 18 cycles    medium   the entry also flushes the packets in AD and AC1     test plan: latency with a             open
+      behind a store, a load of the same word and           and undoes their AD and repeat-state changes         serializing access and a memory RAW
+      a serializing access                                  (interface, Interrupt entry)                         hold in flight
+R2-5  old instructions ran after DMA rewrote the   medium   the cache sweeps its tags after every reset before   test plan: DMA code load then isync;  open
+      ITCM or external code, because queued bytes           the first fetch; ``isync`` discards the queue, both  reset with stale cache lines
+      and cache valid bits survived                         alternate buffers and the whole cache, including
+                                                            the locked way
+===== ============================================ ======== ==================================================== ===================================== ========
