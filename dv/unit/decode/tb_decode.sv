@@ -903,6 +903,28 @@ module tb_decode;
     check(pkt.wr_e_is_rd_c && pkt.st_f.sel == StReg && pkt.wr_f.ptr == ptr_sel_e'(3),
           "store behind bit op on F");
 
+    // One ALU and one shifter: every pair inside a unit is illegal, across units legal
+    begin
+      string names[5] = '{
+          "add a1, a2",
+          "add2 a0, a1",
+          "cmpsel a2, a3, t0",
+          "sfta a0, t1, a0",
+          "exp a1, t2"
+      };
+      string first[5] = '{"08 06", "09 04", "0A B0", "0B 01", "0C 24"};
+      string second[5] = '{"88 06", "89 04", "8A B0", "8B 01", "8C 24"};
+      int unit[5] = '{0, 0, 0, 1, 1};
+      for (int i = 0; i < 5; i++) begin
+        for (int j = 0; j < 5; j++) begin
+          if (i == j) continue;
+          decode($sformatf("%s || %s", names[i], names[j]), {first[i], " ", second[j]});
+          if (unit[i] == unit[j]) expect_illegal(4);
+          else expect_ok(4);
+        end
+      end
+    end
+
     decode("nop with P", "80");
     expect_illegal(1);
     decode("nop with P, then P", "80 80");
