@@ -56,9 +56,9 @@ R2-1  an external load reached the bus before an   high     an external load is 
 R2-2  the one kept late read response went to the  high     one kept response per nesting level, given only to   test plan: polling load flushed by    open
       wrong load or was overwritten by a nested             the replay of the flushed packet after the matching  an interrupt, nested FIFO loads
       flushed load                                          reti (interface, AXI4 master)
-R2-3  a fault in the entry's own frame push        high     entries push on the supervisor-only ssp; an entry    test plan: reta, cfct, st1 and ssp    open
-      (parity of reta, cfct, st1 or sp, or sp in            whose push would fault goes to slot 14 without a     upsets and a bad ssp before an
-      an unmapped area) repeated forever                    push and reloads ssp, reta, cfct and st1 (isa,       exception
+R2-3  a fault in the entry's own frame push        high     entries push on the supervisor-only ssp; an entry    ``entry_fault_ssp`` in test-top       partial
+      (parity of reta, cfct, st1 or sp, or sp in            whose push would fault goes to slot 14 without a     passes; the register-upset cases
+      an unmapped area) repeated forever                    push and reloads ssp, reta, cfct and st1 (isa,       wait for the upset campaign
                                                             Entries and returns)
 R2-4  interrupt latency reached about 18 cycles    medium   the entry also flushes the packets in AD and AC1     test plan: latency with a             open
       behind a store, a load of the same word and           and undoes their AD and repeat-state changes         serializing access and a memory RAW

@@ -75,8 +75,8 @@ These come from the second design review and wait for their units.
 - A polling load flushed by an interrupt whose handler loads the same address, and nested
   loads from two FIFOs flushed at two levels: each FIFO is popped exactly once and each load
   gets its own data.
-- Upsets in reta, cfct, st1 and ssp before an exception, and ssp pointing outside the DTCM:
-  the entry goes to slot 14 and the handler runs.
+- Upsets in reta, cfct, st1 and ssp before an exception: the entry goes to slot 14 and the
+  handler runs. The case of ssp outside the DTCM runs today as ``entry_fault_ssp``.
 - Interrupt latency with a store, a load of the same word and a register-window access in D
   when the line rises: at most 14 cycles to the handler's first packet in D.
 - DMA loads new code behind a polling loop, then ``isync``: the new code runs. A reset after
