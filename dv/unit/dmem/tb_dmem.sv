@@ -1283,6 +1283,162 @@ module tb_dmem #(
     end
   endtask
 
+  // Reset the block, then start the DTCM scrubber at one rate with no other traffic
+  task automatic scrub_restart(logic [15:0] rate, output int enabled_at);
+    reset_cycles = 1;
+    reset_request = 1;
+    while (reset_request) @(posedge clk);
+    mmr_write(1, rate);
+    mmr_write(0, 16'h0001);
+    enabled_at = cycle;
+  endtask
+
+  // Sample SCRUB_ADDR every cycle and return the cycles in which it took a new value
+  task automatic scrub_advances(int cycles, output int times[$], output bit steps_of_one);
+    logic [15:0] value;
+    logic [15:0] previous;
+    times.delete();
+    steps_of_one = 1;
+    previous = 16'h0000;
+    for (int index = 0; index < cycles; index++) begin
+      int at;
+      at = cycle;
+      mmr_read(2, value);
+      if (value != previous) begin
+        steps_of_one &= value == previous + 16'd1;
+        times.push_back(at);
+      end
+      previous = value;
+    end
+  endtask
+
+  // SCRUB_RATE is the distance between the starts of two steps. We first measure the
+  // back-to-back step at rate 1, then expect every rate to give max(rate, that length).
+  task automatic test_scrub_pacing();
+    int span = 64;  // words the scrubber may reach here
+    int times[$];
+    int enabled_at;
+    int step;
+    int period;
+    int word;
+    int fixed_at;
+    bit steps_of_one;
+    logic [15:0] value;
+    logic [15:0] rates[4] = '{16'd0, 16'd4, 16'd9, 16'd2};
+    logic [CodeWidth-1:0] raw;
+    begin_test("scrubber pacing");
+    drain();
+    for (int index = 0; index < span; index++) begin
+      if (current(index).errs != 0) begin
+        fresh_word(index, current(index).value);
+      end
+    end
+
+    // back-to-back step length
+    scrub_restart(16'd1, enabled_at);
+    scrub_advances(60, times, steps_of_one);
+    step = times.size() >= 2 ? times[1] - times[0] : 0;
+    check(times.size() >= 4 && steps_of_one, $sformatf(
+          "rate 1: %0d advances of SCRUB_ADDR in 60 cycles", times.size()));
+    for (int index = 2; index < times.size(); index++) begin
+      if (times[index] - times[index-1] != step) begin
+        check(0, $sformatf("rate 1: step at cycle %0d took %0d cycles, the first took %0d",
+                           times[index], times[index] - times[index-1], step));
+        break;
+      end
+    end
+    check(step >= 1 && step < 9, $sformatf("back-to-back step takes %0d cycles", step));
+    $display("  back-to-back step %0d cycles", step);
+
+    // programmed rates
+    foreach (rates[rate_index]) begin
+      int rate;
+      int expected;
+      int bad;
+      int first_at;
+      int first_gap;
+      rate = int'(rates[rate_index]);
+      period = rate > step ? rate : step;
+      scrub_restart(rates[rate_index], enabled_at);
+      scrub_advances(20 * period, times, steps_of_one);
+      expected = (20 * period - (period + step + 2)) / period;
+      check(steps_of_one, $sformatf("rate %0d: SCRUB_ADDR skipped a word", rate));
+      check(times.size() >= expected, $sformatf(
+            "rate %0d: %0d advances in %0d cycles, expected at least %0d", rate, times.size(),
+            20 * period, expected));
+      if (times.size() != 0) begin
+        // first step: the enable takes one cycle, then the timer may still run from reset
+        check(times[0] - enabled_at <= period + step + 1, $sformatf(
+              "rate %0d: first advance %0d cycles after the enable", rate,
+              times[0] - enabled_at));
+      end
+      $display("  rate %0d: %0d advances, first %0d cycles after the enable", rate,
+               times.size(), times.size() != 0 ? times[0] - enabled_at : -1);
+      bad = 0;
+      first_at = 0;
+      first_gap = 0;
+      for (int index = 1; index < times.size(); index++) begin
+        if (times[index] - times[index-1] != period) begin
+          if (bad == 0) begin
+            first_at  = times[index];
+            first_gap = times[index] - times[index-1];
+          end
+          bad++;
+        end
+      end
+      check(bad == 0, $sformatf(
+            "rate %0d: %0d of %0d steps not %0d cycles apart, first at cycle %0d after %0d cycles",
+            rate, bad, times.size() - 1, period, first_at, first_gap));
+    end
+
+    // a single upset found after the words ahead of it at the programmed rate
+    foreach (rates[rate_index]) begin
+      int rate;
+      int earliest;
+      int latest;
+      if (rates[rate_index] < 4) begin
+        continue;
+      end
+      rate   = int'(rates[rate_index]);
+      period = rate > step ? rate : step;
+      word   = 21 + 2 * rate_index;
+      flip(word, 5 + rate_index);
+      ever_flipped[word] = 1;
+      record(word, 2 * longint'(cycle), current(word).value, 1);
+      scrub_restart(rates[rate_index], enabled_at);
+      earliest = word * period;
+      latest = word * period + 2 * step + 4;
+      fixed_at = -1;
+      while (fixed_at < 0 && cycle - enabled_at <= latest + 20) begin
+        int at;
+        at = cycle;
+        mmr_read(3, value);
+        if (value != 16'h0000) begin
+          fixed_at = at;
+        end
+      end
+      check(fixed_at >= 0 && value == 16'h0001, $sformatf(
+            "rate %0d: SCRUB_FIXED %0d, word %0d not corrected within %0d cycles", rate, value,
+            word, latest + 20));
+      if (fixed_at >= 0) begin
+        check(fixed_at - enabled_at >= earliest && fixed_at - enabled_at <= latest, $sformatf(
+              "rate %0d: word %0d corrected %0d cycles after the enable, expected %0d..%0d",
+              rate, word, fixed_at - enabled_at, earliest, latest));
+      end
+      $display("  rate %0d: word %0d corrected %0d cycles after the enable", rate, word,
+               fixed_at - enabled_at);
+      mmr_write(0, 16'h0000);
+      peek(word, raw);
+      check(raw == encode(current(word).value), $sformatf(
+            "rate %0d: word %0d holds %h after the scrubber", rate, word, raw));
+      if (raw == encode(current(word).value)) begin
+        record(word, 2 * longint'(cycle), current(word).value, 0);
+      end
+    end
+    drain();
+    check_memory(0, span - 1);
+  endtask
+
   task automatic test_random(int cycles, int flip_rate);
     begin_test($sformatf("random flips %0d", flip_rate));
     p_pkt = 70;
@@ -1350,6 +1506,7 @@ module tb_dmem #(
     test_event_burst();
     test_event_flood();
     test_scrub_cancel();
+    test_scrub_pacing();
     test_random(6000, 0);
     test_random(6000, 40);
     test_reset();

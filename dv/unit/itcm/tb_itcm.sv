@@ -746,6 +746,76 @@ module tb_itcm #(
     end
   endtask
 
+  // Three single upsets, six words apart, are corrected at the scrubber's pace. The pace is
+  // SCRUB_INTERVAL when that exceeds the length of one step, which the interface does not
+  // give, so below 8 cycles we only bound it.
+  task automatic test_scrub_pacing();
+    int words[3] = '{4, 10, 16};  // six words apart
+    int fixed_at[3];
+    int enabled_at;
+    int spacing = 6;
+    int gap;
+    int slowest;  // cycles per word allowed
+    int limit;
+    bit pending;
+    begin_test("scrubber pacing");
+    reset_cycles = 1;
+    reset_request = 1;
+    while (reset_request) @(posedge clk);
+    for (int index = 0; index <= words[2]; index++) begin
+      if (current(index).errs != 0) begin
+        fresh_word(index, current(index).value);
+      end
+    end
+    foreach (words[index]) begin
+      upset(words[index], 3 + 11 * index, -1);
+      fixed_at[index] = -1;
+    end
+    slowest = SCRUB_INTERVAL > 8 ? int'(SCRUB_INTERVAL) : 8;
+    limit = (words[2] + 2) * slowest + 20;
+    scrub_en = 1'b1;
+    enabled_at = cycle;
+    pending = 1;
+    while (pending && cycle - enabled_at < limit) begin
+      @(posedge clk);
+      #1;
+      pending = 0;
+      foreach (words[index]) begin
+        if (fixed_at[index] < 0 && peek(words[index]) == encode(current(words[index]).value)) begin
+          fixed_at[index] = cycle - enabled_at;
+        end
+        pending |= fixed_at[index] < 0;
+      end
+    end
+    scrub_en = 1'b0;
+    $display("  interval %0d: words %0d, %0d, %0d corrected %0d, %0d, %0d cycles after the enable",
+             SCRUB_INTERVAL, words[0], words[1], words[2], fixed_at[0], fixed_at[1], fixed_at[2]);
+    check(fixed_at[0] >= 0 && fixed_at[1] >= 0 && fixed_at[2] >= 0, $sformatf(
+          "upsets not all corrected within %0d cycles", limit));
+    // a step that writes back can be longer than the others, so below 8 cycles we only
+    // compare the two gaps
+    gap = fixed_at[1] - fixed_at[0];
+    check(fixed_at[2] - fixed_at[1] == gap, $sformatf(
+          "corrections %0d and %0d cycles apart for %0d words each, not a steady pace", gap,
+          fixed_at[2] - fixed_at[1], words[1] - words[0]));
+    check(gap >= spacing * int'(SCRUB_INTERVAL) && gap <= spacing * slowest, $sformatf(
+          "%0d words scrubbed in %0d cycles at interval %0d", spacing, gap, SCRUB_INTERVAL));
+    if (SCRUB_INTERVAL >= 8) begin
+      check(gap == spacing * int'(SCRUB_INTERVAL), $sformatf(
+            "%0d words scrubbed in %0d cycles, expected %0d", spacing, gap,
+            spacing * int'(SCRUB_INTERVAL)));
+      check(fixed_at[0] >= words[0] * int'(SCRUB_INTERVAL) &&
+            fixed_at[0] <= words[0] * int'(SCRUB_INTERVAL) + 20, $sformatf(
+            "word %0d corrected %0d cycles after the enable", words[0], fixed_at[0]));
+    end
+    foreach (words[index]) begin
+      if (peek(words[index]) == encode(current(words[index]).value)) begin
+        record(words[index], 2 * longint'(cycle), current(words[index]).value, 0);
+      end
+    end
+    drain();
+  endtask
+
   task automatic test_event_flood();
     int start;
     begin_test("event flood");
@@ -833,6 +903,7 @@ module tb_itcm #(
     test_writeback_cancel();
     test_event_flood();
     test_scrub_cancel();
+    test_scrub_pacing();
     test_random(6000, 0);
     test_random(6000, 40);
     test_reset();
