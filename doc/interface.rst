@@ -227,7 +227,8 @@ more fetch word for a first packet that spans two, about 9 cycles against the li
 Retirement trace
 ----------------
 
-``trace_o`` reports at most one packet per cycle, in program order, in the cycle it commits.
+``trace_o`` reports at most one packet per cycle, in program order, from a register loaded in
+the cycle the packet commits, so a record appears one cycle after its W stage.
 
 ============= ===========================================================================
 Field         Meaning
@@ -319,13 +320,14 @@ access) over the data space (word address in bits 15:0). Capture-DR loads {statu
 data[15:0]} of the previous command with status 0 done, 1 busy, 2 error, 3 core in reset, 4
 not halted. Update-DR starts the command, which crosses to clk_i through a four-phase
 handshake. Register access needs the core halted. Memory access works at any time. Breakpoints
-and watchpoints are set through register indices 0x3A to 0x3F (BP0 to BP3 program addresses,
-WP0 and WP1 data addresses with a mask in the following word).
+and watchpoints are set by register commands at indices 0x3A to 0x3F (BP0 to BP3 program
+addresses, WP0 and WP1 data addresses with a mask in the following word). Only the debug port
+reaches indices 0x39 to 0x3F, and an instruction that names them is illegal.
 
 Run control: halt stops the core before the next packet leaves D, with the pipeline drained.
 Step runs exactly one packet. A breakpoint halts before the packet at its address executes. A
 watchpoint halts at the packet that accesses a matching word, before it commits. Halt-on-reset
-(a sticky bit set by a write command to register 0x39) halts before the first packet.
+(a sticky bit set by a register command at index 0x39) halts before the first packet.
 
 Resets
 ------
