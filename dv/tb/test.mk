@@ -40,3 +40,11 @@ test-penalty:
 	} >$(BUILD)/penalty/test.log 2>&1 || code=$$?; \
 	grep -E '^worst' $(BUILD)/penalty/test.log || true; \
 	dv/test_result.sh record penalty $$code $(BUILD)/penalty/test.log $(BUILD)/penalty/status
+
+# More random programs than CI runs: make top-long [LONG_SEEDS=N LONG_PACKETS=M]
+LONG_SEEDS ?= 200
+LONG_PACKETS ?= 800
+.PHONY: top-long
+top-long: tb
+	RANDOM_SEEDS=$(LONG_SEEDS) RANDOM_PACKETS=$(LONG_PACKETS) \
+	  dv/tb/run_top.sh $(TB_BENCH) $(TB_DIR)/long $(TEST_RUN_ARGS)
