@@ -45,6 +45,8 @@ illegal), interlock class of design review DR-5, bank conflicts, branches, calls
 repeats and the mispredict cases of DR-1 and DR-3. ``idle_wake`` is known to fail until the
 interrupt controller exists.
 
+``make top-long`` runs 200 random programs of 800 packets (outside CI).
+
 ``make test-penalty`` measures the mispredict penalty of the ``penalty_*`` programs from the
 retirement trace. ``make test-kernels`` runs the FIR, FFT and correlation kernels of
 ``dv/kernels`` on the design, compares their outputs bit-exact with NumPy integer models and
