@@ -2,6 +2,7 @@
 
 import argparse
 import ast
+import os
 import re
 import sys
 from dataclasses import dataclass, field
@@ -863,6 +864,28 @@ class Item:
 
 SYMBOL = re.compile(r"(?<![0-9A-Za-z_.])([A-Za-z_][A-Za-z0-9_.]*)")
 LABEL = re.compile(r"^([A-Za-z_.][A-Za-z0-9_.]*)\s*:(?!:)")
+INCLUDE = re.compile(r'^\s*\.include\s+"([^"]+)"\s*$', re.I)
+MAX_INCLUDE_DEPTH = 8
+
+
+def source_lines(path, source, depth=0):
+    """Lines of a source with its .include files in place, each with its file and line number."""
+    lines = []
+    for number, raw in enumerate(source.splitlines(), 1):
+        match = INCLUDE.match(raw.split(";", 1)[0])
+        if not match:
+            lines.append((path, number, raw))
+            continue
+        name = os.path.join(os.path.dirname(path), match.group(1))
+        if depth >= MAX_INCLUDE_DEPTH:
+            raise AsmError("%s:%d: .include nested too deep" % (path, number))
+        try:
+            with open(name, encoding="utf-8") as handle:
+                text = handle.read()
+        except OSError as exc:
+            raise AsmError("%s:%d: cannot read %s: %s" % (path, number, name, exc.strerror))
+        lines.extend(source_lines(name, text, depth + 1))
+    return lines
 
 
 class Assembler:
@@ -945,8 +968,8 @@ class Assembler:
         pc = 0
         data_pc = None
         pending_pbit = False
-        for number, raw in enumerate(source.splitlines(), 1):
-            pos = (path, number)
+        for file_name, number, raw in source_lines(path, source):
+            pos = (file_name, number)
             text = raw.split(";", 1)[0].strip()
             try:
                 while True:
@@ -979,7 +1002,7 @@ class Assembler:
                     elif directive in (".word", ".fill"):
                         if data_pc is None:
                             raise AsmError("%s outside a .data section" % directive)
-                        item = Item(path, number, raw, "word", data_pc)
+                        item = Item(file_name, number, raw, "word", data_pc)
                         values = split_operands(rest)
                         if directive == ".fill":
                             if len(values) != 2:
@@ -992,7 +1015,7 @@ class Assembler:
                     elif directive == ".byte":
                         if data_pc is not None:
                             raise AsmError(".byte outside program space")
-                        item = Item(path, number, raw, "raw", pc)
+                        item = Item(file_name, number, raw, "raw", pc)
                         item.ops = split_operands(rest)
                         item.length = len(item.ops)
                         item.pbit = pending_pbit
@@ -1008,7 +1031,7 @@ class Assembler:
                             raise AsmError(".align needs a positive size")
                         padding = (-pc) % size
                         if padding:
-                            item = Item(path, number, raw, "raw", pc)
+                            item = Item(file_name, number, raw, "raw", pc)
                             item.ops = ["0"] * padding
                             item.length = padding
                             self.items.append(item)
@@ -1029,7 +1052,7 @@ class Assembler:
                     part = part.strip()
                     if not part:
                         raise AsmError("missing instruction around %s" % (joiner or "joiner"))
-                    item = Item(path, number, raw, "inst", pc)
+                    item = Item(file_name, number, raw, "inst", pc)
                     mnemonic, rest = (re.split(r"\s+", part, maxsplit=1) + [""])[:2]
                     item.mnemonic = mnemonic.lower()
                     item.source = part

@@ -311,6 +311,22 @@ expect_error("ld *r1+, t0 || ld *r1-, t1", "both write r1")
 expect_error("cmpeq a0, a1 || btst #1, *r2, tc1", "both write TC1")
 expect_error("ld #0, st0 || cmpeq a0, a1", "both write")
 
+# INCLUDE FILES
+
+with tempfile.TemporaryDirectory() as folder:
+    with open(os.path.join(folder, "part.inc"), "w", encoding="utf-8") as handle:
+        handle.write("nop\nhalt: b halt\n")
+    top = os.path.join(folder, "top.s")
+    assembler, _ = hiias.assemble('idle\n.include "part.inc"\nret\n', top)
+    words = [item.data for item in assembler.items if item.kind == "inst"]
+    check(".include in place", words == [[0x03], [0x00], [0x20, 0x00, 0x00], [0x01]], str(words))
+    check(".include symbol", assembler.symbols.get("halt") == 2)
+    try:
+        hiias.assemble('.include "missing.inc"\n', top)
+        check(".include of a missing file", False, "no error")
+    except hiias.AsmError as exc:
+        check(".include of a missing file", "top.s:1" in str(exc), str(exc))
+
 # EVERY DIRECTED PROGRAM ASSEMBLES AND ENDS IN "halt: b halt"
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
@@ -320,7 +336,7 @@ for name in sorted(os.listdir(CASES)):
     with open(os.path.join(CASES, name), encoding="utf-8") as handle:
         text = handle.read()
     try:
-        assembler, _ = hiias.assemble(text, name)
+        assembler, _ = hiias.assemble(text, os.path.join(CASES, name))
         halt = assembler.symbols.get("halt")
         halt_item = [item for item in assembler.items if item.kind == "inst" and item.address == halt]
         ok = bool(halt_item) and halt_item[0].data == [0x20, 0x00, 0x00]

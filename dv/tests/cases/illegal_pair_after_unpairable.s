@@ -18,48 +18,4 @@ h:      .word 0x0011, 0x0022
         ld #0x7777, t0                  ; never reached
 halt:   b halt
 
-        .org VECTORS + 8
-        ld #1, trn1
-        b halt
-        .org VECTORS + 16
-        ld #2, trn1
-        b halt
-        .org VECTORS + 24
-        ld #3, trn1
-        b halt
-        .org VECTORS + 32
-        ld #4, trn1
-        b halt
-        .org VECTORS + 40
-        ld #5, trn1
-        b halt
-        .org VECTORS + 48
-        ld #6, trn1
-        b halt
-        .org VECTORS + 56
-        ld #7, trn1
-        b halt
-        .org VECTORS + 64
-        ld #8, trn1
-        b halt
-        .org VECTORS + 72
-        ld #9, trn1
-        b halt
-        .org VECTORS + 80
-        ld #10, trn1
-        b halt
-        .org VECTORS + 88
-        ld #11, trn1
-        b halt
-        .org VECTORS + 96
-        ld #12, trn1
-        b halt
-        .org VECTORS + 104
-        ld #13, trn1
-        b halt
-        .org VECTORS + 112
-        ld #14, trn1
-        b halt
-        .org VECTORS + 120
-        ld #15, trn1
-        b halt
+        .include "fault_vectors.inc"
