@@ -153,31 +153,68 @@ Error unit (0x8200)
 ============ =========== ======= =============================================================
 Address      Name        Reset   Fields
 ============ =========== ======= =============================================================
-0x8200       FE_STATUS   0x0000  bit 15 valid, bit 8 uncorrectable, bits 3:0 array (0 ITCM,
-                                 1 DTCM, 2 cache tag, 3 cache data, 4 registers, 5 AXI store)
+0x8200       FE_STATUS   0x0000  bit 15 valid, bit 14 overflow, bits 10:8 kind, bits 3:0
+                                 source
 0x8201       FE_ADDR_LO  0x0000  address bits 15:0 of the first error
 0x8202       FE_ADDR_HI  0x0000  bits 7:0 address bits 23:16, bits 12:8 DTCM bank
-0x8203       FE_SYND     0x0000  syndrome bits 6:0
-0x8204       FE_CLEAR    0x0000  write 1 to bit 0 clears FE_STATUS valid
+0x8203       FE_SYND     0x0000  bits 6:0 syndrome, or the register index for a parity error
+0x8204       FE_CLEAR    0x0000  write 1 to bit 0 clears FE_STATUS valid and overflow
 0x8210       CNT_ITCM_C  0x0000  ITCM corrected
 0x8211       CNT_ITCM_U  0x0000  ITCM uncorrectable
 0x8212       CNT_TAG     0x0000  cache tag errors (refetched)
 0x8213       CNT_DATA    0x0000  cache data errors (refetched)
-0x8214       CNT_REG     0x0000  register parity errors
-0x8215       CNT_AXI     0x0000  AXI store error responses
+0x8214       CNT_REG     0x0000  register parity errors, every register file
+0x8215       CNT_AXI     0x0000  AXI error responses (used fetch, load, posted store)
 0x8220 + b   CNT_DTCM_C  0x0000  DTCM bank b corrected
 0x8230 + b   CNT_DTCM_U  0x0000  DTCM bank b uncorrectable
-0x8240       WDT_CTRL    0x0000  bit 0 enable; writing 0x5A5A restarts the count
+0x8240       WDT_CTRL    0x0000  bit 0 enable; writing 0x5A5A restarts the count and leaves
+                                 the enable as it is
 0x8241       WDT_LOAD    0xFFFF  timeout in units of 256 cycles
-0x8242       WDT_COUNT   0x0000  current count, read only
+0x8242       WDT_COUNT   0x0000  units of 256 cycles left, read only
 0x8243       NMI_STATUS  0x0000  bit 0 watchdog, bit 1 uncorrectable error outside a packet,
-                                 bit 2 AXI store error, bit 3 configuration parity; write 1
-                                 clears
+                                 bit 2 AXI store error, bit 3 configuration parity (never
+                                 set in this build); write 1 clears
 ============ =========== ======= =============================================================
 
-Counters saturate at 0xFFFF and are cleared by a write. The first error is captured when
-FE_STATUS is not valid. The watchdog's first timeout raises the error NMI and restarts the
-count. A second timeout before the count is restarted by software asserts reset_req_o.
+The source field is 0 ITCM, 1 DTCM, 2 cache tag, 3 cache data, 4 data-unit registers
+(accumulators, t0 to t3, trn0, trn1), 5 address-unit registers (pointers, circular registers,
+st2), 6 program-flow registers (st0, st1, repeat registers, reta, cfct, vbr) and 7 AXI master.
+The kind field is:
+
+==== ============== =================================================================
+Kind Name           Event
+==== ============== =================================================================
+0    corrected      single-bit TCM error corrected, or cache code error refetched
+1    uncorrectable  uncorrectable word read by fetch or a core read port
+2    parity         register parity error, reported by the packet that faulted
+3    fetch bus      AXI error response on refill bytes that a packet used
+4    load bus       AXI error response on an external load
+5    store bus      AXI error response on a posted store
+6    DMA            uncorrectable word read by DMA or debug
+7    scrub          uncorrectable word found by a scrubber
+==== ============== =================================================================
+
+The first error is captured when FE_STATUS is not valid. Events of one cycle are taken in
+source order ITCM, DTCM, core, cache, AXI, and every event that finds the capture valid, or
+loses to an earlier source in its cycle, sets the overflow bit. FE_ADDR holds the word address
+in a TCM, the program byte address for the cache and a fetch bus error, the address of the
+faulting packet for a register parity error, and the data word address for a load or store
+bus error. Every event counts in its array's counter, also while the capture is full.
+Counters saturate at 0xFFFF and are cleared by a write of any value.
+
+Kinds 1 and 2 are reported for the packet that reads the item, which faults precisely if it
+commits. Kinds 6 and 7, an uncorrectable error that no packet consumes, set NMI_STATUS bit 1,
+and kind 5 sets bit 2. The watchdog counts down in units of 256 cycles while it is enabled and
+the core is not halted by debug. On reaching zero the first time it sets NMI_STATUS bit 0 and
+reloads from WDT_LOAD. Reaching zero again before software restarts the count asserts
+reset_req_o, which stays asserted until rst_ni. Writing 0x5A5A to WDT_CTRL and enabling the
+watchdog both reload the count and end the first timeout. A write of WDT_LOAD takes effect at
+the next reload.
+
+err_nmi_o is high while any NMI_STATUS bit is set. A bit that becomes set, also while others
+are set, requests the error NMI, which is entered through slot 1 whatever st1.INTM is. The
+request is withdrawn when its entry commits, so one event is entered once, and a handler
+clears the status bits it has handled.
 
 Debug counters (0x8280), external data (0x8300), cache (0x8310) and DTCM (0x8320)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -290,12 +327,25 @@ AXI byte address              Target
 other                         DECERR
 ============================= ============================================================
 
+The register window reaches the unit registers from 0x8100 up. The core registers (0x8000 to
+0x80FF) are reached by the core and by debug only, and a slave access there answers SLVERR,
+reads zero and writes nothing. Each 16-bit half of a register-window beat is one register
+access, done in address order. A half is written only when both of its strobes are set, and
+a half with a single strobe writes nothing and answers SLVERR.
+
 A 16-bit half of a DTCM beat is written only when both of its strobes are set. A beat with a
 single byte strobe on a DTCM half writes nothing and answers SLVERR.
 
 INCR, WRAP and FIXED bursts of up to 256 beats are accepted, one beat per cycle while the banks
-are free. Reads and writes are served in order of acceptance, one transaction at a time per
-direction, and responses keep the request's ID. A 32-bit beat to the DTCM writes an even and an
+are free. A FIXED burst repeats its one address and a WRAP burst of 2, 4, 8 or 16 beats wraps
+at its total size. A burst whose beat size is above 4 bytes, or a WRAP burst of another
+length or with an unaligned start, answers SLVERR for every beat and touches no memory. A beat
+outside the target of the burst's first beat answers DECERR and touches nothing, and the other
+beats are served. Reads and writes are served in order of acceptance,
+one transaction at a time per direction, and responses keep the request's ID. The read and
+write channels work at the same time. Against the core each beat waits at most as long as the
+starvation bound of the memory (8 cycles, see Requests that meet), and a register access waits
+while the core itself uses the register bus. A 32-bit beat to the DTCM writes an even and an
 odd bank in one cycle. A partial write to the ITCM is a read, merge, encode and write. A DMA
 read of a word with an uncorrectable error returns SLVERR and counts the error. The slave holds
 its ready signals low while the clk_i domain is in reset.
@@ -369,6 +419,10 @@ DMA or debug against the core on a bank         the core wins. A request that ha
 DMA against fetch on the ITCM                   fetch wins, with the same starvation bound
 alternate-path fill against sequential fetch    the fill goes first
 debug against DMA                               debug first
+slave read and write bursts on one word         the order is free. The read returns the old or
+                                                the new word, never a mix
+core and slave on the register bus, same cycle  the core goes first and the slave's access
+                                                waits a cycle
 core load after an older store to one word      the load waits until the store is written
 external load after an older posted store       the load waits for the store's write response
 DMA write into ITCM words already queued        the queued bytes stay old until a redirect outside

@@ -561,7 +561,7 @@ module hii_dmem #(
     err_event_o                   = '0;
     err_event_o.valid             = ev_valid;
     err_event_o.array             = hii_pkg::ArrDtcm;
-    err_event_o.uncorr            = uncorr;
+    err_event_o.kind              = uncorr ? hii_pkg::ErrUncorrected : hii_pkg::ErrCorrected;
     err_event_o.bank              = 5'(bank);
     err_event_o.addr              = 24'({bank[BankWidth-1:1], row, bank[0]});
     err_event_o.syndrome          = 7'(syndrome);

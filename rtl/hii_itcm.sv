@@ -521,7 +521,7 @@ module hii_itcm #(
     err_event_o          = '0;
     err_event_o.valid    = ev_valid;
     err_event_o.array    = hii_pkg::ArrItcm;
-    err_event_o.uncorr   = ev_head[EventWidth-1];
+    err_event_o.kind     = ev_head[EventWidth-1] ? hii_pkg::ErrUncorrected : hii_pkg::ErrCorrected;
     err_event_o.addr     = 24'(ev_head[CheckWidth+:AddrWidth]);
     err_event_o.syndrome = ev_head[CheckWidth-1:0];
   end

@@ -40,6 +40,14 @@ package hii_pkg;
   localparam daddr_t MmrXmemBase = 16'h8300;
   localparam daddr_t MmrCacheBase = 16'h8310;
   localparam daddr_t MmrDmemBase = 16'h8320;
+  localparam daddr_t MmrUnitBase = 16'h8100;  // first register the AXI slave reaches
+  localparam int unsigned MmrBlockWords = 128;  // error unit block 0x8200..0x827F
+
+  // AXI slave map (byte addresses)
+  localparam logic [31:0] SlvItcmBase = 32'h0000_0000;
+  localparam logic [31:0] SlvDtcmBase = 32'h0010_0000;
+  localparam logic [31:0] SlvMmrBase = 32'h0020_0000;
+  localparam logic [31:0] SlvMmrBytes = 32'h0000_0800;
 
   // ---------------------------------------------------------------------------
   // REGISTER INDEX (mov, push, pop, trace)
@@ -708,21 +716,51 @@ package hii_pkg;
 
   // Error event towards the error unit
   typedef enum logic [3:0] {
-    ArrItcm = 4'd0,
-    ArrDtcm = 4'd1,
-    ArrTag  = 4'd2,
-    ArrData = 4'd3,
-    ArrRegs = 4'd4
+    ArrItcm   = 4'd0,
+    ArrDtcm   = 4'd1,
+    ArrTag    = 4'd2,
+    ArrData   = 4'd3,
+    ArrRegDu  = 4'd4,  // accumulators, t0..t3, trn0, trn1
+    ArrRegAgu = 4'd5,  // pointers, circular registers, st2
+    ArrRegPfu = 4'd6,  // status, repeat, reta, cfct, vbr
+    ArrAxi    = 4'd7   // AXI master responses
   } array_e;
 
+  typedef enum logic [2:0] {
+    ErrCorrected   = 3'd0,  // single-bit error corrected, or cache code error refetched
+    ErrUncorrected = 3'd1,  // uncorrectable word read by fetch or a core read port
+    ErrParity      = 3'd2,  // register parity error at the faulting packet
+    ErrFetchBus    = 3'd3,  // error response on a refill whose bytes a packet used
+    ErrLoadBus     = 3'd4,  // error response on an external load
+    ErrStoreBus    = 3'd5,  // error response on a posted store
+    ErrDma         = 3'd6,  // uncorrectable word read by DMA or debug
+    ErrScrub       = 3'd7   // uncorrectable word found by a scrubber
+  } err_kind_e;
+
+  // addr: word address in a TCM, program byte address for the cache, the packet's PC for
+  // register parity and bus errors on fetch, the data word address for a load or store.
+  // syndrome: ECC syndrome, or the register index for register parity.
   typedef struct packed {
     logic        valid;
     array_e      array;
-    logic        uncorr;
+    err_kind_e   kind;
     logic [4:0]  bank;
     logic [23:0] addr;
     logic [6:0]  syndrome;
   } err_event_t;
+
+  // Event inputs of the error unit, one event per source and cycle
+  localparam int unsigned ErrSources = 5;
+  localparam int unsigned ErrSrcItcm = 0;
+  localparam int unsigned ErrSrcDtcm = 1;
+  localparam int unsigned ErrSrcCore = 2;
+  localparam int unsigned ErrSrcCache = 3;
+  localparam int unsigned ErrSrcAxi = 4;
+
+  // An error unit kind is uncorrectable when it is not a correction
+  function automatic logic err_uncorrectable(err_kind_e kind);
+    return kind != ErrCorrected;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // RETIREMENT TRACE

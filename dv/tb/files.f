@@ -3,4 +3,5 @@ lint.vlt
 ../model/hii_iss.sv
 tb_image_pkg.sv
 tb_random_pkg.sv
+tb_upset.sv
 tb_top.sv

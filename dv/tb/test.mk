@@ -3,7 +3,7 @@ TOP_RANDOM_SEEDS ?= 20
 TOP_RANDOM_PACKETS ?= 300
 TB_DIR := $(BUILD)/tb
 TB_BENCH := $(TB_DIR)/obj/Vtb_top
-TB_SOURCES := dv/model/hii_iss.sv dv/tb/tb_image_pkg.sv dv/tb/tb_random_pkg.sv dv/tb/tb_top.sv \
+TB_SOURCES := dv/model/hii_iss.sv $(wildcard dv/tb/*.sv) \
   dv/tb/files.f dv/tb/lint.vlt
 TESTS += top
 

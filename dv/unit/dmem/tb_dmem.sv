@@ -448,7 +448,7 @@ module tb_dmem #(
           $sformatf("event fields %p", event_in));
     if (word < DTCM_WORDS) begin
       check(ever_flipped[word], $sformatf("event on word %h that was never upset", word));
-      if (event_in.uncorr) begin
+      if (err_uncorrectable(event_in.kind)) begin
         check(ever_double[word], $sformatf("uncorrectable event on word %h", word));
       end
       check(event_in.syndrome != 0, "event without syndrome");
@@ -976,7 +976,7 @@ module tb_dmem #(
     bit ok;
     ok = event_log.size() - start == count;
     for (int index = start; index < event_log.size(); index++) begin
-      ok &= int'(event_log[index].addr) == word && event_log[index].uncorr == uncorr;
+      ok &= int'(event_log[index].addr) == word && err_uncorrectable(event_log[index].kind) == uncorr;
     end
     check(
         ok, $sformatf(
