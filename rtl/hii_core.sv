@@ -43,8 +43,12 @@ module hii_core
     input  logic              irq_valid_i,
     input  logic        [7:0] irq_slot_i,
     input  logic        [2:0] irq_level_i,
+    input  logic              irq_nmi_i,         // the offered entry is the error NMI
     output logic              irq_ack_o,
+    output logic              nmi_ack_o,
     output logic              core_idle_o,
+    // register parity events
+    output err_event_t        err_event_o,
     output trace_t            trace_o
 );
 
@@ -533,7 +537,11 @@ module hii_core
   // ---------------------------------------------------------------------------
   logic unused_signals;
 
-  assign unused_signals = ^{fetch_alt, alt_done, mpu_addr, mpu_user};
+  assign unused_signals = ^{fetch_alt, alt_done, mpu_addr, mpu_user, irq_nmi_i};
+
+  // NMI entries and register parity events are not separated yet
+  assign nmi_ack_o = 1'b0;
+  assign err_event_o = '0;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

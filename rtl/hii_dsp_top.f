@@ -29,4 +29,6 @@ hii_pfu_dispatch.sv
 hii_pfu.sv
 hii_core_regs.sv
 hii_core.sv
+hii_sys_slave.sv
+hii_err_unit.sv
 hii_dsp_top.sv

@@ -136,9 +136,12 @@ module hii_dsp_top
   dm_write_t   dm_wr_e;
   dm_write_t   dm_wr_f;
   logic        dm_w_hold;
-  mmr_req_t    mmr_req;
+  mmr_req_t    core_mmr_req;
   mmr_rsp_t    mmr_rsp;
   logic        irq_ack;
+  logic        nmi_req;
+  logic        nmi_ack;
+  err_event_t  core_err;
 
   hii_core #(
       .ITCM_WORDS(ItcmWords),
@@ -169,14 +172,17 @@ module hii_dsp_top
       .dm_wr_e_o       (dm_wr_e),
       .dm_wr_f_o       (dm_wr_f),
       .dm_w_hold_i     (dm_w_hold),
-      .mmr_req_o       (mmr_req),
+      .mmr_req_o       (core_mmr_req),
       .mmr_rsp_i       (mmr_rsp),
-      // the interrupt controller will drive these
-      .irq_valid_i     (1'b0),
-      .irq_slot_i      (8'h00),
-      .irq_level_i     (3'd0),
+      // until the interrupt controller is built, only the error NMI is offered
+      .irq_valid_i     (nmi_req),
+      .irq_slot_i      (8'(FaultNmi)),
+      .irq_level_i     (3'd7),
+      .irq_nmi_i       (1'b1),
       .irq_ack_o       (irq_ack),
+      .nmi_ack_o       (nmi_ack),
       .core_idle_o     (core_idle_o),
+      .err_event_o     (core_err),
       .trace_o         (trace_o)
   );
 
@@ -196,12 +202,16 @@ module hii_dsp_top
   // MEMORIES
   // ---------------------------------------------------------------------------
   logic       itcm_scrub_en;
+  tcm_req_t   itcm_ext_req;
   logic       itcm_ext_ready;
   tcm_rsp_t   itcm_ext_rsp;
   err_event_t itcm_err;
+  tcm_req_t   dmem_ext_req;
   logic       dmem_ext_ready;
   tcm_rsp_t   dmem_ext_rsp;
   err_event_t dmem_err;
+  mmr_req_t   dmem_mmr_req;
+  mmr_rsp_t   dmem_mmr_rsp;
 
   hii_itcm #(
       .ITCM_WORDS(ItcmWords)
@@ -211,8 +221,7 @@ module hii_dsp_top
       .fetch_req_i(itcm_req),
       .fetch_gnt_o(itcm_gnt),
       .fetch_rsp_o(itcm_rsp),
-      // the system slave and debug unit will drive this port
-      .ext_req_i  ('0),
+      .ext_req_i  (itcm_ext_req),
       .ext_ready_o(itcm_ext_ready),
       .ext_rsp_o  (itcm_ext_rsp),
       .scrub_en_i (itcm_scrub_en),
@@ -240,14 +249,119 @@ module hii_dsp_top
       .wr_e_i         (dm_wr_e),
       .wr_f_i         (dm_wr_f),
       .w_hold_o       (dm_w_hold),
-      // the system slave and debug unit will drive this port
-      .ext_req_i      ('0),
+      .ext_req_i      (dmem_ext_req),
       .ext_ready_o    (dmem_ext_ready),
       .ext_rsp_o      (dmem_ext_rsp),
-      .mmr_req_i      (mmr_req),
-      .mmr_rsp_o      (mmr_rsp),
+      .mmr_req_i      (dmem_mmr_req),
+      .mmr_rsp_o      (dmem_mmr_rsp),
       .itcm_scrub_en_o(itcm_scrub_en),
       .err_event_o    (dmem_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // REGISTER BUS
+  // ---------------------------------------------------------------------------
+  // The core's register accesses cannot wait, so the slave takes the bus only in
+  // cycles the core leaves free.
+  mmr_req_t slave_mmr_req;
+  logic     slave_mmr_gnt;
+  mmr_req_t unit_mmr_req;
+  logic     unit_mmr_err;
+  mmr_req_t err_mmr_req;
+  mmr_rsp_t err_mmr_rsp;
+
+  assign slave_mmr_gnt = slave_mmr_req.valid && !core_mmr_req.valid;
+  assign unit_mmr_req = core_mmr_req.valid ? core_mmr_req : slave_mmr_req;
+  assign unit_mmr_err  = unit_mmr_req.addr >= MmrErrBase &&
+      unit_mmr_req.addr < MmrErrBase + daddr_t'(MmrBlockWords);
+
+  always_comb begin
+    err_mmr_req        = unit_mmr_req;
+    err_mmr_req.valid  = unit_mmr_req.valid && unit_mmr_err;
+    dmem_mmr_req       = unit_mmr_req;
+    dmem_mmr_req.valid = unit_mmr_req.valid && !unit_mmr_err;
+  end
+
+  assign mmr_rsp = unit_mmr_err ? err_mmr_rsp : dmem_mmr_rsp;
+
+  // ---------------------------------------------------------------------------
+  // SYSTEM SLAVE
+  // ---------------------------------------------------------------------------
+  hii_sys_slave #(
+      .ITCM_WORDS(ItcmWords),
+      .DTCM_WORDS(DtcmWords)
+  ) u_sys_slave (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .s_axi_awid_i   (s_axi_awid_i),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awlen_i  (s_axi_awlen_i),
+      .s_axi_awsize_i (s_axi_awsize_i),
+      .s_axi_awburst_i(s_axi_awburst_i),
+      .s_axi_awcache_i(s_axi_awcache_i),
+      .s_axi_awprot_i (s_axi_awprot_i),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_wdata_i  (s_axi_wdata_i),
+      .s_axi_wstrb_i  (s_axi_wstrb_i),
+      .s_axi_wlast_i  (s_axi_wlast_i),
+      .s_axi_wvalid_i (s_axi_wvalid_i),
+      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_bid_o    (s_axi_bid_o),
+      .s_axi_bresp_o  (s_axi_bresp_o),
+      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bready_i (s_axi_bready_i),
+      .s_axi_arid_i   (s_axi_arid_i),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arlen_i  (s_axi_arlen_i),
+      .s_axi_arsize_i (s_axi_arsize_i),
+      .s_axi_arburst_i(s_axi_arburst_i),
+      .s_axi_arcache_i(s_axi_arcache_i),
+      .s_axi_arprot_i (s_axi_arprot_i),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_rid_o    (s_axi_rid_o),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .s_axi_rlast_o  (s_axi_rlast_o),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i),
+      .itcm_req_o     (itcm_ext_req),
+      .itcm_ready_i   (itcm_ext_ready),
+      .itcm_rsp_i     (itcm_ext_rsp),
+      .dtcm_req_o     (dmem_ext_req),
+      .dtcm_ready_i   (dmem_ext_ready),
+      .dtcm_rsp_i     (dmem_ext_rsp),
+      .mmr_req_o      (slave_mmr_req),
+      .mmr_gnt_i      (slave_mmr_gnt),
+      .mmr_rsp_i      (mmr_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ERROR UNIT
+  // ---------------------------------------------------------------------------
+  err_event_t [ErrSources-1:0] err_events;
+
+  always_comb begin
+    err_events             = '0;
+    err_events[ErrSrcItcm] = itcm_err;
+    err_events[ErrSrcDtcm] = dmem_err;
+    err_events[ErrSrcCore] = core_err;
+  end
+
+  hii_err_unit #(
+      .DTCM_BANKS(DTCM_BANKS)
+  ) u_err_unit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .event_i    (err_events),
+      .mmr_req_i  (err_mmr_req),
+      .mmr_rsp_o  (err_mmr_rsp),
+      .halt_i     (1'b0),
+      .nmi_req_o  (nmi_req),
+      .nmi_ack_i  (nmi_ack),
+      .err_nmi_o  (err_nmi_o),
+      .reset_req_o(reset_req_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -277,27 +391,12 @@ module hii_dsp_top
   assign m_axi_arvalid_o = 1'b0;
   assign m_axi_rready_o  = 1'b0;
 
-  // AXI slave: driven by hii_sys_slave
-  assign s_axi_awready_o = 1'b0;
-  assign s_axi_wready_o  = 1'b0;
-  assign s_axi_bid_o     = '0;
-  assign s_axi_bresp_o   = '0;
-  assign s_axi_bvalid_o  = 1'b0;
-  assign s_axi_arready_o = 1'b0;
-  assign s_axi_rid_o     = '0;
-  assign s_axi_rdata_o   = '0;
-  assign s_axi_rresp_o   = '0;
-  assign s_axi_rlast_o   = 1'b0;
-  assign s_axi_rvalid_o  = 1'b0;
-
   // JTAG: driven by hii_jtag_tap
   assign tdo_o           = 1'b0;
   assign tdo_oe_o        = 1'b0;
 
-  // status: halted by hii_dbg, error NMI and reset request by hii_err_unit
+  // status: halted by hii_dbg
   assign halted_o        = 1'b0;
-  assign err_nmi_o       = 1'b0;
-  assign reset_req_o     = 1'b0;
 
   // ---------------------------------------------------------------------------
   // UNUSED
@@ -306,16 +405,8 @@ module hii_dsp_top
 
   assign unused_inputs = ^{test_en_i, irq_i, m_axi_awready_i, m_axi_wready_i, m_axi_bid_i,
                            m_axi_bresp_i, m_axi_bvalid_i, m_axi_arready_i, m_axi_rid_i,
-                           m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, m_axi_rvalid_i,
-                           s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i,
-                           s_axi_awburst_i, s_axi_awcache_i, s_axi_awprot_i, s_axi_awvalid_i,
-                           s_axi_wdata_i, s_axi_wstrb_i, s_axi_wlast_i, s_axi_wvalid_i,
-                           s_axi_bready_i, s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i,
-                           s_axi_arsize_i, s_axi_arburst_i, s_axi_arcache_i, s_axi_arprot_i,
-                           s_axi_arvalid_i, s_axi_rready_i, tck_i, tms_i, tdi_i, trst_ni, irq_ack,
-                           icache_req.addr,
-                           itcm_ext_ready, itcm_ext_rsp, itcm_err, dmem_ext_ready, dmem_ext_rsp,
-                           dmem_err};
+                           m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, m_axi_rvalid_i, tck_i,
+                           tms_i, tdi_i, trst_ni, irq_ack, icache_req.addr};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
