@@ -3,5 +3,7 @@ lint.vlt
 ../model/hii_iss.sv
 tb_image_pkg.sv
 tb_random_pkg.sv
+tb_reg_upset.sv
 tb_upset.sv
+tb_cover.sv
 tb_top.sv

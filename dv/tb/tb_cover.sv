@@ -1,0 +1,3 @@
+// Functional coverage of the top-level runs.
+module tb_cover;
+endmodule
