@@ -1,0 +1,6 @@
++incdir+../../../rtl
+../../../rtl/hii_pkg.sv
+../../../rtl/hii_axi_pkg.sv
+../../../rtl/hii_axi_master.sv
+../../tb/axi_mem_model.sv
+tb_axi.sv

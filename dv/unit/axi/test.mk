@@ -1,0 +1,1 @@
+$(eval $(call unit_test,axi,tb_axi))

@@ -1,0 +1,569 @@
+// Two-way instruction cache with SECDED-checked tags and words, refilled over AXI.
+`include "hii_assert.svh"
+
+module hii_icache
+  import hii_pkg::*;
+  import hii_axi_pkg::*;
+#(
+    parameter int unsigned ICACHE_KB = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // fetch, a hit answers two cycles after the grant like the ITCM
+    input  ifetch_req_t fetch_req_i,
+    input  logic        fetch_user_i,
+    output logic        fetch_gnt_o,
+    output ifetch_rsp_t fetch_rsp_o,
+
+    input logic inval_i,  // isync, in the cycle of its redirect
+
+    // ICCTRL, read data in the cycle of the request
+    input  mmr_req_t mmr_req_i,
+    output mmr_rsp_t mmr_rsp_o,
+
+    // refill through the AXI master
+    output axi_refill_req_t refill_req_o,
+    input  logic            refill_ready_i,
+    input  axi_refill_rsp_t refill_rsp_i,
+
+    output err_event_t err_event_o
+);
+
+  localparam int unsigned Ways = 2;
+  localparam int unsigned LineWords = 4;
+  localparam int unsigned Sets = ICACHE_KB * 1024 / (Ways * LineWords * 4);
+  localparam int unsigned IndexWidth = $clog2(Sets);
+  localparam int unsigned OffsetWidth = $clog2(LineWords);
+  localparam int unsigned WordAddrWidth = PcWidth - 2;
+  localparam int unsigned TagWidth = WordAddrWidth - IndexWidth - OffsetWidth;
+  localparam int unsigned EntryWidth = TagWidth + 1;
+  localparam int unsigned EntryCheckWidth = 6;
+  localparam int unsigned EntryCodeWidth = EntryWidth + EntryCheckWidth;
+  localparam int unsigned DataCheckWidth = ImemCheckWidth;
+  localparam int unsigned DataCodeWidth = 32 + DataCheckWidth;
+  localparam int unsigned RowWidth = IndexWidth + OffsetWidth;
+  localparam int unsigned SyndromeWidth = 7;
+
+  localparam logic [3:0] RegIcctrl = 4'h0;
+  localparam int unsigned CtrlLock = 0;
+  localparam int unsigned CtrlEnable = 1;
+
+  typedef logic [WordAddrWidth-1:0] word_addr_t;
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [OffsetWidth-1:0] offset_t;
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [EntryCodeWidth-1:0] entry_code_t;
+  typedef logic [DataCodeWidth-1:0] data_code_t;
+
+  typedef struct packed {
+    logic valid;
+    tag_t tag;
+  } entry_t;
+
+  typedef enum logic [1:0] {
+    StSweep,  // invalidating every set, no lookups
+    StRun,
+    StRefill  // a missed word on the bus, then the line written in
+  } state_e;
+
+  // ---------------------------------------------------------------------------
+  // ICCTRL
+  // ---------------------------------------------------------------------------
+  logic [1:0] ctrl_q;
+  logic ctrl_selected;
+  logic lock;
+  logic enable;
+
+  assign ctrl_selected = mmr_req_i.valid && mmr_req_i.addr[15:4] == MmrCacheBase[15:4] &&
+      mmr_req_i.addr[3:0] == RegIcctrl;
+
+  // Privilege is checked by the MPU
+  logic unused_user;
+
+  assign unused_user = mmr_req_i.user;
+
+  always_comb begin
+    mmr_rsp_o = '0;
+    if (ctrl_selected) begin
+      mmr_rsp_o.rdata = word_t'(ctrl_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q <= '0;
+    end else if (ctrl_selected && mmr_req_i.write) begin
+      ctrl_q <= mmr_req_i.wdata[1:0];
+    end
+  end
+
+  assign lock   = ctrl_q[CtrlLock];
+  assign enable = ctrl_q[CtrlEnable];
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  state_e state_q, state_d;
+  index_t sweep_index_q, sweep_index_d;
+  logic inval_pending_q, inval_pending_d;
+
+  // lookup pipeline
+  logic s1_valid_q;
+  word_addr_t s1_addr_q;
+  logic s1_user_q;
+  logic replay_valid_q, replay_valid_d;
+  word_addr_t replay_addr_q, replay_addr_d;
+  logic replay_user_q, replay_user_d;
+  ifetch_rsp_t rsp_q, rsp_d;
+  err_event_t event_q, event_d;
+
+  // miss and refill
+  word_addr_t miss_addr_q, miss_addr_d;
+  logic miss_user_q, miss_user_d;
+  logic victim_q, victim_d;
+  entry_code_t [Ways-1:0] clean_code_q, clean_code_d;  // entries as read, broken ones invalid
+  logic install_q, install_d;
+  logic req_pending_q, req_pending_d;
+  logic [1:0] beats_q, beats_d;
+  logic [LineWords-1:0] word_pending_q, word_pending_d;
+  logic [LineWords-1:0][31:0] line_q, line_d;
+  logic line_err_q, line_err_d;
+  logic [Sets-1:0] lru_q, lru_d;  // way to replace next
+
+  // ---------------------------------------------------------------------------
+  // LOOKUP ISSUE
+  // ---------------------------------------------------------------------------
+  // The word behind a miss is replayed before fetch is granted again, so that
+  // answers keep the order of the grants.
+  logic issue_fetch;
+  logic issue_replay;
+  logic lookup;
+  word_addr_t lookup_addr;
+  logic lookup_user;
+  logic sweep_start;
+
+  assign fetch_gnt_o = state_q == StRun && !replay_valid_q && !inval_pending_q && !inval_i;
+  assign issue_fetch = fetch_gnt_o && fetch_req_i.valid;
+  assign issue_replay = state_q == StRun && replay_valid_q;
+  assign lookup = issue_fetch || issue_replay;
+  assign lookup_addr = issue_replay ? replay_addr_q : fetch_req_i.addr[PcWidth-1:2];
+  assign lookup_user = issue_replay ? replay_user_q : fetch_user_i;
+  assign sweep_start = state_q == StRun && inval_pending_q && !s1_valid_q && !replay_valid_q;
+
+  index_t lookup_index;
+  index_t s1_index;
+  tag_t   s1_tag;
+  index_t miss_index;
+  tag_t   miss_tag;
+
+  assign lookup_index = lookup_addr[OffsetWidth+:IndexWidth];
+  assign s1_index = s1_addr_q[OffsetWidth+:IndexWidth];
+  assign s1_tag = s1_addr_q[WordAddrWidth-1-:TagWidth];
+  assign miss_index = miss_addr_q[OffsetWidth+:IndexWidth];
+  assign miss_tag = miss_addr_q[WordAddrWidth-1-:TagWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= lookup;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup) begin
+      s1_addr_q <= lookup_addr;
+      s1_user_q <= lookup_user;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ARRAYS
+  // ---------------------------------------------------------------------------
+  // One tag row holds both ways' entries, so every tag write gives both
+  logic tag_req;
+  logic tag_we;
+  index_t tag_addr;
+  logic [Ways-1:0][EntryCodeWidth-1:0] tag_wdata;
+  logic [Ways-1:0][EntryCodeWidth-1:0] tag_rdata;
+  logic [Ways-1:0] data_req;
+  logic [Ways-1:0] data_we;
+  logic [RowWidth-1:0] data_addr;
+  data_code_t data_wdata;
+  data_code_t [Ways-1:0] data_rdata;
+
+  hii_sram_sp #(
+      .DEPTH(Sets),
+      .WIDTH(Ways * EntryCodeWidth)
+  ) u_tag (
+      .clk_i  (clk_i),
+      .req_i  (tag_req),
+      .we_i   (tag_we),
+      .addr_i (tag_addr),
+      .wdata_i(tag_wdata),
+      .rdata_o(tag_rdata)
+  );
+
+  for (genvar way = 0; way < Ways; way++) begin : gen_way
+    hii_sram_sp #(
+        .DEPTH(Sets * LineWords),
+        .WIDTH(DataCodeWidth)
+    ) u_data (
+        .clk_i  (clk_i),
+        .req_i  (data_req[way]),
+        .we_i   (data_we[way]),
+        .addr_i (data_addr),
+        .wdata_i(data_wdata),
+        .rdata_o(data_rdata[way])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // LOOKUP CHECK
+  // ---------------------------------------------------------------------------
+  // A code is checked by encoding its data again, so any non-zero syndrome is a mismatch
+  entry_code_t [Ways-1:0] tag_recode;
+  data_code_t [Ways-1:0] data_recode;
+  entry_t [Ways-1:0] entry;
+  logic [Ways-1:0] tag_bad;
+  logic [Ways-1:0] data_bad;
+  logic [Ways-1:0] usable;
+  logic [Ways-1:0] match;
+  logic hit_way;
+  logic data_fault;
+  logic lookup_hit;
+  logic evaluate;
+  logic victim;
+  logic [SyndromeWidth-1:0] tag_syndrome;
+  logic [SyndromeWidth-1:0] data_syndrome;
+
+  for (genvar way = 0; way < Ways; way++) begin : gen_check
+    hii_secded_enc #(
+        .DATA_WIDTH (EntryWidth),
+        .CHECK_WIDTH(EntryCheckWidth)
+    ) u_tag_enc (
+        .data_i(tag_rdata[way][EntryWidth-1:0]),
+        .code_o(tag_recode[way])
+    );
+
+    hii_secded_enc #(
+        .DATA_WIDTH (32),
+        .CHECK_WIDTH(DataCheckWidth)
+    ) u_data_enc (
+        .data_i(data_rdata[way][31:0]),
+        .code_o(data_recode[way])
+    );
+
+    assign entry[way]    = tag_rdata[way][EntryWidth-1:0];
+    assign tag_bad[way]  = tag_recode[way] != tag_rdata[way];
+    assign data_bad[way] = data_recode[way] != data_rdata[way];
+    assign usable[way]   = !tag_bad[way] && entry[way].valid;
+    assign match[way]    = usable[way] && entry[way].tag == s1_tag;
+  end
+
+  assign evaluate = s1_valid_q && state_q == StRun;
+  assign hit_way = match[1];
+  assign data_fault = |(match & data_bad);
+  assign lookup_hit = enable && |match && !(|tag_bad) && !data_fault;
+
+  always_comb begin
+    logic bad_way;
+    bad_way = !tag_bad[0];
+    tag_syndrome = SyndromeWidth'(tag_recode[bad_way][EntryCodeWidth-1-:EntryCheckWidth] ^
+                                  tag_rdata[bad_way][EntryCodeWidth-1-:EntryCheckWidth]);
+    data_syndrome = data_recode[hit_way][DataCodeWidth-1-:DataCheckWidth] ^
+        data_rdata[hit_way][DataCodeWidth-1-:DataCheckWidth];
+  end
+
+  // A way holding the line is refetched in place, also when locked. Otherwise the lock
+  // leaves way 1, and without it an invalid or broken entry goes before the LRU way.
+  always_comb begin
+    if (|match) begin
+      victim = hit_way;
+    end else if (lock) begin
+      victim = 1'b1;
+    end else if (!usable[0]) begin
+      victim = 1'b0;
+    end else if (!usable[1]) begin
+      victim = 1'b1;
+    end else begin
+      victim = lru_q[s1_index];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REFILL
+  // ---------------------------------------------------------------------------
+  // The burst starts at the half holding the missed word, which is answered from the
+  // first beat. A line without error responses is written one word per cycle, then its
+  // tag. After an error the row is written back as read, with broken entries invalid.
+  logic beat;
+  logic first_beat;
+  logic beat_half;
+  logic data_write;
+  offset_t write_word;
+  logic line_done;
+  logic tag_install;
+  entry_code_t new_code;
+  entry_code_t victim_code;
+
+  assign beat = refill_rsp_i.valid;
+  assign first_beat = beats_q == 2'd0;
+  assign beat_half = first_beat ? miss_addr_q[1] : !miss_addr_q[1];
+  assign data_write = state_q == StRefill && |word_pending_q;
+  assign line_done = state_q == StRefill && beats_q == 2'd2 && word_pending_q == '0;
+  assign tag_install = line_done && install_q;
+
+  always_comb begin
+    write_word = '0;
+    for (int word = LineWords - 1; word >= 0; word--) begin
+      if (word_pending_q[word]) begin
+        write_word = offset_t'(word);
+      end
+    end
+  end
+
+  hii_secded_enc #(
+      .DATA_WIDTH (EntryWidth),
+      .CHECK_WIDTH(EntryCheckWidth)
+  ) u_new_enc (
+      .data_i({1'b1, miss_tag}),
+      .code_o(new_code)
+  );
+
+  hii_secded_enc #(
+      .DATA_WIDTH (32),
+      .CHECK_WIDTH(DataCheckWidth)
+  ) u_write_enc (
+      .data_i(line_q[write_word]),
+      .code_o(data_wdata)
+  );
+
+  assign victim_code = line_err_q ? clean_code_q[victim_q] : new_code;
+
+  always_comb begin
+    tag_wdata = '0;
+    if (state_q == StRefill) begin
+      tag_wdata[victim_q]  = victim_code;
+      tag_wdata[!victim_q] = clean_code_q[!victim_q];
+    end
+  end
+
+  assign refill_req_o = '{
+          valid: state_q == StRefill && req_pending_q,
+          addr: AxiProgBase | axi_addr_t'({miss_addr_q[WordAddrWidth-1:1], 3'b000}),
+          user: miss_user_q
+      };
+
+  // ---------------------------------------------------------------------------
+  // ARRAY PORTS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    tag_req   = lookup || state_q == StSweep || tag_install;
+    tag_we    = state_q == StSweep || tag_install;
+    tag_addr  = lookup_index;
+    data_addr = {lookup_index, lookup_addr[OffsetWidth-1:0]};
+    if (state_q == StSweep) begin
+      tag_addr = sweep_index_q;
+    end else if (state_q == StRefill) begin
+      tag_addr  = miss_index;
+      data_addr = {miss_index, write_word};
+    end
+    for (int way = 0; way < Ways; way++) begin
+      data_we[way]  = data_write && victim_q == 1'(way);
+      data_req[way] = lookup || data_we[way];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // NEXT STATE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    state_d         = state_q;
+    sweep_index_d   = sweep_index_q;
+    inval_pending_d = state_q != StSweep && !sweep_start && (inval_pending_q || inval_i);
+    replay_valid_d  = replay_valid_q && !issue_replay;
+    replay_addr_d   = replay_addr_q;
+    replay_user_d   = replay_user_q;
+    rsp_d           = '0;
+    event_d         = '0;
+    miss_addr_d     = miss_addr_q;
+    miss_user_d     = miss_user_q;
+    victim_d        = victim_q;
+    clean_code_d    = clean_code_q;
+    install_d       = install_q;
+    req_pending_d   = req_pending_q;
+    beats_d         = beats_q;
+    word_pending_d  = word_pending_q;
+    line_d          = line_q;
+    line_err_d      = line_err_q;
+    lru_d           = lru_q;
+
+    unique case (state_q)
+      StSweep: begin
+        sweep_index_d = sweep_index_q + index_t'(1);
+        if (32'(sweep_index_q) == Sets - 1) begin
+          state_d = StRun;
+        end
+      end
+
+      StRun: begin
+        if (sweep_start) begin
+          state_d = StSweep;
+          sweep_index_d = '0;
+        end
+        if (evaluate && lookup_hit) begin
+          rsp_d = '{valid: 1'b1, data: data_rdata[hit_way][31:0], err: FetchOk};
+          lru_d[s1_index] = !hit_way;
+        end else if (evaluate) begin
+          state_d     = StRefill;
+          miss_addr_d = s1_addr_q;
+          miss_user_d = s1_user_q;
+          victim_d    = victim;
+          for (int way = 0; way < Ways; way++) begin
+            clean_code_d[way] = tag_bad[way] ? '0 : tag_rdata[way];
+          end
+          install_d      = enable;
+          req_pending_d  = 1'b1;
+          beats_d        = '0;
+          word_pending_d = '0;
+          line_err_d     = 1'b0;
+        end
+        if (evaluate && enable && |tag_bad) begin
+          event_d = '{
+              valid: 1'b1,
+              array: ArrTag,
+              kind: ErrCorrected,
+              bank: '0,
+              addr: {s1_addr_q, 2'b00},
+              syndrome: tag_syndrome
+          };
+        end else if (evaluate && enable && data_fault) begin
+          event_d = '{
+              valid: 1'b1,
+              array: ArrData,
+              kind: ErrCorrected,
+              bank: '0,
+              addr: {s1_addr_q, 2'b00},
+              syndrome: data_syndrome
+          };
+        end
+      end
+
+      StRefill: begin
+        // the lookup granted with the missed one waits for the line
+        if (s1_valid_q) begin
+          replay_valid_d = 1'b1;
+          replay_addr_d  = s1_addr_q;
+          replay_user_d  = s1_user_q;
+        end
+        if (refill_req_o.valid && refill_ready_i) begin
+          req_pending_d = 1'b0;
+        end
+        if (data_write) begin
+          word_pending_d[write_word] = 1'b0;
+        end
+        if (beat) begin
+          beats_d = beats_q + 2'd1;
+          line_d[{beat_half, 1'b0}] = refill_rsp_i.data[31:0];
+          line_d[{beat_half, 1'b1}] = refill_rsp_i.data[63:32];
+          line_err_d = line_err_q || refill_rsp_i.err;
+          if (!first_beat && install_q && !line_err_d) begin
+            word_pending_d = '1;
+          end
+        end
+        if (beat && first_beat) begin
+          rsp_d = '{
+              valid: 1'b1,
+              data: miss_addr_q[0] ? refill_rsp_i.data[63:32] : refill_rsp_i.data[31:0],
+              err: refill_rsp_i.err ? FetchBus : FetchOk
+          };
+        end
+        if (line_done) begin
+          state_d = StRun;
+          if (install_q && !line_err_q) begin
+            lru_d[miss_index] = !victim_q;
+          end
+        end
+      end
+
+      default: state_d = StSweep;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // REGISTERS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= StSweep;
+      sweep_index_q   <= '0;
+      inval_pending_q <= 1'b0;
+      replay_valid_q  <= 1'b0;
+      rsp_q           <= '0;
+      event_q         <= '0;
+      install_q       <= 1'b0;
+      req_pending_q   <= 1'b0;
+      beats_q         <= '0;
+      word_pending_q  <= '0;
+      line_err_q      <= 1'b0;
+      lru_q           <= '0;
+    end else begin
+      state_q         <= state_d;
+      sweep_index_q   <= sweep_index_d;
+      inval_pending_q <= inval_pending_d;
+      replay_valid_q  <= replay_valid_d;
+      rsp_q           <= rsp_d;
+      event_q         <= event_d;
+      install_q       <= install_d;
+      req_pending_q   <= req_pending_d;
+      beats_q         <= beats_d;
+      word_pending_q  <= word_pending_d;
+      line_err_q      <= line_err_d;
+      lru_q           <= lru_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    replay_addr_q <= replay_addr_d;
+    replay_user_q <= replay_user_d;
+    miss_addr_q   <= miss_addr_d;
+    miss_user_q   <= miss_user_d;
+    victim_q      <= victim_d;
+    clean_code_q  <= clean_code_d;
+    line_q        <= line_d;
+  end
+
+  assign fetch_rsp_o = rsp_q;
+  assign err_event_o = event_q;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  logic unused_fetch_addr;
+
+  assign unused_fetch_addr = ^fetch_req_i.addr[1:0];
+
+  `HII_ASSERT_INIT(SizeSupported_A,
+                   ICACHE_KB >= 4 && ICACHE_KB <= 16 && (ICACHE_KB & (ICACHE_KB - 1)) == 0)
+  `HII_ASSERT(FetchInRange_A, issue_fetch |-> fetch_req_i.addr >= ExtProgBase, clk_i, rst_ni)
+  `HII_ASSERT(OneMatch_A, evaluate |-> $onehot0(match), clk_i, rst_ni)
+  `HII_ASSERT(NoLookupOutsideRun_A, lookup |-> state_q == StRun, clk_i, rst_ni)
+  `HII_ASSERT(NoLookupBehindReplay_A, issue_replay |-> !s1_valid_q, clk_i, rst_ni)
+  `HII_ASSERT(BeatExpected_A, beat |-> state_q == StRefill && !req_pending_q && beats_q < 2'd2,
+              clk_i, rst_ni)
+  `HII_ASSERT(BeatLast_A, beat |-> refill_rsp_i.last == (beats_q == 2'd1), clk_i, rst_ni)
+  `HII_ASSERT(RefillHold_A, refill_req_o.valid && !refill_ready_i |=> refill_req_o.valid && $stable
+                            (refill_req_o), clk_i, rst_ni)
+  `HII_ASSERT(OneReplay_A, state_q == StRefill && s1_valid_q |-> !replay_valid_q, clk_i, rst_ni)
+  `HII_ASSERT(NoGrantWhileSweeping_A, state_q == StSweep |-> !fetch_gnt_o, clk_i, rst_ni)
+  `HII_ASSERT_KNOWN(GrantKnown_A, {fetch_gnt_o, fetch_rsp_o.valid, refill_req_o.valid}, clk_i,
+                    rst_ni)
+  `HII_COVER(Replay_C, issue_replay, clk_i, rst_ni)
+  `HII_COVER(TagError_C, event_q.valid && event_q.array == ArrTag, clk_i, rst_ni)
+  `HII_COVER(DataError_C, event_q.valid && event_q.array == ArrData, clk_i, rst_ni)
+  `HII_COVER(RefillError_C, line_done && line_err_q, clk_i, rst_ni)
+  `HII_COVER(InvalDuringRefill_C, inval_i && state_q == StRefill, clk_i, rst_ni)
+
+endmodule
