@@ -54,7 +54,8 @@ module hii_dmem #(
   localparam int unsigned EventReserve = 3 * 2 * ReadPorts + 3 * 2 + 1;
   localparam int unsigned EventDepth = EventReserve + 3;
   localparam int unsigned EventSources = 2 * ReadPorts + 2 + 1;
-  localparam int unsigned EventWidth = 1 + BankWidth + RowWidth + CheckWidth;
+  localparam int unsigned KindWidth = $bits(hii_pkg::err_kind_e);
+  localparam int unsigned EventWidth = KindWidth + BankWidth + RowWidth + CheckWidth;
 
   // Arbiter requesters in priority order
   localparam int unsigned ReqE = 0;
@@ -507,7 +508,7 @@ module hii_dmem #(
   // ERROR EVENTS
   // ---------------------------------------------------------------------------
   // Events of one cycle enter the queue together in source order (B, C, D, DMA, scrubber)
-  // and leave one per cycle, so none is merged or lost.
+  // and leave one per cycle, so none is merged or lost. The kind names the reader.
   logic [EventSources-1:0] ev_push;
   logic [EventSources-1:0][EventWidth-1:0] ev_data;
   logic ev_valid;
@@ -519,7 +520,7 @@ module hii_dmem #(
       for (int unsigned half = 0; half < 2; half++) begin
         ev_push[2*port+half] = rd_err_valid[port][half];
         ev_data[2*port+half] = {
-          rd_err_uncorr[port][half],
+          rd_err_uncorr[port][half] ? hii_pkg::ErrUncorrected : hii_pkg::ErrCorrected,
           rd_err_bank[port][half],
           rd_err_row[port],
           rd_err_syndrome[port][half]
@@ -529,11 +530,19 @@ module hii_dmem #(
     for (int unsigned half = 0; half < 2; half++) begin
       ev_push[2*ReadPorts+half] = ext_err_valid[half];
       ev_data[2*ReadPorts+half] = {
-        ext_double[half], ext_s2_q.bank[half], ext_s2_q.row, ext_syndrome[half]
+        ext_double[half] ? hii_pkg::ErrDma : hii_pkg::ErrCorrected,
+        ext_s2_q.bank[half],
+        ext_s2_q.row,
+        ext_syndrome[half]
       };
     end
     ev_push[EventSources-1] = scrub_err_valid;
-    ev_data[EventSources-1] = {scrub_err_uncorr, scrub_err_bank, scrub_err_row, scrub_err_syndrome};
+    ev_data[EventSources-1] = {
+      scrub_err_uncorr ? hii_pkg::ErrScrub : hii_pkg::ErrCorrected,
+      scrub_err_bank,
+      scrub_err_row,
+      scrub_err_syndrome
+    };
   end
 
   hii_ecc_queue #(
@@ -553,18 +562,18 @@ module hii_dmem #(
   assign read_gate = 32'(ev_free) >= EventReserve;
 
   always_comb begin
-    logic uncorr;
+    hii_pkg::err_kind_e kind;
     logic [BankWidth-1:0] bank;
     logic [RowWidth-1:0] row;
     logic [CheckWidth-1:0] syndrome;
-    {uncorr, bank, row, syndrome} = ev_head;
-    err_event_o                   = '0;
-    err_event_o.valid             = ev_valid;
-    err_event_o.array             = hii_pkg::ArrDtcm;
-    err_event_o.kind              = uncorr ? hii_pkg::ErrUncorrected : hii_pkg::ErrCorrected;
-    err_event_o.bank              = 5'(bank);
-    err_event_o.addr              = 24'({bank[BankWidth-1:1], row, bank[0]});
-    err_event_o.syndrome          = 7'(syndrome);
+    {kind, bank, row, syndrome} = ev_head;
+    err_event_o                 = '0;
+    err_event_o.valid           = ev_valid;
+    err_event_o.array           = hii_pkg::ArrDtcm;
+    err_event_o.kind            = kind;
+    err_event_o.bank            = 5'(bank);
+    err_event_o.addr            = 24'({bank[BankWidth-1:1], row, bank[0]});
+    err_event_o.syndrome        = 7'(syndrome);
   end
 
   // ---------------------------------------------------------------------------

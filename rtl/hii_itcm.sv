@@ -32,7 +32,8 @@ module hii_itcm #(
   // so at most one event arrives per cycle and the queue never holds more than one.
   localparam int unsigned EventDepth = 2;
   localparam int unsigned EventSources = 3;
-  localparam int unsigned EventWidth = 1 + AddrWidth + CheckWidth;
+  localparam int unsigned KindWidth = $bits(hii_pkg::err_kind_e);
+  localparam int unsigned EventWidth = KindWidth + AddrWidth + CheckWidth;
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [CodeWidth-1:0] code_t;
@@ -489,7 +490,8 @@ module hii_itcm #(
   // ---------------------------------------------------------------------------
   // ERROR EVENTS
   // ---------------------------------------------------------------------------
-  // Fetch, DMA and scrubber events enter the queue in that order and leave one per cycle
+  // Fetch, DMA and scrubber events enter the queue in that order and leave one per cycle.
+  // The kind names the reader.
   logic [EventSources-1:0] ev_push;
   logic [EventSources-1:0][EventWidth-1:0] ev_data;
   logic ev_valid;
@@ -497,11 +499,15 @@ module hii_itcm #(
   logic [$clog2(EventDepth+1)-1:0] ev_free;
 
   assign ev_push[0] = f2_valid_q && (f2_single || f2_double);
-  assign ev_data[0] = {f2_double, f2_addr_q, f2_syndrome};
+  assign ev_data[0] = {
+    f2_double ? hii_pkg::ErrUncorrected : hii_pkg::ErrCorrected, f2_addr_q, f2_syndrome
+  };
   assign ev_push[1] = s2_checked && (s2_single || s2_double);
-  assign ev_data[1] = {s2_double, s2_q.addr, s2_syndrome};
+  assign ev_data[1] = {s2_double ? hii_pkg::ErrDma : hii_pkg::ErrCorrected, s2_q.addr, s2_syndrome};
   assign ev_push[2] = scrub_err_valid;
-  assign ev_data[2] = {scrub_err_uncorr, scrub_err_addr, scrub_err_syndrome};
+  assign ev_data[2] = {
+    scrub_err_uncorr ? hii_pkg::ErrScrub : hii_pkg::ErrCorrected, scrub_err_addr, scrub_err_syndrome
+  };
 
   hii_ecc_queue #(
       .WIDTH  (EventWidth),
@@ -521,7 +527,7 @@ module hii_itcm #(
     err_event_o          = '0;
     err_event_o.valid    = ev_valid;
     err_event_o.array    = hii_pkg::ArrItcm;
-    err_event_o.kind     = ev_head[EventWidth-1] ? hii_pkg::ErrUncorrected : hii_pkg::ErrCorrected;
+    err_event_o.kind     = hii_pkg::err_kind_e'(ev_head[EventWidth-1-:KindWidth]);
     err_event_o.addr     = 24'(ev_head[CheckWidth+:AddrWidth]);
     err_event_o.syndrome = ev_head[CheckWidth-1:0];
   end

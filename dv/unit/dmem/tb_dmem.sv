@@ -281,6 +281,11 @@ module tb_dmem #(
   bit rs_first = 0;
   int core_flagged = 0;  // words flagged in the first cycle of R
   int dma_flagged = 0;   // DMA halves read with two upsets
+  int core_uncorr_open[int];  // uncorrectable core reads per word still to be reported
+  int dma_uncorr_open[int];  // the same for DMA reads
+  bit scrub_on = 0;  // SCRUB_CTRL bit 0 as last written
+  int scrub_last = -1000;  // last cycle the scrubber was enabled
+  localparam int unsigned ScrubEventDelay = 40;  // scrubber read to event, queue included
   int w_hold_count = 0;
   int next_id = 0;
   int last_dma_accept = -1;
@@ -374,6 +379,7 @@ module tb_dmem #(
         if (state.errs >= 2) begin
           rsp.error = 1'b1;
           dma_flagged++;
+          dma_uncorr_open[base+half]++;
         end else begin
           rsp.check_half[half]  = 1'b1;
           rsp.data[16*half+:16] = state.value;
@@ -409,6 +415,9 @@ module tb_dmem #(
     dma_cur_valid = 0;
     dma_wait = 0;
     rsp_q.delete();
+    core_uncorr_open.delete();
+    dma_uncorr_open.delete();
+    scrub_on = 0;
   endtask
 
   task automatic check_packet(pkt_t pkt, dm_rdata_t result[3]);
@@ -452,7 +461,38 @@ module tb_dmem #(
         check(ever_double[word], $sformatf("uncorrectable event on word %h", word));
       end
       check(event_in.syndrome != 0, "event without syndrome");
+      // the kind names the reader
+      case (event_in.kind)
+        ErrCorrected: ;
+        ErrUncorrected: begin
+          check(core_uncorr_open.exists(word) && core_uncorr_open[word] > 0, $sformatf(
+                "core-read event on word %h that no core port flagged", word));
+          if (core_uncorr_open.exists(word)) core_uncorr_open[word]--;
+        end
+        ErrDma: begin
+          check(dma_uncorr_open.exists(word) && dma_uncorr_open[word] > 0, $sformatf(
+                "DMA event on word %h that no DMA read found uncorrectable", word));
+          if (dma_uncorr_open.exists(word)) dma_uncorr_open[word]--;
+        end
+        ErrScrub: begin
+          check(cycle - scrub_last <= ScrubEventDelay, $sformatf(
+                "scrubber event on word %h with the scrubber off", word));
+        end
+        default: check(0, $sformatf("event kind %0d on word %h", event_in.kind, word));
+      endcase
     end
+  endtask
+
+  // After a drain every uncorrectable read has been reported
+  task automatic check_open_events();
+    int open_core;
+    int open_dma;
+    open_core = 0;
+    open_dma  = 0;
+    foreach (core_uncorr_open[word]) open_core += core_uncorr_open[word];
+    foreach (dma_uncorr_open[word]) open_dma += dma_uncorr_open[word];
+    check(open_core == 0 && open_dma == 0, $sformatf(
+          "%0d core and %0d DMA uncorrectable reads without an event", open_core, open_dma));
   endtask
 
   task automatic random_flip();
@@ -591,8 +631,15 @@ module tb_dmem #(
       if (rs.valid && rs_first) begin
         for (int port = 0; port < 3; port++) begin
           core_flagged += $countones(result[port].corr | result[port].uncorr);
+          for (int half = 0; half < 2; half++) begin
+            if (result[port].uncorr[half]) begin
+              core_uncorr_open[(rs.rd[port].wide ? int'(rs.rd[port].addr) & ~1 :
+                                int'(rs.rd[port].addr)) + half]++;
+            end
+          end
         end
       end
+      if (scrub_on) scrub_last = cycle;
       rs_first = 0;
       if (ac1_hold) ac1_hold_count++;
       if (w_hold) w_hold_count++;
@@ -696,6 +743,7 @@ module tb_dmem #(
       @(posedge clk);
     end
     wait_cycles(40);
+    check_open_events();
   endtask
 
   function automatic dm_read_t read_of(int word, bit wide);
@@ -745,6 +793,9 @@ module tb_dmem #(
 
   task automatic mmr_access(bit write, int offset, logic [15:0] wdata, output logic [15:0] rdata);
     @(negedge clk);
+    if (write && offset == 0) begin
+      scrub_on = wdata[0];
+    end
     mmr_req = '{
         valid: 1'b1,
         write: write,
@@ -1139,6 +1190,17 @@ module tb_dmem #(
         record(words[index], 2 * longint'(cycle), state.value, 0);
       end
     end
+    // the scrubber reports the word with two upsets as its own find
+    begin
+      bit seen_scrub;
+      seen_scrub = 0;
+      for (int entry = start; entry < event_log.size(); entry++) begin
+        seen_scrub |= int'(event_log[entry].addr) == word_at(1, 7) &&
+            event_log[entry].kind == ErrScrub;
+      end
+      check(seen_scrub || current(word_at(1, 7)).errs == 0, $sformatf(
+            "no scrubber event for the double upset at %h", word_at(1, 7)));
+    end
     mmr_read(3, value);
     corrected = int'(value);
     check(corrected >= 1, $sformatf("SCRUB_FIXED %0d for %0d new upsets", corrected,
@@ -1511,6 +1573,15 @@ module tb_dmem #(
     test_random(6000, 40);
     test_reset();
     test_scrub();
+    begin
+      int kinds[8];
+      kinds = '{default: 0};
+      foreach (event_log[index]) kinds[event_log[index].kind]++;
+      $display("events: %0d corrected, %0d core port, %0d DMA, %0d scrubber", kinds[ErrCorrected],
+               kinds[ErrUncorrected], kinds[ErrDma], kinds[ErrScrub]);
+      check(kinds[ErrCorrected] > 0 && kinds[ErrUncorrected] > 0 && kinds[ErrDma] > 0 &&
+            kinds[ErrScrub] > 0, "an event kind of some reader was never seen");
+    end
     $display("tb_dmem DTCM_WORDS=%0d BANKS=%0d", DTCM_WORDS, BANKS);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

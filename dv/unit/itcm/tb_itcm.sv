@@ -180,6 +180,10 @@ module tb_itcm #(
   int fetch_denied = 0;
   int fetch_flagged = 0;
   int dma_flagged = 0;
+  int fetch_uncorr_open[int];  // uncorrectable fetches per word still to be reported
+  int dma_uncorr_open[int];  // the same for DMA reads and merges
+  int scrub_last = -1000;  // last cycle the scrubber was enabled
+  localparam int unsigned ScrubEventDelay = 8;  // scrubber read to event, queue included
 
   function automatic int pick_word();
     if ($urandom_range(99) < p_hot) begin
@@ -229,6 +233,8 @@ module tb_itcm #(
     dma_cur_valid = 0;
     fetch_exp.delete();
     dma_exp.delete();
+    fetch_uncorr_open.delete();
+    dma_uncorr_open.delete();
   endtask
 
   task automatic random_flip();
@@ -267,7 +273,38 @@ module tb_itcm #(
         check(ever_double[word], $sformatf("uncorrectable event on word %h", word));
       end
       check(event_in.syndrome != 0, "event without syndrome");
+      // the kind names the reader
+      case (event_in.kind)
+        ErrCorrected: ;
+        ErrUncorrected: begin
+          check(fetch_uncorr_open.exists(word) && fetch_uncorr_open[word] > 0, $sformatf(
+                "fetch event on word %h that no fetch found uncorrectable", word));
+          if (fetch_uncorr_open.exists(word)) fetch_uncorr_open[word]--;
+        end
+        ErrDma: begin
+          check(dma_uncorr_open.exists(word) && dma_uncorr_open[word] > 0, $sformatf(
+                "DMA event on word %h that no DMA access found uncorrectable", word));
+          if (dma_uncorr_open.exists(word)) dma_uncorr_open[word]--;
+        end
+        ErrScrub: begin
+          check(cycle - scrub_last <= ScrubEventDelay, $sformatf(
+                "scrubber event on word %h with the scrubber off", word));
+        end
+        default: check(0, $sformatf("event kind %0d on word %h", event_in.kind, word));
+      endcase
     end
+  endtask
+
+  // After a drain every uncorrectable read has been reported
+  task automatic check_open_events();
+    int open_fetch;
+    int open_dma;
+    open_fetch = 0;
+    open_dma   = 0;
+    foreach (fetch_uncorr_open[word]) open_fetch += fetch_uncorr_open[word];
+    foreach (dma_uncorr_open[word]) open_dma += dma_uncorr_open[word];
+    check(open_fetch == 0 && open_dma == 0, $sformatf(
+          "%0d fetch and %0d DMA uncorrectable reads without an event", open_fetch, open_dma));
   endtask
 
   initial begin : engine
@@ -368,6 +405,7 @@ module tb_itcm #(
             check(fetch_rsp.err == FetchEcc, $sformatf("word %h: err %0d, expected FetchEcc",
                                                        expect_fetch.word, fetch_rsp.err));
             fetch_flagged++;
+            fetch_uncorr_open[expect_fetch.word]++;
           end else begin
             check(fetch_rsp.err == FetchOk && fetch_rsp.data === state.value, $sformatf(
                   "word %h: data %h err %0d, expected %h", expect_fetch.word, fetch_rsp.data,
@@ -418,6 +456,7 @@ module tb_itcm #(
             if (state.errs >= 2) begin
               check(ext_rsp.error && cycle == expect_dma.at + 2, "merge over a double error");
               dma_flagged++;
+              dma_uncorr_open[expect_dma.word]++;
             end else begin
               check(!ext_rsp.error, "merge answered with an error");
               record(expect_dma.word, 2 * longint'(cycle) - 3, merge(
@@ -429,6 +468,7 @@ module tb_itcm #(
               check(ext_rsp.error, $sformatf("word %h: no error on a double upset",
                                              expect_dma.word));
               dma_flagged++;
+              dma_uncorr_open[expect_dma.word]++;
             end else begin
               check(!ext_rsp.error && ext_rsp.rdata === state.value, $sformatf(
                     "DMA read %h of %h, expected %h", ext_rsp.rdata, expect_dma.word,
@@ -444,6 +484,7 @@ module tb_itcm #(
       check(dma_exp.size() == 0 || dma_exp[0].due >= 0 || cycle < dma_exp[0].at + 200,
             "merge never finished");
 
+      if (scrub_en) scrub_last = cycle;
       if (err_event.valid) begin
         event_log.push_back(err_event);
         check_event(err_event);
@@ -468,6 +509,7 @@ module tb_itcm #(
       @(posedge clk);
     end
     wait_cycles(30);
+    check_open_events();
   endtask
 
   task automatic push_fetch(int at, int word);
@@ -691,6 +733,15 @@ module tb_itcm #(
         record(words[index], 2 * longint'(cycle), state.value, 0);
       end
     end
+    // the scrubber reports the word with two upsets as its own find
+    begin
+      bit seen_scrub;
+      seen_scrub = 0;
+      for (int entry = start; entry < event_log.size(); entry++) begin
+        seen_scrub |= int'(event_log[entry].addr) == 77 && event_log[entry].kind == ErrScrub;
+      end
+      check(seen_scrub || current(77).errs == 0, "no scrubber event for the double upset at 77");
+    end
     check_memory();
     fresh_word(77, 32'hD0D0_D0D0);
   endtask
@@ -908,6 +959,15 @@ module tb_itcm #(
     test_random(6000, 40);
     test_reset();
     test_scrub();
+    begin
+      int kinds[8];
+      kinds = '{default: 0};
+      foreach (event_log[index]) kinds[event_log[index].kind]++;
+      $display("events: %0d corrected, %0d fetch, %0d DMA, %0d scrubber", kinds[ErrCorrected],
+               kinds[ErrUncorrected], kinds[ErrDma], kinds[ErrScrub]);
+      check(kinds[ErrCorrected] > 0 && kinds[ErrUncorrected] > 0 && kinds[ErrDma] > 0 &&
+            kinds[ErrScrub] > 0, "an event kind of some reader was never seen");
+    end
     $display("tb_itcm ITCM_WORDS=%0d SCRUB_INTERVAL=%0d", ITCM_WORDS, SCRUB_INTERVAL);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
