@@ -29,6 +29,10 @@ hii_pfu_dispatch.sv
 hii_pfu.sv
 hii_core_regs.sv
 hii_core.sv
+hii_sys_slave_pkg.sv
+hii_sys_slave_addr.sv
+hii_sys_slave_rd.sv
+hii_sys_slave_wr.sv
 hii_sys_slave.sv
 hii_err_unit.sv
 hii_dsp_top.sv
