@@ -4,6 +4,7 @@
 module hii_agu
   import hii_pkg::*;
   import hii_arith_pkg::au_compute;
+  import hii_core_pkg::first_reg;
 #(
     parameter int unsigned DTCM_WORDS = 32768
 ) (
@@ -13,8 +14,10 @@ module hii_agu
     input  logic                                          ad_advance_i,
     output packet_t                                       ad_pkt_o,
     output logic                                          ad_mmr_o,
+    output reg_idx_e                                      par_reg_o,     // first failing register
     input  word_t                                         t0_i,
     input  word_t                                         t1_i,
+    input  logic       [               1:0]               t_par_bad_i,   // t0, t1 fail parity
     input  word_t                                         st1_i,
     input  reg_write_t [TraceRegWrites-1:0]               w_bus_i,
     input  logic                                          w_commit_i,
@@ -22,7 +25,8 @@ module hii_agu
     input  logic                                          mispredict_i,
     input  ad_write_t  [               2:0][AdWrites-1:0] replay_i,
     input  reg_idx_e                                      rd_idx_i,
-    output acc_t                                          rd_val_o
+    output acc_t                                          rd_val_o,
+    output logic                                          rd_par_bad_o
 );
 
   localparam int unsigned NumCirc = 9;  // r0..r7 and c have a circular buffer
@@ -43,8 +47,8 @@ module hii_agu
   // ---------------------------------------------------------------------------
   // REGISTER FILES
   // ---------------------------------------------------------------------------
-  // Values and even parity are kept in unpacked arrays so that the testbench
-  // hook below can flip a stored parity bit.
+  // Values and their even parity sit in unpacked arrays, so that an upset
+  // testbench can write stored bits without a second driver in lint.
   word_t spec_q[NumPtr];
   logic spec_par_q[NumPtr];
   word_t com_q[NumPtr];
@@ -53,7 +57,7 @@ module hii_agu
   logic bsa_par_q[NumCirc];
   word_t bk_q[NumCirc];
   logic bk_par_q[NumCirc];
-  word_t st2_q;
+  word_t st2_q[1];
   logic st2_par_q[1];
 
   word_t spec_d[NumPtr];
@@ -70,13 +74,8 @@ module hii_agu
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
-  function automatic logic reg_to_ptr(input reg_idx_e idx, output logic [3:0] ptr);
-    ptr = 4'd0;
-    if (idx >= RegR0 && idx <= RegSsp) begin
-      ptr = 4'(idx - RegR0);
-      return 1'b1;
-    end
-    return 1'b0;
+  function automatic reg_idx_e ptr_idx(input logic [3:0] ptr);
+    return reg_idx_e'(RegR0 + 6'(ptr < PtrAbs ? ptr : 4'd0));
   endfunction
 
   function automatic word_t bit_reverse(input word_t value);
@@ -214,7 +213,9 @@ module hii_agu
   logic   [NumMemops-1:0] circ_en;
   logic   [NumMemops-1:0] circ_reg;  // pointer with a circular buffer
   logic   [NumMemops-1:0] ptr_par_bad;
-  logic   [NumMemops-1:0] circ_par_bad;
+  logic   [NumMemops-1:0] st2_par_bad;
+  logic   [NumMemops-1:0] bsa_par_bad;
+  logic   [NumMemops-1:0] bk_par_bad;
   logic   [NumMemops-1:0] addr_bad;
   logic   [NumMemops-1:0] addr_mmr;
 
@@ -227,14 +228,17 @@ module hii_agu
       ptr = memops[op].ptr < PtrAbs ? memops[op].ptr : 4'd0;
       circ_reg[op] = ptr <= PtrIdxC;
       ring = circ_reg[op] ? ptr : 4'd0;
-      circ_en[op] = circ_reg[op] && (memops[op].circ || st2_q[ring]);
+      circ_en[op] = circ_reg[op] && (memops[op].circ || st2_q[0][ring]);
       agens[op] = agen(memops[op], spec_q[ptr], t0_i, t1_i, circ_en[op], bsa_q[ring], bk_q[ring]);
       ptr_par_bad[op] = agens[op].reads_ptr && (spec_par_q[ptr] != ^spec_q[ptr]);
       // st2 is read by every update that could be circular, bsa and bk by the
       // circular ones
-      circ_par_bad[op] = memops[op].valid && circ_reg[op] &&
-          (agens[op].reads_st2 && st2_par_q[0] != ^st2_q ||
-           agens[op].circ && (bsa_par_q[ring] != ^bsa_q[ring] || bk_par_q[ring] != ^bk_q[ring]));
+      st2_par_bad[op] = memops[op].valid && circ_reg[op] && agens[op].reads_st2 &&
+          st2_par_q[0] != ^st2_q[0];
+      bsa_par_bad[op] = memops[op].valid && circ_reg[op] && agens[op].circ &&
+          bsa_par_q[ring] != ^bsa_q[ring];
+      bk_par_bad[op] = memops[op].valid && circ_reg[op] && agens[op].circ &&
+          bk_par_q[ring] != ^bk_q[ring];
       addr_bad[op] = memops[op].valid && !addr_legal(agens[op].addr);
       addr_mmr[op] = memops[op].valid && agens[op].addr >= MmrBase && agens[op].addr <= MmrLast;
     end
@@ -257,7 +261,8 @@ module hii_agu
   word_t adop_result;
   logic adop_dst_read;
   logic adop_src_ptr;
-  logic adop_par_bad;
+  logic adop_dst_par_bad;
+  logic adop_src_par_bad;
 
   assign adop_dst = au_to_ptr(ad_pkt_i.adop.dst);
   assign adop_src = au_to_ptr(ad_pkt_i.adop.src);
@@ -304,9 +309,8 @@ module hii_agu
 
   assign adop_result = au_compute(ad_pkt_i.adop.fn, adop_dst_val, adop_src_val, st1_i[St1Sata]);
 
-  assign adop_par_bad = ad_pkt_i.adop.valid &&
-      ((adop_dst_read && adop_dst_par != ^adop_dst_val) ||
-       (adop_src_ptr && adop_src_par != ^adop_src_reg));
+  assign adop_dst_par_bad = ad_pkt_i.adop.valid && adop_dst_read && adop_dst_par != ^adop_dst_val;
+  assign adop_src_par_bad = ad_pkt_i.adop.valid && adop_src_ptr && adop_src_par != ^adop_src_reg;
 
   // ---------------------------------------------------------------------------
   // CAPTURED POINTER READS
@@ -328,12 +332,41 @@ module hii_agu
   // FAULTS AND POINTER WRITES
   // ---------------------------------------------------------------------------
   fault_e fault;
+  reg_mask_t par_fail;  // registers read here whose parity fails
   logic parity_bad;
   ad_write_t [NumCand-1:0] cand;
   ad_write_t [AdWrites-1:0] ad_writes;
   int unsigned cand_count;
 
-  assign parity_bad = |ptr_par_bad || |circ_par_bad || adop_par_bad || |ptr_rd_par_bad;
+  // The offsets t0 and t1 come from the DU file, so their check runs beside
+  // the address adds and only reaches the fault and the write enables. The
+  // failing register is found apart from the fault, off its path.
+  logic [1:0] t_bad;
+
+  assign t_bad = {ad_pkt_i.regs.rd_ad[RegT1], ad_pkt_i.regs.rd_ad[RegT0]} & t_par_bad_i;
+  assign parity_bad = |ptr_par_bad || |st2_par_bad || |bsa_par_bad || |bk_par_bad ||
+      adop_dst_par_bad || adop_src_par_bad || |ptr_rd_par_bad || |t_bad;
+
+  always_comb begin
+    par_fail = '0;
+    for (int unsigned op = 0; op < NumMemops; op++) begin
+      logic [3:0] ring;
+      ring = circ_reg[op] ? memops[op].ptr : 4'd0;
+      if (ptr_par_bad[op]) par_fail[ptr_idx(memops[op].ptr)] = 1'b1;
+      if (st2_par_bad[op]) par_fail[RegSt2] = 1'b1;
+      if (bsa_par_bad[op]) par_fail[RegBsa0+6'(ring)] = 1'b1;
+      if (bk_par_bad[op]) par_fail[RegBk0+6'(ring)] = 1'b1;
+    end
+    if (adop_dst_par_bad) par_fail[ptr_idx(adop_dst)] = 1'b1;
+    if (adop_src_par_bad) par_fail[ptr_idx(adop_src)] = 1'b1;
+    for (int unsigned index = 0; index < PtrReads; index++) begin
+      if (ptr_rd_par_bad[index]) par_fail[ptr_idx(ad_pkt_i.ptr_rd[index].ptr)] = 1'b1;
+    end
+    par_fail[RegT0] = t_bad[0];
+    par_fail[RegT1] = t_bad[1];
+  end
+
+  assign par_reg_o = first_reg(par_fail);
 
   always_comb begin
     fault = ad_pkt_i.fault;
@@ -363,8 +396,11 @@ module hii_agu
         cand_count = cand_count + 1;
       end
     end
+    // A faulting packet keeps its values and loses only the enables
     if (!ad_pkt_i.valid || fault != FaultNone) begin
-      ad_writes = '0;
+      for (int unsigned slot = 0; slot < AdWrites; slot++) begin
+        ad_writes[slot].valid = 1'b0;
+      end
     end
   end
 
@@ -406,7 +442,7 @@ module hii_agu
       bk_d[index] = bk_q[index];
       bk_par_d[index] = bk_par_q[index];
     end
-    st2_d = st2_q;
+    st2_d = st2_q[0];
     st2_par_d[0] = st2_par_q[0];
 
     // W commits
@@ -493,7 +529,7 @@ module hii_agu
         bk_q[index] <= '0;
         bk_par_q[index] <= 1'b0;
       end
-      st2_q <= '0;
+      st2_q[0] <= '0;
       st2_par_q[0] <= 1'b0;
     end else begin
       for (int unsigned index = 0; index < NumPtr; index++) begin
@@ -508,7 +544,7 @@ module hii_agu
         bk_q[index] <= bk_d[index];
         bk_par_q[index] <= bk_par_d[index];
       end
-      st2_q <= st2_d;
+      st2_q[0] <= st2_d;
       st2_par_q[0] <= st2_par_d[0];
     end
   end
@@ -518,28 +554,28 @@ module hii_agu
   // ---------------------------------------------------------------------------
   always_comb begin
     rd_val_o = '0;
+    rd_par_bad_o = 1'b0;
     for (int unsigned index = 0; index < NumPtr; index++) begin
       if (rd_idx_i == reg_idx_e'(RegR0 + 6'(index))) begin
         rd_val_o = acc_t'(com_q[index]);
+        rd_par_bad_o = com_par_q[index] != ^com_q[index];
       end
     end
     for (int unsigned index = 0; index < NumCirc; index++) begin
       if (rd_idx_i == reg_idx_e'(RegBk0 + 6'(index))) begin
         rd_val_o = acc_t'(bk_q[index]);
+        rd_par_bad_o = bk_par_q[index] != ^bk_q[index];
       end
       if (rd_idx_i == reg_idx_e'(RegBsa0 + 6'(index))) begin
         rd_val_o = acc_t'(bsa_q[index]);
+        rd_par_bad_o = bsa_par_q[index] != ^bsa_q[index];
       end
     end
     if (rd_idx_i == RegSt2) begin
-      rd_val_o = acc_t'(st2_q);
+      rd_val_o = acc_t'(st2_q[0]);
+      rd_par_bad_o = st2_par_q[0] != ^st2_q[0];
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // UNUSED
-  // ---------------------------------------------------------------------------
-  logic unused_inputs;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -558,33 +594,5 @@ module hii_agu
               ad_pkt_i.adop.dst[3:2]) && ad_pkt_i.adop.dst <= AuSp, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(AdAdvanceKnown_A, ad_advance_i, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(RestoreKnown_A, {flush_i, mispredict_i, w_commit_i}, clk_i, rst_ni)
-
-`ifndef SYNTHESIS
-  // ---------------------------------------------------------------------------
-  // TESTBENCH HOOKS
-  // ---------------------------------------------------------------------------
-  // Flip the stored parity of a register; committed is ignored for the
-  // registers that have one copy only.
-  task automatic flip_parity(input reg_idx_e idx, input bit committed = 1'b0);
-    logic [3:0] ptr;
-    if (reg_to_ptr(idx, ptr)) begin
-      if (committed) begin
-        com_par_q[ptr] = ~com_par_q[ptr];
-      end else begin
-        spec_par_q[ptr] = ~spec_par_q[ptr];
-      end
-    end else if (idx >= RegBk0 && idx <= RegBkc) begin
-      bk_par_q[4'(idx-RegBk0)] = ~bk_par_q[4'(idx-RegBk0)];
-    end else if (idx >= RegBsa0 && idx <= RegBsac) begin
-      bsa_par_q[4'(idx-RegBsa0)] = ~bsa_par_q[4'(idx-RegBsa0)];
-    end else if (idx == RegSt2) begin
-      st2_par_q[0] = ~st2_par_q[0];
-    end
-  endtask
-
-  function automatic word_t peek_spec(input logic [3:0] ptr);
-    return spec_q[ptr];
-  endfunction
-`endif
 
 endmodule

@@ -187,10 +187,12 @@ module hii_core
   flow_state_t       com_state;
   flow_par_t         com_par_bad;
   pc_t               vbr;
+  logic              vbr_par_bad;
   word_t             st1;
   acc_t        [3:0] acc_r;
   word_t       [3:0] t_r;
   word_t             st0_r;
+  reg_mask_t         r_par_bad;
 
   hii_pfu u_pfu (
       .clk_i          (clk_i),
@@ -222,6 +224,7 @@ module hii_core
       .acc_r_i        (acc_r),
       .t_r_i          (t_r),
       .st0_r_i        (st0_r),
+      .r_par_bad_i    (r_par_bad),
       .r_mispredict_o (r_mispredict),
       .r_pkt_o        (r_pkt_out),
       .r_side_o       (r_side_out),
@@ -233,11 +236,14 @@ module hii_core
       .com_state_o    (com_state),
       .com_par_bad_o  (com_par_bad),
       .vbr_o          (vbr),
+      .vbr_par_bad_o  (vbr_par_bad),
       .st1_o          (st1),
       .irq_valid_i    (irq_valid_i),
       .irq_slot_i     (irq_slot_i),
       .irq_level_i    (irq_level_i),
+      .irq_nmi_i      (irq_nmi_i),
       .irq_ack_o      (irq_ack_o),
+      .nmi_ack_o      (nmi_ack_o),
       .core_idle_o    (core_idle_o)
   );
 
@@ -255,10 +261,13 @@ module hii_core
   logic                                          ad_advance;
   word_t                                         t0;
   word_t                                         t1;
+  logic       [               1:0]               t_par_bad;
+  reg_idx_e                                      ad_par_reg;
   reg_write_t [TraceRegWrites-1:0]               w_bus;
   ad_write_t  [               2:0][AdWrites-1:0] replay;
   reg_idx_e                                      agu_rd_idx;
   acc_t                                          agu_rd_val;
+  logic                                          agu_rd_par_bad;
 
   assign ad_advance = pkt_q[StAd].valid && !hold[StAd] && !flush[StAd];
 
@@ -277,8 +286,10 @@ module hii_core
       .ad_advance_i(ad_advance),
       .ad_pkt_o    (ad_pkt),
       .ad_mmr_o    (ad_mmr),
+      .par_reg_o   (ad_par_reg),
       .t0_i        (t0),
       .t1_i        (t1),
+      .t_par_bad_i (t_par_bad),
       .st1_i       (st1),
       .w_bus_i     (w_bus),
       .w_commit_i  (w_commit),
@@ -286,7 +297,8 @@ module hii_core
       .mispredict_i(r_mispredict),
       .replay_i    (replay),
       .rd_idx_i    (agu_rd_idx),
-      .rd_val_o    (agu_rd_val)
+      .rd_val_o    (agu_rd_val),
+      .rd_par_bad_o(agu_rd_par_bad)
   );
 
   // external loads are not served yet and fault, stores there are dropped
@@ -295,6 +307,9 @@ module hii_core
     pkt_in[StAc1] = ad_pkt;
     side_in[StAc1] = side_q[StAd];
     side_in[StAc1].mmr = ad_mmr;
+    if (pkt_q[StAd].fault == FaultNone && ad_pkt.fault == FaultParity) begin
+      side_in[StAc1].par_reg = ad_par_reg;
+    end
     ext_load = ad_pkt.rd_b.valid && in_ext(ad_pkt.rd_b.addr) || ad_pkt.rd_c.valid &&
         in_ext(ad_pkt.rd_c.addr) || ad_pkt.rd_d.valid && in_ext(ad_pkt.rd_d.addr);
     if (ad_pkt.fault == FaultNone) begin
@@ -316,12 +331,14 @@ module hii_core
   // ---------------------------------------------------------------------------
   // AC1 AND AC2
   // ---------------------------------------------------------------------------
-  logic        ac1_read_ok;
-  logic        ac1_parity_fault;
-  logic        x_parity_fault;
-  logic        ac1_live;
-  logic [31:0] mmr_rdata;
-  logic        mmr_error;
+  logic            ac1_read_ok;
+  logic            ac1_parity_fault;
+  reg_idx_e        ac1_parity_reg;
+  logic            x_parity_fault;
+  reg_idx_e        x_parity_reg;
+  logic            ac1_live;
+  logic     [31:0] mmr_rdata;
+  logic            mmr_error;
 
   assign ac1_live = pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone && ac1_read_ok;
 
@@ -345,11 +362,12 @@ module hii_core
   assign dm_flush_o = w_flush || r_mispredict;
 
   always_comb begin
-    pkt_in[StAc2] = pkt_q[StAc1];
+    pkt_in[StAc2]  = pkt_q[StAc1];
+    side_in[StAc2] = side_q[StAc1];
     if (pkt_q[StAc1].fault == FaultNone && ac1_parity_fault) begin
       pkt_in[StAc2].fault = FaultParity;
+      side_in[StAc2].par_reg = ac1_parity_reg;
     end
-    side_in[StAc2] = side_q[StAc1];
     side_in[StAc2].mmr_data = mmr_rdata;
     side_in[StAc2].mmr_error = mmr_error;
     pkt_in[StR] = pkt_q[StAc2];
@@ -403,8 +421,10 @@ module hii_core
   logic       [        31:0] st_data_e;
   logic       [        31:0] st_data_f;
   logic                      parity_fault;
+  reg_idx_e                  parity_reg;
   reg_idx_e                  du_rd_idx;
   acc_t                      du_rd_val;
+  logic                      du_rd_par_bad;
 
   assign x_advance = pkt_q[StX].valid && !hold[StX] && !flush[StX];
 
@@ -430,24 +450,29 @@ module hii_core
       .w_st_data_e_o   (st_data_e),
       .w_st_data_f_o   (st_data_f),
       .w_parity_fault_o(parity_fault),
+      .w_parity_reg_o  (parity_reg),
       .w_commit_i      (w_commit),
       .w_bus_i         (w_bus),
       .flush_i         (w_flush),
       .acc_r_o         (acc_r),
       .t_r_o           (t_r),
       .st0_r_o         (st0_r),
+      .r_par_bad_o     (r_par_bad),
       .t0_o            (t0),
       .t1_o            (t1),
+      .t_par_bad_o     (t_par_bad),
       .rd_idx_i        (du_rd_idx),
-      .rd_val_o        (du_rd_val)
+      .rd_val_o        (du_rd_val),
+      .rd_par_bad_o    (du_rd_par_bad)
   );
 
   always_comb begin
-    pkt_in[StW] = pkt_q[StX];
+    pkt_in[StW]  = pkt_q[StX];
+    side_in[StW] = side_q[StX];
     if (pkt_q[StX].fault == FaultNone && x_parity_fault) begin
       pkt_in[StW].fault = FaultParity;
+      side_in[StW].par_reg = x_parity_reg;
     end
-    side_in[StW] = side_q[StX];
   end
 
   // ---------------------------------------------------------------------------
@@ -468,13 +493,18 @@ module hii_core
       .rst_ni(rst_ni),
       .agu_rd_idx_o(agu_rd_idx),
       .agu_rd_val_i(agu_rd_val),
+      .agu_rd_par_bad_i(agu_rd_par_bad),
       .du_rd_idx_o(du_rd_idx),
       .du_rd_val_i(du_rd_val),
+      .du_rd_par_bad_i(du_rd_par_bad),
       .com_state_i(com_state),
       .com_par_bad_i(com_par_bad),
       .x_parity_fault_o(x_parity_fault),
+      .x_parity_reg_o(x_parity_reg),
       .ac1_parity_fault_o(ac1_parity_fault),
+      .ac1_parity_reg_o(ac1_parity_reg),
       .vbr_i(vbr),
+      .vbr_par_bad_i(vbr_par_bad),
       .x_pkt_i(pkt_q[StX]),
       .ext_src_o(ext_src),
       .st_ext_e_o(st_ext_e),
@@ -501,6 +531,27 @@ module hii_core
       .dm_wr_f_o(dm_wr_f_o),
       .trace_o(trace_o)
   );
+
+  // ---------------------------------------------------------------------------
+  // REGISTER PARITY EVENT
+  // ---------------------------------------------------------------------------
+  // One event when W takes a parity fault, also for an entry whose frame push
+  // falls back to slot 14. The register is the first one that failed on the
+  // way down the pipeline.
+  reg_idx_e w_parity_reg;
+
+  assign w_parity_reg = pkt_q[StW].fault == FaultParity ? side_q[StW].par_reg : parity_reg;
+
+  always_comb begin
+    err_event_o = '0;
+    if (w_leave && w_fault == FaultParity) begin
+      err_event_o.valid    = 1'b1;
+      err_event_o.array    = reg_array(w_parity_reg);
+      err_event_o.kind     = ErrParity;
+      err_event_o.addr     = pkt_q[StW].pc;
+      err_event_o.syndrome = 7'(w_parity_reg);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // INTERLOCKS
@@ -537,11 +588,7 @@ module hii_core
   // ---------------------------------------------------------------------------
   logic unused_signals;
 
-  assign unused_signals = ^{fetch_alt, alt_done, mpu_addr, mpu_user, irq_nmi_i};
-
-  // NMI entries and register parity events are not separated yet
-  assign nmi_ack_o = 1'b0;
-  assign err_event_o = '0;
+  assign unused_signals = ^{fetch_alt, alt_done, mpu_addr, mpu_user};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -549,6 +596,12 @@ module hii_core
   `HII_ASSERT(TraceOnePerCycle_A, !trace_o.valid || $past(w_leave), clk_i, rst_ni)
   `HII_ASSERT(NoStoreFromFault_A, !(dm_wr_e_o.valid || dm_wr_f_o.valid) || w_store, clk_i, rst_ni)
   `HII_ASSERT(FaultedPacketSilent_A, w_fault == FaultNone || !(|w_bus), clk_i, rst_ni)
+  `HII_ASSERT(ParityEventOnFault_A, !err_event_o.valid || !w_commit, clk_i, rst_ni)
+  `HII_ASSERT(
+      NoReadFromFaulted_A,
+      !(dm_rd_b_o.valid || dm_rd_c_o.valid || dm_rd_d_o.valid) || pkt_q[StAc1].fault == FaultNone,
+      clk_i, rst_ni)
   `HII_ASSERT_KNOWN(TraceValidKnown_A, trace_o.valid, clk_i, rst_ni)
+  `HII_ASSERT_KNOWN(ErrEventValidKnown_A, err_event_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -59,6 +59,8 @@ package hii_core_pkg;
     logic        alt;        // conditional branch owning an alternate buffer
     logic        alt_tag;
     entry_kind_e entry;
+    logic        nmi;        // the entry is the error NMI
+    reg_idx_e    par_reg;    // register whose parity check faulted the packet
     logic [63:0] frame;      // {st1, cfct, reta[23:16], reta[15:0]} before the packet
     logic        mmr;        // a memop addresses the register window
     logic [31:0] mmr_data;   // register window read, replaces the memory operand
@@ -72,6 +74,7 @@ package hii_core_pkg;
   typedef struct packed {
     logic        valid;
     entry_kind_e kind;
+    logic        nmi;
     logic [7:0]  slot;
     pc_t         ret_pc;
   } entry_req_t;
@@ -195,6 +198,32 @@ package hii_core_pkg;
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
+  // REGISTER PARITY EVENTS
+  // ---------------------------------------------------------------------------
+  // Lowest register index in a set
+  function automatic reg_idx_e first_reg(input reg_mask_t regs);
+    reg_idx_e idx;
+    idx = RegA0;
+    for (int index = NumRegIdx - 1; index >= 0; index--) begin
+      if (regs[index]) begin
+        idx = reg_idx_e'(6'(index));
+      end
+    end
+    return idx;
+  endfunction
+
+  // Error unit source of a register
+  function automatic array_e reg_array(input reg_idx_e idx);
+    if (idx <= RegT3 || idx == RegTrn0 || idx == RegTrn1) begin
+      return ArrRegDu;
+    end else if ((idx >= RegR0 && idx <= RegSsp) || idx == RegSt2 ||
+                 (idx >= RegBk0 && idx <= RegBkc) || (idx >= RegBsa0 && idx <= RegBsac)) begin
+      return ArrRegAgu;
+    end
+    return ArrRegPfu;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // FLOW STATE PARITY
   // ---------------------------------------------------------------------------
   // One even parity bit per register: st1, reta, cfct, rptc with the rpt flag,
@@ -235,6 +264,33 @@ package hii_core_pkg;
       default: ;
     endcase
     return field;
+  endfunction
+
+  // Fields the slot 14 entry reloads: st1, reta, cfct, the rpt state and each
+  // level's flag with its end
+  localparam flow_par_t FallbackFields = 10'b10_0100_1111;
+
+  // Register of the lowest field in a set
+  function automatic reg_idx_e flow_field_reg(input flow_par_t fields);
+    reg_idx_e idx;
+    idx = RegSt1;
+    for (int index = NumFlowFields - 1; index >= 0; index--) begin
+      if (fields[index]) begin
+        unique case (index)
+          0: idx = RegSt1;
+          1: idx = RegReta;
+          2: idx = RegCfct;
+          3: idx = RegRptc;
+          4: idx = RegBrc0;
+          5: idx = RegRsa0;
+          6: idx = RegRea0;
+          7: idx = RegBrc1;
+          8: idx = RegRsa1;
+          default: idx = RegRea1;
+        endcase
+      end
+    end
+    return idx;
   endfunction
 
   // Fields with any bit set

@@ -12,13 +12,18 @@ module hii_core_regs
     // committed register files
     output reg_idx_e agu_rd_idx_o,
     input acc_t agu_rd_val_i,
+    input logic agu_rd_par_bad_i,
     output reg_idx_e du_rd_idx_o,
     input acc_t du_rd_val_i,
+    input logic du_rd_par_bad_i,
     input flow_state_t com_state_i,
     input flow_par_t com_par_bad_i,  // committed flow registers failing parity
     output logic x_parity_fault_o,  // an X source failed its parity check
+    output reg_idx_e x_parity_reg_o,
     output logic ac1_parity_fault_o,  // the window read failed its parity check
+    output reg_idx_e ac1_parity_reg_o,
     input pc_t vbr_i,
+    input logic vbr_par_bad_i,
     // only the register fields of the packets are read here
     // verilator lint_off UNUSEDSIGNAL
     // X: sources outside the DU
@@ -170,33 +175,60 @@ module hii_core_regs
     w_idx = reg_idx_e'(w_op.addr[6:1]);
   end
 
-  // Copy of the committed circular registers and st2 for X-stage sources. A
-  // packet can name two of them while the AGU has one read port, which serves
-  // the register window.
+  // Copy of the committed circular registers and st2 for X-stage sources, with
+  // even parity. A packet can name two of them while the AGU has one read port,
+  // which serves the register window. Unpacked storage, as in the AGU.
   localparam int unsigned NumCirc = 9;
 
-  word_t [NumCirc-1:0] bk_q;
-  word_t [NumCirc-1:0] bsa_q;
-  word_t               st2_q;
+  word_t bk_q[NumCirc];
+  logic bk_par_q[NumCirc];
+  word_t bsa_q[NumCirc];
+  logic bsa_par_q[NumCirc];
+  word_t st2_q[1];
+  logic st2_par_q[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bk_q  <= '0;
-      bsa_q <= '0;
-      st2_q <= '0;
+      for (int unsigned index = 0; index < NumCirc; index++) begin
+        bk_q[index]      <= '0;
+        bk_par_q[index]  <= 1'b0;
+        bsa_q[index]     <= '0;
+        bsa_par_q[index] <= 1'b0;
+      end
+      st2_q[0]     <= '0;
+      st2_par_q[0] <= 1'b0;
     end else if (w_commit_i) begin
       for (int unsigned index = 0; index < TraceRegWrites; index++) begin
         if (w_bus_o[index].valid) begin
           if (w_bus_o[index].idx >= RegBk0 && w_bus_o[index].idx <= RegBkc) begin
             bk_q[4'(w_bus_o[index].idx-RegBk0)] <= w_bus_o[index].value[WordWidth-1:0];
+            bk_par_q[4'(w_bus_o[index].idx-RegBk0)] <= ^w_bus_o[index].value[WordWidth-1:0];
           end else if (w_bus_o[index].idx >= RegBsa0 && w_bus_o[index].idx <= RegBsac) begin
             bsa_q[4'(w_bus_o[index].idx-RegBsa0)] <= w_bus_o[index].value[WordWidth-1:0];
+            bsa_par_q[4'(w_bus_o[index].idx-RegBsa0)] <= ^w_bus_o[index].value[WordWidth-1:0];
           end else if (w_bus_o[index].idx == RegSt2) begin
-            st2_q <= w_bus_o[index].value[WordWidth-1:0];
+            st2_q[0] <= w_bus_o[index].value[WordWidth-1:0];
+            st2_par_q[0] <= ^w_bus_o[index].value[WordWidth-1:0];
           end
         end
       end
     end
+  end
+
+  // Values for the X sources and the copies failing parity, by register index
+  word_t     [NumCirc-1:0] bk_values;
+  word_t     [NumCirc-1:0] bsa_values;
+  reg_mask_t               circ_par_bad;
+
+  always_comb begin
+    circ_par_bad = '0;
+    for (int unsigned index = 0; index < NumCirc; index++) begin
+      bk_values[index] = bk_q[index];
+      bsa_values[index] = bsa_q[index];
+      circ_par_bad[RegBk0+6'(index)] = bk_par_q[index] != ^bk_q[index];
+      circ_par_bad[RegBsa0+6'(index)] = bsa_par_q[index] != ^bsa_q[index];
+    end
+    circ_par_bad[RegSt2] = st2_par_q[0] != ^st2_q[0];
   end
 
   function automatic acc_t circ_value(input reg_idx_e idx, input word_t [NumCirc-1:0] bk,
@@ -296,7 +328,7 @@ module hii_core_regs
     assign ext_src_o[index] = x_value(
         x_pkt_i.mov[index].src,
         circ_value(
-            x_pkt_i.mov[index].src, bk_q, bsa_q, st2_q
+            x_pkt_i.mov[index].src, bk_values, bsa_values, st2_q[0]
         ),
         com_state_i,
         vbr_i,
@@ -307,7 +339,7 @@ module hii_core_regs
   assign st_ext_e_o = x_value(
       x_pkt_i.st_e.src,
       circ_value(
-          x_pkt_i.st_e.src, bk_q, bsa_q, st2_q
+          x_pkt_i.st_e.src, bk_values, bsa_values, st2_q[0]
       ),
       com_state_i,
       vbr_i,
@@ -316,34 +348,53 @@ module hii_core_regs
   assign st_ext_f_o = x_value(
       x_pkt_i.st_f.src,
       circ_value(
-          x_pkt_i.st_f.src, bk_q, bsa_q, st2_q
+          x_pkt_i.st_f.src, bk_values, bsa_values, st2_q[0]
       ),
       com_state_i,
       vbr_i,
       w_bus_o
   );
 
-  // Parity of the committed flow registers, checked where X and the window
-  // read them
-  flow_par_t x_fields;
+  // Parity of the committed flow registers, vbr and the circular copies,
+  // checked where X reads them. The window read checks the register it reads.
+  function automatic logic outside_bad(input reg_idx_e idx, input flow_par_t flow_bad,
+                                       input logic vbr_bad, input reg_mask_t circ_bad);
+    return |(flow_field(idx) & flow_bad) || idx == RegVbr && vbr_bad || circ_bad[idx];
+  endfunction
+
+  reg_mask_t x_fail;
+  logic      ac1_fail;
 
   always_comb begin
-    x_fields = '0;
+    x_fail = '0;
     for (int unsigned index = 0; index < 2; index++) begin
       if (x_pkt_i.mov[index].valid && x_pkt_i.mov[index].src_sel == SrcReg) begin
-        x_fields |= flow_field(x_pkt_i.mov[index].src);
+        x_fail[x_pkt_i.mov[index].src] |=
+            outside_bad(x_pkt_i.mov[index].src, com_par_bad_i, vbr_par_bad_i, circ_par_bad);
       end
     end
     if (x_pkt_i.st_e.sel == StReg) begin
-      x_fields |= flow_field(x_pkt_i.st_e.src);
+      x_fail[x_pkt_i.st_e.src] |=
+          outside_bad(x_pkt_i.st_e.src, com_par_bad_i, vbr_par_bad_i, circ_par_bad);
     end
     if (x_pkt_i.st_f.sel == StReg) begin
-      x_fields |= flow_field(x_pkt_i.st_f.src);
+      x_fail[x_pkt_i.st_f.src] |=
+          outside_bad(x_pkt_i.st_f.src, com_par_bad_i, vbr_par_bad_i, circ_par_bad);
+    end
+
+    if (is_du_reg(ac1_idx)) begin
+      ac1_fail = du_rd_par_bad_i;
+    end else if (is_agu_reg(ac1_idx)) begin
+      ac1_fail = agu_rd_par_bad_i;
+    end else begin
+      ac1_fail = |(flow_field(ac1_idx) & com_par_bad_i) || ac1_idx == RegVbr && vbr_par_bad_i;
     end
   end
 
-  assign x_parity_fault_o   = |(x_fields & com_par_bad_i);
-  assign ac1_parity_fault_o = ac1_window && |(flow_field(ac1_idx) & com_par_bad_i);
+  assign x_parity_fault_o   = |x_fail;
+  assign x_parity_reg_o     = first_reg(x_fail);
+  assign ac1_parity_fault_o = ac1_window && ac1_fail;
+  assign ac1_parity_reg_o   = ac1_idx;
 
   // ---------------------------------------------------------------------------
   // W: REGISTER WRITES

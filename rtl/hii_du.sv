@@ -4,6 +4,7 @@
 module hii_du
   import hii_pkg::*;
   import hii_arith_pkg::*;
+  import hii_core_pkg::first_reg;
 (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -28,16 +29,20 @@ module hii_du
     output logic       [              31:0] w_st_data_e_o,
     output logic       [              31:0] w_st_data_f_o,
     output logic                            w_parity_fault_o,
+    output reg_idx_e                        w_parity_reg_o,
     input  logic                            w_commit_i,
     input  reg_write_t [TraceRegWrites-1:0] w_bus_i,
     input  logic                            flush_i,
     output acc_t       [               3:0] acc_r_o,
     output word_t      [               3:0] t_r_o,
     output word_t                           st0_r_o,
+    output reg_mask_t                       r_par_bad_o,       // those values failing parity
     output word_t                           t0_o,
     output word_t                           t1_o,
+    output logic       [               1:0] t_par_bad_o,
     input  reg_idx_e                        rd_idx_i,
-    output acc_t                            rd_val_o
+    output acc_t                            rd_val_o,
+    output logic                            rd_par_bad_o
 );
 
   localparam int unsigned XwEntries = 6;
@@ -128,6 +133,7 @@ module hii_du
   logic [31:0] xw_st_e_q;
   logic [31:0] xw_st_f_q;
   logic xw_parity_q;
+  reg_idx_e xw_parity_reg_q;
 
   acc_t [3:0] acc_cur;
   word_t [3:0] t_cur;
@@ -576,15 +582,15 @@ module hii_du
   // ---------------------------------------------------------------------------
   // PARITY
   // ---------------------------------------------------------------------------
-  // Every own register the packet reads in AD, R or X is checked here. A value
-  // bypassed from the X/W register never came from the file, so its stored
-  // parity does not matter.
-  reg_mask_t read_mask;
+  // Own registers read in X are checked here, the offsets t0 and t1 in AD and
+  // condition operands in R. A value bypassed from the X/W register never came
+  // from the file, so its stored parity does not matter.
+  reg_mask_t cur_par_bad;
   logic parity_fault;
   logic compute;
 
-  assign read_mask = x_pkt_i.regs.rd_ad | x_pkt_i.regs.rd_r | x_pkt_i.regs.rd_x;
-  assign parity_fault = |(read_mask & parity_bad & ~xw_covers);
+  assign cur_par_bad = parity_bad & ~xw_covers;
+  assign parity_fault = |(x_pkt_i.regs.rd_x & cur_par_bad);
   assign compute = x_pkt_i.valid && x_pkt_i.fault == FaultNone;
 
   // ---------------------------------------------------------------------------
@@ -597,6 +603,7 @@ module hii_du
       xw_st_e_q   <= '0;
       xw_st_f_q   <= '0;
       xw_parity_q <= 1'b0;
+      xw_parity_reg_q <= RegA0;
     end else if (flush_i) begin
       xw_writes_q <= '0;
       xw_own_q    <= '0;
@@ -607,6 +614,7 @@ module hii_du
       xw_st_e_q   <= st_data_e;
       xw_st_f_q   <= st_data_f;
       xw_parity_q <= compute && parity_fault;
+      xw_parity_reg_q <= first_reg(x_pkt_i.regs.rd_x & cur_par_bad);
     end else if (w_commit_i) begin
       xw_own_q.acc_valid <= '0;
       xw_own_q.t_valid   <= '0;
@@ -619,6 +627,7 @@ module hii_du
   assign w_st_data_e_o = xw_st_e_q;
   assign w_st_data_f_o = xw_st_f_q;
   assign w_parity_fault_o = xw_parity_q;
+  assign w_parity_reg_o = xw_parity_reg_q;
 
   // ---------------------------------------------------------------------------
   // READ PORTS
@@ -626,8 +635,11 @@ module hii_du
   assign acc_r_o = acc_cur;
   assign t_r_o = t_cur;
   assign st0_r_o = st0_cur;
+  assign r_par_bad_o = cur_par_bad;
   assign t0_o = t_file[0];
   assign t1_o = t_file[1];
+  assign t_par_bad_o = {parity_bad[RegT1], parity_bad[RegT0]};
+  assign rd_par_bad_o = is_du_reg(rd_idx_i) && parity_bad[rd_idx_i];
   assign rd_val_o = is_du_reg(
       rd_idx_i
   ) ? read_reg(
@@ -658,14 +670,5 @@ module hii_du
   `HII_ASSERT(ResultsFit_A, !compute || result_count <= XwEntries, clk_i, rst_ni)
   `HII_ASSERT(St0OneSource_A, !compute || !(st0_write && mov_to_st0), clk_i, rst_ni)
   `HII_ASSERT_KNOWN(AdvanceKnown_A, {x_advance_i, flush_i}, clk_i, rst_ni)
-
-`ifndef SYNTHESIS
-  // ---------------------------------------------------------------------------
-  // TESTBENCH HOOKS
-  // ---------------------------------------------------------------------------
-  task automatic flip_parity(input reg_idx_e idx);
-    u_regs.flip_parity(idx);
-  endtask
-`endif
 
 endmodule

@@ -19,13 +19,14 @@ module hii_du_regs
   localparam int unsigned NumT = 4;
   localparam int unsigned NumTrn = 2;
 
+  // Unpacked storage, as in the AGU
   acc_t acc_q[NumAcc];
   logic acc_par_q[NumAcc];
   word_t t_q[NumT];
   logic t_par_q[NumT];
   word_t trn_q[NumTrn];
   logic trn_par_q[NumTrn];
-  word_t st0_q;
+  word_t st0_q[1];
   logic st0_par_q[1];
 
   acc_t acc_d[NumAcc];
@@ -51,7 +52,7 @@ module hii_du_regs
     for (int unsigned index = 0; index < NumTrn; index++) begin
       trn_d[index] = trn_q[index];
     end
-    st0_d  = st0_q;
+    st0_d  = st0_q[0];
     acc_we = '0;
     t_we   = '0;
     trn_we = '0;
@@ -100,7 +101,7 @@ module hii_du_regs
         trn_q[index] <= '0;
         trn_par_q[index] <= 1'b0;
       end
-      st0_q <= '0;
+      st0_q[0] <= '0;
       st0_par_q[0] <= 1'b0;
     end else begin
       for (int unsigned index = 0; index < NumAcc; index++) begin
@@ -122,7 +123,7 @@ module hii_du_regs
         end
       end
       if (st0_we) begin
-        st0_q <= st0_d;
+        st0_q[0] <= st0_d;
         st0_par_q[0] <= ^st0_d;
       end
     end
@@ -145,25 +146,10 @@ module hii_du_regs
       trn_o[index] = trn_q[index];
       parity_bad_o[32'(RegTrn0)+index] = trn_par_q[index] != ^trn_q[index];
     end
-    st0_o = st0_q;
-    parity_bad_o[RegSt0] = st0_par_q[0] != ^st0_q;
+    st0_o = st0_q[0];
+    parity_bad_o[RegSt0] = st0_par_q[0] != ^st0_q[0];
   end
 
   `HII_ASSERT_KNOWN(CommitKnown_A, w_commit_i, clk_i, rst_ni)
-
-`ifndef SYNTHESIS
-  // ---------------------------------------------------------------------------
-  // TESTBENCH HOOKS
-  // ---------------------------------------------------------------------------
-  task automatic flip_parity(input reg_idx_e idx);
-    unique case (idx)
-      RegA0, RegA1, RegA2, RegA3: acc_par_q[idx[1:0]] = ~acc_par_q[idx[1:0]];
-      RegT0, RegT1, RegT2, RegT3: t_par_q[idx[1:0]] = ~t_par_q[idx[1:0]];
-      RegTrn0, RegTrn1: trn_par_q[idx==RegTrn1] = ~trn_par_q[idx==RegTrn1];
-      RegSt0: st0_par_q[0] = ~st0_par_q[0];
-      default: ;
-    endcase
-  endtask
-`endif
 
 endmodule

@@ -39,6 +39,7 @@ module hii_pfu
     input  acc_t        [          3:0] acc_r_i,
     input  word_t       [          3:0] t_r_i,
     input  word_t                       st0_r_i,
+    input  reg_mask_t                   r_par_bad_i,      // those values failing parity
     output logic                        r_mispredict_o,
     output packet_t                     r_pkt_o,          // packet leaving R, as it goes on
     output side_t                       r_side_o,
@@ -51,12 +52,15 @@ module hii_pfu
     output flow_state_t                 com_state_o,      // committed copies
     output flow_par_t                   com_par_bad_o,    // committed copies failing parity
     output pc_t                         vbr_o,
+    output logic                        vbr_par_bad_o,
     output word_t                       st1_o,
     // interrupts and idle
     input  logic                        irq_valid_i,
     input  logic        [          7:0] irq_slot_i,
     input  logic        [          2:0] irq_level_i,
+    input  logic                        irq_nmi_i,        // the offered entry is the error NMI
     output logic                        irq_ack_o,
+    output logic                        nmi_ack_o,
     output logic                        core_idle_o
 );
 
@@ -91,16 +95,18 @@ module hii_pfu
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  flow_state_t       spec_q;
+  flow_state_t       spec;
   flow_state_t       spec_d;
-  flow_state_t       com_q;
+  flow_state_t       com;
   flow_state_t       com_d;
-  flow_par_t         spec_par_q;
+  flow_par_t         spec_par;
   flow_par_t         spec_par_d;
-  flow_par_t         com_par_q;
+  flow_par_t         com_par;
   flow_par_t         com_par_d;
-  pc_t               vbr_q;
+  pc_t               vbr;
   pc_t               vbr_d;
+  logic              vbr_par;
+  logic              vbr_par_d;
   pc_t               npc_q;  // address of the packet D dispatches next
   pc_t               npc_d;
   logic              npc_known_q;
@@ -121,7 +127,6 @@ module hii_pfu
   logic              fill_tag_q;
   pc_t               fill_pc_q;
 
-
   entry_req_t        entry_q;
   entry_req_t        entry_d;
 
@@ -134,22 +139,44 @@ module hii_pfu
       st1: St1ResetValue
   };
 
+  // The flow registers and their parity sit in unpacked arrays, so that an
+  // upset testbench can write stored bits without a second driver in lint.
+  flow_state_t spec_q[1];
+  flow_state_t com_q[1];
+  flow_par_t spec_par_q[1];
+  flow_par_t com_par_q[1];
+  pc_t vbr_q[1];
+  logic vbr_par_q[1];
+
+  assign spec     = spec_q[0];
+  assign com      = com_q[0];
+  assign spec_par = spec_par_q[0];
+  assign com_par  = com_par_q[0];
+  assign vbr      = vbr_q[0];
+  assign vbr_par  = vbr_par_q[0];
+
   // ---------------------------------------------------------------------------
   // IN-FLIGHT SUMMARY
   // ---------------------------------------------------------------------------
   logic [1:0] alt_busy;
   logic       irq_in_flight;
+  logic       nmi_in_flight;
   logic       pipe_empty;
 
   always_comb begin
     alt_busy = '0;
     irq_in_flight = 1'b0;
+    nmi_in_flight = 1'b0;
     pipe_empty = 1'b1;
     for (int unsigned stage = 1; stage < NumStages; stage++) begin
       if (pkt_i[stage].valid) begin
         pipe_empty = 1'b0;
         if (side_i[stage].entry == EntryIrq) begin
-          irq_in_flight = 1'b1;
+          if (side_i[stage].nmi) begin
+            nmi_in_flight = 1'b1;
+          end else begin
+            irq_in_flight = 1'b1;
+          end
         end
         if (stage <= 32'(StR) && side_i[stage].alt) begin
           alt_busy[side_i[stage].alt_tag] = 1'b1;
@@ -193,7 +220,7 @@ module hii_pfu
 
   always_comb begin
     flow_state_t after;
-    after = merge(com_q, w_side.state, w_side.changed);
+    after = merge(com, w_side.state, w_side.changed);
     unique case (w_pkt.flow.kind)
       FlowRet: begin
         after.reta = w_side.opnd_c[23:0];
@@ -233,7 +260,7 @@ module hii_pfu
       end
       w_redirect.valid  = 1'b1;
       w_redirect.kind   = RedirFlush;
-      w_redirect.target = vector_of(vbr_q, w_entry.slot);
+      w_redirect.target = vector_of(vbr, w_entry.slot);
       w_redirect.user   = 1'b0;
     end else if (w_commit) begin
       if (w_pkt.flow.kind == FlowReti) begin
@@ -267,22 +294,22 @@ module hii_pfu
     w_pfu_o = '0;
     if (w_commit) begin
       w_pfu_o[0] =
-          change(RegReta, acc_t'(w_after.reta), acc_t'(com_q.reta), written(w_ext_i, RegReta));
+          change(RegReta, acc_t'(w_after.reta), acc_t'(com.reta), written(w_ext_i, RegReta));
       w_pfu_o[1] =
-          change(RegCfct, acc_t'(w_after.cfct), acc_t'(com_q.cfct), written(w_ext_i, RegCfct));
-      w_pfu_o[2] = change(RegSt1, acc_t'(w_after.st1), acc_t'(com_q.st1), w_st1_write);
-      w_pfu_o[3] = change(RegRptc, acc_t'(w_after.rptc), acc_t'(com_q.rptc), 1'b0);
-      w_pfu_o[4] = change(RegBrc0, acc_t'(w_after.level[0].brc), acc_t'(com_q.level[0].brc),
+          change(RegCfct, acc_t'(w_after.cfct), acc_t'(com.cfct), written(w_ext_i, RegCfct));
+      w_pfu_o[2] = change(RegSt1, acc_t'(w_after.st1), acc_t'(com.st1), w_st1_write);
+      w_pfu_o[3] = change(RegRptc, acc_t'(w_after.rptc), acc_t'(com.rptc), 1'b0);
+      w_pfu_o[4] = change(RegBrc0, acc_t'(w_after.level[0].brc), acc_t'(com.level[0].brc),
                           written(w_ext_i, RegBrc0));
-      w_pfu_o[5] = change(RegBrc1, acc_t'(w_after.level[1].brc), acc_t'(com_q.level[1].brc),
+      w_pfu_o[5] = change(RegBrc1, acc_t'(w_after.level[1].brc), acc_t'(com.level[1].brc),
                           written(w_ext_i, RegBrc1));
-      w_pfu_o[6] = change(RegRsa0, acc_t'(w_after.level[0].rsa), acc_t'(com_q.level[0].rsa),
+      w_pfu_o[6] = change(RegRsa0, acc_t'(w_after.level[0].rsa), acc_t'(com.level[0].rsa),
                           written(w_ext_i, RegRsa0));
-      w_pfu_o[7] = change(RegRea0, acc_t'(w_after.level[0].rea), acc_t'(com_q.level[0].rea),
+      w_pfu_o[7] = change(RegRea0, acc_t'(w_after.level[0].rea), acc_t'(com.level[0].rea),
                           written(w_ext_i, RegRea0));
-      w_pfu_o[8] = change(RegRsa1, acc_t'(w_after.level[1].rsa), acc_t'(com_q.level[1].rsa),
+      w_pfu_o[8] = change(RegRsa1, acc_t'(w_after.level[1].rsa), acc_t'(com.level[1].rsa),
                           written(w_ext_i, RegRsa1));
-      w_pfu_o[9] = change(RegRea1, acc_t'(w_after.level[1].rea), acc_t'(com_q.level[1].rea),
+      w_pfu_o[9] = change(RegRea1, acc_t'(w_after.level[1].rea), acc_t'(com.level[1].rea),
                           written(w_ext_i, RegRea1));
     end
   end
@@ -293,6 +320,7 @@ module hii_pfu
   packet_t r_pkt;
   side_t   r_side;
   logic    r_cond;
+  logic    r_par_fault;
   logic    r_resolve;
   logic    r_jump;
   logic    r_ccall_skip;
@@ -303,7 +331,9 @@ module hii_pfu
   assign r_pkt = pkt_i[StR];
   assign r_side = side_i[StR];
   assign r_cond = r_pkt.flow.kind == FlowBcc || r_pkt.flow.kind == FlowCcall;
-  assign r_resolve = r_pkt.valid && r_pkt.fault == FaultNone && r_cond && !hold_i[StR];
+  assign r_par_fault = r_pkt.valid && r_pkt.fault == FaultNone && |(r_pkt.regs.rd_r & r_par_bad_i);
+  assign r_resolve = r_pkt.valid && r_pkt.fault == FaultNone && !r_par_fault && r_cond &&
+                     !hold_i[StR];
   assign r_jump = r_pkt.valid && r_pkt.fault == FaultNone && !hold_i[StR] &&
                   (r_pkt.flow.kind == FlowB || r_pkt.flow.kind == FlowCall);
   assign r_taken = cond_true(r_pkt.flow.cond, acc_r_i, t_r_i, st0_r_i, r_pkt.ptr_rd);
@@ -318,6 +348,10 @@ module hii_pfu
   always_comb begin
     r_pkt_o  = r_pkt;
     r_side_o = r_side;
+    if (r_par_fault) begin
+      r_pkt_o.fault = FaultParity;
+      r_side_o.par_reg = first_reg(r_pkt.regs.rd_r & r_par_bad_i);
+    end
     if (r_resolve && r_pkt.flow.kind == FlowCcall) begin
       if (r_taken) begin
         r_side_o.state = clear_levels(r_side.state);
@@ -363,8 +397,10 @@ module hii_pfu
   assign win_match = win_valid && (!npc_known_q || window_i.pc == npc_q);
   assign win_ready = !idle_q && !redirect_q.valid && win_match && dec_pkt_i.valid;
 
-  assign irq_take = irq_valid_i && !spec_q.st1[St1Intm] && npc_known_q && !entry_q.valid &&
-                    !redirect_q.valid && (!irq_in_flight || irq_level_i > irq_level_q);
+  // The error NMI ignores INTM and ranks above every line's level
+  assign irq_take = irq_valid_i && (irq_nmi_i || !spec.st1[St1Intm]) && npc_known_q &&
+                    !entry_q.valid && !redirect_q.valid && !nmi_in_flight &&
+                    (irq_nmi_i || !irq_in_flight || irq_level_i > irq_level_q);
 
   always_comb begin
     cand_entry = 1'b0;
@@ -376,6 +412,7 @@ module hii_pfu
       cand_entry = 1'b1;
       cand_req.valid = 1'b1;
       cand_req.kind = EntryIrq;
+      cand_req.nmi = irq_nmi_i;
       cand_req.slot = irq_slot_i;
       cand_req.ret_pc = npc_q;
     end
@@ -395,8 +432,8 @@ module hii_pfu
       .pc_i           (window_i.pc),
       .dec_pkt_i      (dec_pkt_i),
       .dec_btb_taken_i(dec_btb_taken_i),
-      .spec_i         (spec_q),
-      .vbr_i          (vbr_q),
+      .spec_i         (spec),
+      .vbr_i          (vbr),
       .entry_i        (cand_entry),
       .entry_req_i    (cand_req),
       .window_ready_i (win_ready),
@@ -419,12 +456,12 @@ module hii_pfu
       d_redirect.valid  = 1'b1;
       d_redirect.kind   = npc_loop_q ? RedirLoop : RedirDecode;
       d_redirect.target = npc_q;
-      d_redirect.user   = spec_q.st1[St1Um];
+      d_redirect.user   = spec.st1[St1Um];
     end else if (!cand_valid && !idle_q && !redirect_q.valid && win_match && dec_btb_wrong_i) begin
       d_redirect.valid  = 1'b1;
       d_redirect.kind   = RedirDecode;
       d_redirect.target = window_i.pc;
-      d_redirect.user   = spec_q.st1[St1Um];
+      d_redirect.user   = spec.st1[St1Um];
     end
   end
 
@@ -434,22 +471,29 @@ module hii_pfu
   flow_par_t spec_par_bad;
   flow_par_t spec_par_read;
   packet_t   d_pkt;
+  reg_idx_e  d_par_reg;
 
   always_comb begin
-    spec_par_bad = flow_parity(spec_q) ^ spec_par_q;
+    spec_par_bad = flow_parity(spec) ^ spec_par;
     spec_par_read = '0;
     spec_par_read[0] = 1'b1;
     spec_par_read[3] = 1'b1;
     for (int unsigned level = 0; level < 2; level++) begin
       spec_par_read[6+3*level] = 1'b1;
-      spec_par_read[4+3*level] = spec_q.level[level].active;
-      spec_par_read[5+3*level] = spec_q.level[level].active;
+      spec_par_read[4+3*level] = spec.level[level].active;
+      spec_par_read[5+3*level] = spec.level[level].active;
     end
     if (cand_entry || cand_pkt.flow.kind inside {FlowCall, FlowCcall, FlowRet}) begin
       spec_par_read[1] = 1'b1;
       spec_par_read[2] = 1'b1;
     end
+    // The slot 14 entry reads none of them and must never fault, or a bad
+    // register would send it back to itself.
+    if (cand_entry && cand_req.kind == EntryFallback) begin
+      spec_par_read = '0;
+    end
     d_pkt = cand_pkt;
+    d_par_reg = flow_field_reg(spec_par_bad & spec_par_read);
     if (cand_pkt.fault == FaultNone && |(spec_par_bad & spec_par_read)) begin
       d_pkt.fault = FaultParity;
     end
@@ -493,9 +537,10 @@ module hii_pfu
       alt_fill_d.tag = alt_tag;
       alt_fill_d.target = head_backward || window_i.bytes[3].btb_taken && head_opcode == OpBcc ?
           window_i.pc + pc_t'(4) : head_target;
-      alt_fill_d.user = spec_q.st1[St1Um];
+      alt_fill_d.user = spec.st1[St1Um];
     end
     d_side = cand_side;
+    d_side.par_reg = d_par_reg;
     if (fill_own) begin
       d_side.alt_tag = fill_tag_q;
     end
@@ -524,7 +569,7 @@ module hii_pfu
   assign d_pkt_o = d_pkt;
   assign d_side_o = d_side;
   assign consume_o = dispatch && !cand_entry && !repeat_again ? dec_pkt_i.len : 4'd0;
-  assign user_o = spec_q.st1[St1Um];
+  assign user_o = spec.st1[St1Um];
 
   // BTB mark on a packet that does not leave the sequential path, or inside one
   logic       btb_mark_wrong;
@@ -558,9 +603,10 @@ module hii_pfu
   end
 
   always_comb begin
-    spec_d = spec_q;
-    com_d = com_q;
-    vbr_d = vbr_q;
+    spec_d = spec;
+    com_d = com;
+    vbr_d = vbr;
+    vbr_par_d = vbr_par;
     npc_d = npc_q;
     npc_known_d = npc_known_q;
     npc_loop_d = npc_loop_q;
@@ -574,7 +620,7 @@ module hii_pfu
     // the X results and window writes
     if (w_commit) begin
       com_d  = w_after;
-      spec_d = apply_writes(spec_q, w_ext_i);
+      spec_d = apply_writes(spec, w_ext_i);
       if (w_pkt.flow.kind == FlowRet) begin
         spec_d.reta = w_after.reta;
         spec_d.cfct = w_after.cfct;
@@ -582,6 +628,7 @@ module hii_pfu
       for (int unsigned index = 0; index < 7; index++) begin
         if (w_ext_i[index].valid && w_ext_i[index].idx == RegVbr) begin
           vbr_d = {w_ext_i[index].value[PcWidth-1:3], 3'b000};
+          vbr_par_d = ^w_ext_i[index].value[PcWidth-1:3];
         end
       end
       if (w_pkt.flow.kind == FlowIdle) begin
@@ -646,13 +693,28 @@ module hii_pfu
     end
 
     // parity follows every update, and a restore takes the committed bits
-    com_par_d = next_parity(com_par_q, com_q, com_d, w_commit ? ext_fields : '0);
+    // The slot 14 entry gives fresh parity to every field it reloads, also
+    // where the value stays the same, which ends an upset there.
+    com_par_d = next_parity(
+      com_par,
+      com,
+      com_d,
+      (w_commit ? ext_fields : '0) |
+                            (w_commit && w_side.entry == EntryFallback ? FallbackFields : '0)
+    );
     if (w_restart) begin
       spec_par_d = com_par_d;
     end else if (r_mispredict) begin
       spec_par_d = next_parity(com_par_d, com_d, spec_d, '0);
     end else begin
-      spec_par_d = next_parity(spec_par_q, spec_q, spec_d, w_commit ? ext_fields : '0);
+      spec_par_d = next_parity(
+        spec_par,
+        spec,
+        spec_d,
+        (w_commit ? ext_fields : '0) |
+                               (dispatch && cand_entry && cand_req.kind == EntryFallback ?
+                                FallbackFields : '0)
+      );
     end
 
     // BTB learns every resolved conditional branch
@@ -674,11 +736,12 @@ module hii_pfu
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spec_q <= ResetState;
-      com_q <= ResetState;
-      spec_par_q <= flow_parity(ResetState);
-      com_par_q <= flow_parity(ResetState);
-      vbr_q <= '0;
+      spec_q[0] <= ResetState;
+      com_q[0] <= ResetState;
+      spec_par_q[0] <= flow_parity(ResetState);
+      com_par_q[0] <= flow_parity(ResetState);
+      vbr_q[0] <= '0;
+      vbr_par_q[0] <= 1'b0;
       npc_q <= '0;
       npc_known_q <= 1'b0;
       npc_loop_q <= 1'b0;
@@ -691,11 +754,12 @@ module hii_pfu
       started_q <= 1'b0;
     end else begin
       started_q <= started_q || fetch_en_i;
-      spec_q <= spec_d;
-      com_q <= com_d;
-      spec_par_q <= spec_par_d;
-      com_par_q <= com_par_d;
-      vbr_q <= vbr_d;
+      spec_q[0] <= spec_d;
+      com_q[0] <= com_d;
+      spec_par_q[0] <= spec_par_d;
+      com_par_q[0] <= com_par_d;
+      vbr_q[0] <= vbr_d;
+      vbr_par_q[0] <= vbr_par_d;
       npc_q <= npc_d;
       npc_known_q <= npc_known_d;
       npc_loop_q <= npc_loop_d;
@@ -704,7 +768,7 @@ module hii_pfu
       loop_load_q <= loop_load_d;
       idle_q <= idle_d;
       entry_q <= entry_d;
-      if (dispatch && cand_entry && cand_req.kind == EntryIrq) begin
+      if (dispatch && cand_entry && cand_req.kind == EntryIrq && !cand_req.nmi) begin
         irq_level_q <= irq_level_i;
       end
     end
@@ -737,18 +801,20 @@ module hii_pfu
   end
   assign btb_update_o = btb_update_q;
   assign loop_load_o = loop_load_q;
-  assign com_state_o = com_q;
-  assign com_par_bad_o = flow_parity(com_q) ^ com_par_q;
-  assign vbr_o = vbr_q;
-  assign st1_o = com_q.st1;
-  assign irq_ack_o = w_commit && w_side.entry == EntryIrq;
+  assign com_state_o = com;
+  assign com_par_bad_o = flow_parity(com) ^ com_par;
+  assign vbr_o = vbr;
+  assign vbr_par_bad_o = ^{vbr_par, vbr};
+  assign st1_o = com.st1;
+  assign irq_ack_o = w_commit && w_side.entry == EntryIrq && !w_side.nmi;
+  assign nmi_ack_o = w_commit && w_side.entry == EntryIrq && w_side.nmi;
   assign core_idle_o = idle_q && pipe_empty;
 
   for (genvar level = 0; level < 2; level++) begin : gen_loop
-    assign loop_o[level].active = spec_q.level[level].active;
-    assign loop_o[level].start  = spec_q.level[level].rsa;
-    assign loop_o[level].last   = spec_q.level[level].rea;
-    assign loop_o[level].count  = spec_q.level[level].brc;
+    assign loop_o[level].active = spec.level[level].active;
+    assign loop_o[level].start  = spec.level[level].rsa;
+    assign loop_o[level].last   = spec.level[level].rea;
+    assign loop_o[level].count  = spec.level[level].brc;
   end
 
   // ---------------------------------------------------------------------------
@@ -761,6 +827,17 @@ module hii_pfu
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  int unsigned nmi_entries;
+
+  always_comb begin
+    nmi_entries = 0;
+    for (int unsigned stage = 1; stage < NumStages; stage++) begin
+      if (pkt_i[stage].valid && side_i[stage].entry == EntryIrq && side_i[stage].nmi) begin
+        nmi_entries++;
+      end
+    end
+  end
+
   `HII_ASSERT(DispatchNeedsCandidate_A, !dispatch || cand_valid, clk_i, rst_ni)
   `HII_ASSERT(NoDispatchOnRedirect_A, !(dispatch && !cand_entry && redirect_q.valid), clk_i, rst_ni)
   `HII_ASSERT(ConsumeFits_A, consume_o <= 4'(MaxPacketBytes) || cand_pkt.fault != FaultNone, clk_i,
@@ -768,21 +845,13 @@ module hii_pfu
   `HII_ASSERT(AltFillFree_A, !alt_fill_d.valid || !alt_busy[alt_fill_d.tag], clk_i, rst_ni)
   `HII_ASSERT(FaultCommitsNothing_A, !(w_commit && w_fault_i != FaultNone), clk_i, rst_ni)
   `HII_ASSERT(OneRestart_A, !(w_restart && r_mispredict), clk_i, rst_ni)
+  `HII_ASSERT(OneAckKind_A, !(irq_ack_o && nmi_ack_o), clk_i, rst_ni)
+  `HII_ASSERT(OneNmiInFlight_A, nmi_entries <= 1, clk_i, rst_ni)
+  `HII_ASSERT(
+      NmiAboveLines_A,
+      !(dispatch && cand_entry && cand_req.kind == EntryIrq && !cand_req.nmi && nmi_in_flight),
+      clk_i, rst_ni)
   `HII_ASSERT_KNOWN(RedirectKnown_A, redirect_q.valid, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(DispatchKnown_A, dispatch, clk_i, rst_ni)
-
-`ifndef SYNTHESIS
-  // ---------------------------------------------------------------------------
-  // TESTBENCH HOOKS
-  // ---------------------------------------------------------------------------
-  // Flip the stored parity of a flow register, speculative or committed copy
-  task automatic flip_parity(input reg_idx_e idx, input bit committed);
-    if (committed) begin
-      com_par_q = com_par_q ^ flow_field(idx);
-    end else begin
-      spec_par_q = spec_par_q ^ flow_field(idx);
-    end
-  endtask
-`endif
 
 endmodule

@@ -69,6 +69,7 @@ module hii_pfu_dispatch
       pkt.flow.slot = entry_req_i.slot[3:0];
       pkt.flow.target = vector;
       side.entry = entry_req_i.kind;
+      side.nmi = entry_req_i.nmi;
       if (entry_req_i.kind == EntryFallback) begin
         pkt.regs.wr_w[RegSsp] = 1'b1;
         pkt.regs.wr_w[RegReta] = 1'b1;

@@ -14,6 +14,9 @@ module tb_agu;
   logic ad_mmr;
   word_t t0;
   word_t t1;
+  logic [1:0] t_par_bad;
+  reg_idx_e par_reg;
+  logic rd_par_bad;
   word_t st1;
   reg_write_t [TraceRegWrites-1:0] w_bus;
   logic w_commit;
@@ -32,8 +35,10 @@ module tb_agu;
       .ad_advance_i(ad_advance),
       .ad_pkt_o    (ad_pkt_out),
       .ad_mmr_o    (ad_mmr),
+      .par_reg_o   (par_reg),
       .t0_i        (t0),
       .t1_i        (t1),
+      .t_par_bad_i (t_par_bad),
       .st1_i       (st1),
       .w_bus_i     (w_bus),
       .w_commit_i  (w_commit),
@@ -41,7 +46,8 @@ module tb_agu;
       .mispredict_i(mispredict),
       .replay_i    (replay),
       .rd_idx_i    (rd_idx),
-      .rd_val_o    (rd_val)
+      .rd_val_o    (rd_val),
+      .rd_par_bad_o(rd_par_bad)
   );
 
   initial clk = 1'b0;
@@ -302,6 +308,32 @@ module tb_agu;
     @(negedge clk);
     idle_inputs();
   endtask
+
+  // Upset of one stored parity bit, written into the unit between clock edges
+  task automatic flip_stored_parity(input reg_idx_e idx, input bit committed);
+    int index;
+    @(negedge clk);
+    if (idx >= RegR0 && idx <= RegSsp) begin
+      index = idx - RegR0;
+      if (committed) dut.com_par_q[index] = ~dut.com_par_q[index];
+      else dut.spec_par_q[index] = ~dut.spec_par_q[index];
+    end else if (idx >= RegBk0 && idx <= RegBkc) begin
+      index = idx - RegBk0;
+      dut.bk_par_q[index] = ~dut.bk_par_q[index];
+    end else if (idx >= RegBsa0 && idx <= RegBsac) begin
+      index = idx - RegBsa0;
+      dut.bsa_par_q[index] = ~dut.bsa_par_q[index];
+    end else if (idx == RegSt2) begin
+      dut.st2_par_q[0] = ~dut.st2_par_q[0];
+    end
+  endtask
+
+  function automatic bit no_pointer_writes(input ad_write_t [AdWrites-1:0] writes);
+    foreach (writes[slot]) begin
+      if (writes[slot].valid) return 0;
+    end
+    return 1;
+  endfunction
 
   task automatic check_committed(input string what);
     for (int index = 0; index < NumPtr; index++) begin
@@ -869,7 +901,7 @@ module tb_agu;
       commit_one(RegBsa3, 'h400);
       commit_one(RegR3, 'h404);
       commit_one(RegSt2, 0);
-      dut.flip_parity(targets[which], 1'b0);
+      flip_stored_parity(targets[which], 1'b0);
       pkt = '0;
       pkt.valid = 1'b1;
       pkt.rd_c.valid = 1'b1;
@@ -886,7 +918,9 @@ module tb_agu;
       #1;
       check(ad_pkt_out.fault == FaultParity,
             $sformatf("parity %s: fault %s", targets[which].name(), ad_pkt_out.fault.name()));
-      check(ad_pkt_out.ad_wr == '0, "parity: no pointer writes");
+      check(par_reg == targets[which],
+            $sformatf("parity %s: reported %s", targets[which].name(), par_reg.name()));
+      check(no_pointer_writes(ad_pkt_out.ad_wr), "parity: no pointer writes");
       @(posedge clk);
       #1;
       idle_inputs();
@@ -901,12 +935,16 @@ module tb_agu;
     end
     // Committed copy parity travels with a flush
     commit_one(RegR6, 'h1234);
-    dut.flip_parity(RegR6, 1'b1);
+    flip_stored_parity(RegR6, 1'b1);
+    rd_idx = RegR6;
+    #1;
+    check(rd_par_bad, "parity of the committed copy on the read port");
     @(negedge clk);
     flush = 1'b1;
     @(posedge clk);
     #1;
     idle_inputs();
+    ref_spec = ref_com;
     begin
       packet_t pkt;
       pkt = '0;
@@ -917,9 +955,75 @@ module tb_agu;
       ad_pkt_in = pkt;
       #1;
       check(ad_pkt_out.fault == FaultParity, "parity of the committed copy restored by a flush");
+      check(par_reg == RegR6, "parity of the restored copy reports r6");
       idle_inputs();
     end
     commit_one(RegR6, 'h1234);
+    check(!rd_par_bad, "committed copy parity cleared by a write");
+    rd_idx = RegR0;
+  endtask
+
+  // The offsets t0 and t1 are checked in AD: a failing offset faults the
+  // packet and blocks its pointer writes, the address is still computed
+  task automatic test_offset_parity();
+    for (int which = 0; which < 2; which++) begin
+      packet_t pkt;
+      commit_one(RegR2, 'h0200);
+      commit_one(RegSt2, 0);
+      t0 = 16'd3;
+      t1 = 16'd5;
+      pkt = '0;
+      pkt.valid = 1'b1;
+      pkt.rd_c.valid = 1'b1;
+      pkt.rd_c.ptr = ptr_sel_e'(2);
+      pkt.rd_c.mode = which == 0 ? AmPostT0 : AmPostT1;
+      pkt.rd_c.step = 1'b1;
+      pkt.regs.rd_ad[RegR2] = 1'b1;
+      pkt.regs.rd_ad[RegT0+which] = 1'b1;
+      // the other offset failing does not matter
+      t_par_bad = which == 0 ? 2'b10 : 2'b01;
+      run_packet(pkt, 1, $sformatf("t%0d step, other offset failing", which));
+      t_par_bad = which == 0 ? 2'b01 : 2'b10;
+      @(negedge clk);
+      ad_pkt_in = pkt;
+      ad_advance = 1'b1;
+      #1;
+      check(ad_pkt_out.fault == FaultParity, $sformatf("t%0d offset parity faults in AD", which));
+      check(par_reg == reg_idx_e'(RegT0 + which), $sformatf("t%0d offset parity reported", which));
+      check(no_pointer_writes(ad_pkt_out.ad_wr), "offset parity: no pointer writes");
+      check(int'(ad_pkt_out.rd_c.addr) == ref_spec[2], "offset parity: address computed");
+      @(posedge clk);
+      #1;
+      idle_inputs();
+      check_spec_file("offset parity blocks the speculative write");
+      // an earlier fault is kept
+      pkt.fault = FaultIllegal;
+      @(negedge clk);
+      ad_pkt_in = pkt;
+      #1;
+      check(ad_pkt_out.fault == FaultIllegal, "offset parity: earlier fault kept");
+      idle_inputs();
+      // the AD AU op reading t0 or t1
+      pkt = '0;
+      pkt.valid = 1'b1;
+      pkt.adop.valid = 1'b1;
+      pkt.adop.fn = AuAdd;
+      pkt.adop.dst = 4'd4;
+      pkt.adop.src = 4'(8 + which);
+      pkt.regs.rd_ad[RegR4] = 1'b1;
+      pkt.regs.rd_ad[RegT0+which] = 1'b1;
+      @(negedge clk);
+      ad_pkt_in = pkt;
+      ad_advance = 1'b1;
+      #1;
+      check(ad_pkt_out.fault == FaultParity && no_pointer_writes(ad_pkt_out.ad_wr),
+            $sformatf("AD AU op reading t%0d faults", which));
+      @(posedge clk);
+      #1;
+      idle_inputs();
+      t_par_bad = 2'b00;
+      run_packet(pkt, 1, $sformatf("AD AU op reading t%0d after the repair", which));
+    end
   endtask
 
   task automatic test_adop_directed();
@@ -967,6 +1071,7 @@ module tb_agu;
     idle_inputs();
     t0 = '0;
     t1 = '0;
+    t_par_bad = '0;
     st1 = '0;
     rd_idx = RegR0;
     rst_n = 1'b0;
@@ -994,6 +1099,7 @@ module tb_agu;
     test_commit_echo();
     test_restores();
     test_parity();
+    test_offset_parity();
     test_random_single();
     test_random_multi();
     check_committed("end");

@@ -1,9 +1,11 @@
-// Bring-up bench of hii_core with its memories: straight-line code, idle and interrupt entries.
+// Bring-up bench of hii_core with its memories: straight-line code, idle, interrupt and NMI
+// entries, register parity faults and their error events.
 `timescale 1ns / 1ps
 
 module tb_core;
 
   import hii_pkg::*;
+  import hii_core_pkg::*;
 
   localparam int unsigned ItcmWords = 8192;
   localparam int unsigned DtcmWords = 32768;
@@ -12,6 +14,7 @@ module tb_core;
   localparam pc_t VectorBase = 24'h000100;
   localparam pc_t HandlerPc = VectorBase + 24'(8 * IrqSlot);
   localparam int unsigned CycleLimit = 2000;
+  localparam int unsigned Phase2Limit = 6000;
 
   // Program, as the assembler gives it:
   //   000000  ld #0x7e00, ssp
@@ -54,6 +57,131 @@ module tb_core;
   localparam logic [7:0] ParityHandler[5] = '{8'h32, 8'h0a, 8'h01, 8'h00, 8'h02};
   localparam logic [7:0] Handler[5] = '{8'h32, 8'h09, 8'h01, 8'h00, 8'h02};
 
+  // Second program, as the assembler gives it. Each section writes its number
+  // to trn0, waits in a repeated nop while the bench upsets a register, then
+  // runs the packet that reads it. Vectors are at 0x1400.
+  //   001000              ld #0x7e00, ssp
+  //   001004              ld #0x1400, vbr
+  //   001008              ld #0x7f00, sp
+  //   00100c              ld #3, t0
+  //   001010              ld #0x0200, r2
+  //   001014              ld #0x0300, r3
+  //   001018              ld #1, a0
+  //   00101c              ld #0x0020, a2
+  //   001020              ld #0x0010, bk3
+  //   001024              ld #5, brc0
+  //   001028              ld #1, st0
+  //   00102c              ld #0, r6
+  //   001030              st #0x1111, *(#0x0200)
+  //   001036              st #0x3333, *(#0x0300)
+  //   00103c  s1:         ld #1, trn0
+  //   001040              rpt #31
+  //   001042              nop
+  //   001043              ld *r2+t0, t1
+  //   001046  s2:         ld #2, trn0
+  //   00104a              rpt #31
+  //   00104c              nop
+  //   00104d              ld *r3+, t1
+  //   001050  s3:         ld #3, trn0
+  //   001054              rpt #31
+  //   001056              nop
+  //   001057              ld *(#0x8000), t1
+  //   00105c  s4:         ld #4, trn0
+  //   001060              rpt #31
+  //   001062              nop
+  //   001063  s4_bcc:     bcc.nz a0, s5
+  //   001067              ld #0xbad, t3
+  //   00106b  s5:         ld #5, trn0
+  //   00106f              rpt #31
+  //   001071              nop
+  //   001072  s5_bcc:     bcc tc1, s6
+  //   001076              ld #0xbad, t3
+  //   00107a  s6:         ld #6, trn0
+  //   00107e              rpt #31
+  //   001080              nop
+  //   001081              mov a2, t1
+  //   001084  s7:         ld #7, trn0
+  //   001088              rpt #31
+  //   00108a              nop
+  //   00108b              mov bk3, t1
+  //   00108e  s8:         ld #8, trn0
+  //   001092              rpt #31
+  //   001094              nop
+  //   001095              mov vbr, t1
+  //   001098  s9:         ld #9, trn0
+  //   00109c              rpt #31
+  //   00109e              nop
+  //   00109f              mov brc0, t1
+  //   0010a2  s10:        ld #1, t3
+  //   0010a6              ld #10, trn0
+  //   0010aa              rpt #31
+  //   0010ac              nop
+  //   0010ad  s10_trap:   trap
+  //   0010ae              ld #0xbad, t3
+  //   0010b2  after_reta: ld #0, t3
+  //   0010b6              ld #11, trn0
+  //   0010ba              rpt #31
+  //   0010bc              nop
+  //   0010bd  s11_trap:   trap
+  //   0010be              ld #0xbad, t3
+  //   0010c2  after_ssp:  ld #20, trn0
+  //   0010c6  n1_spin:    bcc.z r6, n1_spin
+  //   0010ca              ld #0, r6
+  //   0010ce              ei
+  //   0010cf              ld #21, trn0
+  //   0010d3  n2_spin:    bcc.z r6, n2_spin
+  //   0010d7              ld #0, r6
+  //   0010db              ld #22, trn0
+  //   0010df              rpt #15
+  //   0010e1              nop
+  //   0010e2  n4_trap:    trap
+  //   0010e3  n4_spin:    bcc.z r6, n4_spin
+  //   0010e7              ld #23, trn0
+  //   0010eb  halt:       b halt
+  //   0010ee  fallback:   bcc.nz t3, after_reta
+  //   0010f2              b after_ssp
+  //   001408              add #1, r6           (slot 1, error NMI)
+  //   00140c              reti
+  //   001450              add #1, r5           (slot 10, register parity)
+  //   001454              reti
+  //   001458              reti                 (slot 11, trap)
+  //   001470              ld #0x7e00, ssp      (slot 14, entry fault)
+  //   001474              b fallback
+  //   001480              add #1, r4           (slot 16, interrupt line 0)
+  //   001484              reti
+  localparam string Phase2Image[21] = '{
+      "@001000 30 12 00 7e 30 29 00 14 30 11 00 7f 30 04 03 00",
+      "@001010 30 0a 00 02 30 0b 00 03 30 00 01 00 30 02 20 00",
+      "@001020 30 23 10 00 30 1a 05 00 30 15 01 00 30 0e 00 00",
+      "@001030 51 b0 00 02 11 11 51 b0 00 03 33 33 30 13 01 00",
+      "@001040 0f 1f 00 10 05 34 30 13 02 00 0f 1f 00 10 05 16",
+      "@001050 30 13 03 00 0f 1f 00 40 05 b0 00 80 30 13 04 00",
+      "@001060 0f 1f 00 34 01 08 00 30 07 ad 0b 30 13 05 00 0f",
+      "@001070 1f 00 34 80 08 00 30 07 ad 0b 30 13 06 00 0f 1f",
+      "@001080 00 1c 02 05 30 13 07 00 0f 1f 00 1c 23 05 30 13",
+      "@001090 08 00 0f 1f 00 1c 29 05 30 13 09 00 0f 1f 00 1c",
+      "@0010a0 1a 05 30 07 01 00 30 13 0a 00 0f 1f 00 04 30 07",
+      "@0010b0 ad 0b 30 07 00 00 30 13 0b 00 0f 1f 00 04 30 07",
+      "@0010c0 ad 0b 30 13 14 00 34 70 00 00 30 0e 00 00 06 30",
+      "@0010d0 13 15 00 34 70 00 00 30 0e 00 00 30 13 16 00 0f",
+      "@0010e0 0f 00 04 34 70 00 00 30 13 17 00 20 00 00 34 39",
+      "@0010f0 c4 ff 20 d0 ff",
+      "@001408 32 06 01 00 02",
+      "@001450 32 05 01 00 02",
+      "@001458 02",
+      "@001470 30 12 00 7e 20 7a fc",
+      "@001480 32 04 01 00 02"
+  };
+  localparam pc_t Phase2Boot = 24'h001000;
+  localparam pc_t Vectors2 = 24'h001400;
+  localparam pc_t NmiPc = Vectors2 + 24'(8 * FaultNmi);
+  localparam pc_t Parity2Pc = Vectors2 + 24'(8 * FaultParity);
+  localparam pc_t TrapPc = Vectors2 + 24'(8 * FaultTrap);
+  localparam pc_t FallbackPc = Vectors2 + 24'(8 * FaultEntry);
+  localparam pc_t Line2Pc = Vectors2 + 24'(8 * IrqSlot);
+  localparam pc_t N4TrapPc = 24'h0010e2;
+  localparam pc_t Halt2Pc = 24'h0010eb;
+
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
@@ -61,7 +189,13 @@ module tb_core;
   logic   rst_n = 1'b0;
   logic   fetch_en = 1'b0;
   logic   irq_valid = 1'b0;
+  logic   irq_nmi = 1'b0;
+  logic   [7:0] irq_slot = 8'(IrqSlot);
+  logic   [2:0] irq_level = 3'd1;
+  pc_t    boot_addr = 24'h000000;
   logic   irq_ack;
+  logic   nmi_ack;
+  err_event_t err_event;
   logic   core_idle;
   trace_t trace;
 
@@ -96,7 +230,7 @@ module tb_core;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .fetch_en_i      (fetch_en),
-      .boot_addr_i     (24'h000000),
+      .boot_addr_i     (boot_addr),
       .itcm_req_o      (itcm_req),
       .itcm_gnt_i      (itcm_gnt),
       .itcm_rsp_i      (itcm_rsp),
@@ -121,10 +255,13 @@ module tb_core;
       .mmr_req_o       (mmr_req),
       .mmr_rsp_i       (mmr_rsp),
       .irq_valid_i     (irq_valid),
-      .irq_slot_i      (8'(IrqSlot)),
-      .irq_level_i     (3'd1),
+      .irq_slot_i      (irq_slot),
+      .irq_level_i     (irq_level),
+      .irq_nmi_i       (irq_nmi),
       .irq_ack_o       (irq_ack),
+      .nmi_ack_o       (nmi_ack),
       .core_idle_o     (core_idle),
+      .err_event_o     (err_event),
       .trace_o         (trace)
   );
 
@@ -232,6 +369,9 @@ module tb_core;
 
   int unsigned raise_cycle[$];
   int unsigned handler_cycle[$];
+  err_event_t events[$];
+  int unsigned nmi_acks = 0;
+  int unsigned nmi_dispatches = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -239,6 +379,9 @@ module tb_core;
       if (trace.valid) records.push_back(trace);
       if (trace.valid && !trace.entry && trace.pc == HandlerPc) handler_cycle.push_back(cycle);
       if (irq_ack) acks++;
+      if (nmi_ack) nmi_acks++;
+      if (err_event.valid) events.push_back(err_event);
+      if (u_core.d_dispatch && u_core.d_side.entry == EntryIrq && u_core.d_side.nmi) nmi_dispatches++;
     end
   end
 
@@ -281,6 +424,281 @@ module tb_core;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // SECOND PROGRAM: PARITY EVENTS AND THE ERROR NMI
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    pc_t         reader;  // packet that reads the upset register
+    array_e      array;
+    reg_idx_e    idx;
+    logic [23:0] addr;    // event address, the entry's vector for a failed frame push
+  } parity_case_t;
+
+  parity_case_t cases[11] = '{
+      '{24'h001043, ArrRegDu, RegT0, 24'h001043},
+      '{24'h00104d, ArrRegAgu, RegR3, 24'h00104d},
+      '{24'h001057, ArrRegDu, RegA0, 24'h001057},
+      '{24'h001063, ArrRegDu, RegA0, 24'h001063},
+      '{24'h001072, ArrRegPfu, RegSt0, 24'h001072},
+      '{24'h001081, ArrRegDu, RegA2, 24'h001081},
+      '{24'h00108b, ArrRegAgu, RegBk3, 24'h00108b},
+      '{24'h001095, ArrRegPfu, RegVbr, 24'h001095},
+      '{24'h00109f, ArrRegPfu, RegBrc0, 24'h00109f},
+      '{24'h0010ad, ArrRegPfu, RegReta, TrapPc},
+      '{24'h0010bd, ArrRegAgu, RegSsp, TrapPc}
+  };
+
+  function automatic bit marker(input trace_t tr, input int unsigned number);
+    return tr.valid && has_reg(tr, RegTrn0, 40'(number));
+  endfunction
+
+  task automatic wait_marker(input int unsigned number);
+    while (!marker(trace, number) && cycle < CycleLimit + Phase2Limit) @(negedge clk);
+    check(marker(trace, number), $sformatf("section %0d reached", number));
+  endtask
+
+  task automatic wait_fault(input pc_t pc);
+    while (!(trace.valid && trace.pc == pc && trace.fault == FaultParity) &&
+           cycle < CycleLimit + Phase2Limit) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // Upset of the stored parity of one register file entry, or its repair
+  task automatic flip(input int unsigned section);
+    unique case (section)
+      1: u_core.u_du.u_regs.t_par_q[0] = ~u_core.u_du.u_regs.t_par_q[0];
+      2: u_core.u_agu.spec_par_q[3] = ~u_core.u_agu.spec_par_q[3];
+      3, 4: u_core.u_du.u_regs.acc_par_q[0] = ~u_core.u_du.u_regs.acc_par_q[0];
+      5: u_core.u_du.u_regs.st0_par_q[0] = ~u_core.u_du.u_regs.st0_par_q[0];
+      6: u_core.u_du.u_regs.acc_par_q[2] = ~u_core.u_du.u_regs.acc_par_q[2];
+      7: u_core.u_regs.bk_par_q[3] = ~u_core.u_regs.bk_par_q[3];
+      8: u_core.u_pfu.vbr_par_q[0] = ~u_core.u_pfu.vbr_par_q[0];
+      9: u_core.u_pfu.com_par_q[0][4] = ~u_core.u_pfu.com_par_q[0][4];
+      10: u_core.u_pfu.com_par_q[0][1] = ~u_core.u_pfu.com_par_q[0][1];
+      11: u_core.u_agu.com_par_q[10] = ~u_core.u_agu.com_par_q[10];
+      default: ;
+    endcase
+  endtask
+
+  // While an upset is in place, no memory read or branch resolution comes from
+  // the packet that read the register
+  int unsigned broken = 0;
+  int unsigned ac1_reads_from_faulted = 0;
+  int unsigned resolved_from_faulted = 0;
+  int unsigned line_dispatch_in_nmi = 0;
+  int unsigned nmi_behind_line = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && broken != 0) begin
+      if (u_core.pkt_q[StAc1].valid && u_core.pkt_q[StAc1].pc == cases[broken-1].reader &&
+          (rd_b.valid || rd_c.valid || rd_d.valid || mmr_req.valid && !mmr_req.write)) begin
+        ac1_reads_from_faulted++;
+      end
+      if (u_core.pkt_q[StR].valid && u_core.pkt_q[StR].pc == cases[broken-1].reader &&
+          (u_core.r_mispredict || u_core.u_pfu.r_resolve)) begin
+        resolved_from_faulted++;
+      end
+    end
+    if (rst_n && u_core.d_dispatch && u_core.d_side.entry == EntryIrq && u_core.d_side.nmi &&
+        u_core.u_pfu.irq_in_flight) begin
+      nmi_behind_line++;
+    end
+  end
+
+  task automatic offer(input logic nmi);
+    irq_valid = 1'b1;
+    irq_nmi = nmi;
+    irq_slot = nmi ? 8'(FaultNmi) : 8'(IrqSlot);
+    irq_level = nmi ? 3'd7 : 3'd1;
+  endtask
+
+  task automatic offer_nmi_until_ack();
+    int unsigned seen;
+    seen = nmi_acks;
+    offer(1'b1);
+    while (nmi_acks == seen && cycle < CycleLimit + Phase2Limit) @(negedge clk);
+    irq_valid = 1'b0;
+    irq_nmi = 1'b0;
+  endtask
+
+  task automatic run_phase2();
+    logic [23:0] addr;
+    logic [31:0] words[int unsigned];
+    string line;
+    int unsigned first;
+    int unsigned entries_before;
+    int unsigned dispatches_before;
+    int unsigned acks_before;
+    int unsigned count;
+
+    // reload the ITCM and restart from the second program
+    @(negedge clk);
+    rst_n = 1'b0;
+    fetch_en = 1'b0;
+    foreach (Phase2Image[i]) begin
+      line = Phase2Image[i];
+      void'($sscanf(line.substr(1, 6), "%h", addr));
+      for (int b = 0; 8 + 3 * b < line.len(); b++) begin
+        int unsigned at;
+        at = int'(addr) + b;
+        if (!words.exists(at >> 2)) words[at>>2] = '0;
+        words[at>>2][8*(at%4)+:8] = 8'(line.substr(8 + 3 * b, 9 + 3 * b).atohex());
+      end
+    end
+    foreach (words[w]) load_word(w, words[w]);
+    boot_addr = Phase2Boot;
+    events.delete();
+    first = records.size();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    fetch_en = 1'b1;
+
+    // PARITY SECTIONS
+    for (int unsigned section = 1; section <= 11; section++) begin
+      wait_marker(section);
+      if (!marker(trace, section)) break;
+      @(negedge clk);
+      flip(section);
+      broken = section;
+      if (section <= 9) begin
+        wait_fault(cases[section-1].reader);
+        @(negedge clk);
+        flip(section);
+        // the restart copied the committed brc0 parity into the speculative copy
+        if (section == 9) u_core.u_pfu.spec_par_q[0][4] = ~u_core.u_pfu.spec_par_q[0][4];
+        broken = 0;
+      end else begin
+        while (!(trace.valid && trace.entry && trace.pc == FallbackPc) &&
+               cycle < CycleLimit + Phase2Limit) begin
+          @(negedge clk);
+        end
+        broken = 0;
+      end
+    end
+
+    // N1: the line waits while INTM is set, the NMI does not
+    wait_marker(20);
+    entries_before = 0;
+    for (int i = first; i < records.size(); i++) entries_before += 32'(records[i].entry);
+    dispatches_before = nmi_dispatches;
+    acks_before = acks;
+    offer(1'b0);
+    repeat (40) @(negedge clk);
+    count = 0;
+    for (int i = first; i < records.size(); i++) count += 32'(records[i].entry);
+    check(count == entries_before && acks == acks_before, "line not taken while INTM is set");
+    offer_nmi_until_ack();
+    check(nmi_dispatches == dispatches_before + 1, "NMI taken once with INTM set");
+
+    // N2: an NMI is injected behind a line's entry in flight
+    wait_marker(21);
+    dispatches_before = nmi_dispatches;
+    acks_before = acks;
+    offer(1'b0);
+    while (!(u_core.d_dispatch && u_core.d_side.entry == EntryIrq) &&
+           cycle < CycleLimit + Phase2Limit) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    offer_nmi_until_ack();
+    check(acks == acks_before + 1, "line acknowledged once");
+    check(nmi_dispatches == dispatches_before + 1, "NMI behind the line taken once");
+    check(nmi_behind_line == 1, "NMI injected while the line's entry was in flight");
+
+    // N4: an NMI entry flushed by an older trap is taken again
+    wait_marker(22);
+    dispatches_before = nmi_dispatches;
+    while (!(u_core.d_dispatch && u_core.d_pkt.pc == N4TrapPc) &&
+           cycle < CycleLimit + Phase2Limit) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    offer_nmi_until_ack();
+    check(nmi_dispatches == dispatches_before + 2, $sformatf(
+          "flushed NMI entry taken again, %0d dispatches", nmi_dispatches - dispatches_before));
+    wait_marker(23);
+    repeat (10) @(negedge clk);
+
+    check_phase2(first);
+  endtask
+
+  task automatic check_phase2(input int unsigned first);
+    int unsigned slot_counts[32];
+    int unsigned index;
+    pc_t nmi_returns[$];
+    trace_t tr;
+
+    // events, one per parity case and in program order
+    check(events.size() == 11, $sformatf("eleven parity events, seen %0d", events.size()));
+    foreach (cases[i]) begin
+      if (i < events.size()) begin
+        check(events[i].valid && events[i].kind == ErrParity && events[i].array == cases[i].array &&
+              events[i].syndrome == 7'(cases[i].idx) && events[i].addr == cases[i].addr &&
+              events[i].bank == '0, $sformatf(
+              "event %0d: array %0d syndrome %h addr %h, expected %0d %h %h", i + 1,
+              events[i].array, events[i].syndrome, events[i].addr, cases[i].array, cases[i].idx,
+              cases[i].addr));
+      end
+    end
+    check(ac1_reads_from_faulted == 0, "no memory read from a packet with a failed check");
+    check(resolved_from_faulted == 0, "no branch resolved from a failed condition operand");
+
+    // trace: each reader faults once with slot 10 and then runs clean
+    foreach (slot_counts[i]) slot_counts[i] = 0;
+    for (int i = first; i < records.size(); i++) begin
+      tr = records[i];
+      if (tr.entry) begin
+        index = (int'(tr.pc) - int'(Vectors2)) >> 3;
+        if (index < 32) slot_counts[index]++;
+        if (tr.pc == NmiPc) begin
+          foreach (tr.regs[r]) begin
+            if (tr.regs[r].valid && tr.regs[r].idx == RegReta) begin
+              nmi_returns.push_back(24'(tr.regs[r].value));
+            end
+          end
+        end
+      end
+      check(!has_reg(tr, RegT3, 40'h0bad), $sformatf("wrong path at %h", tr.pc));
+    end
+    for (int c = 0; c < 9; c++) begin
+      int unsigned faulted;
+      int unsigned clean;
+      faulted = 0;
+      clean = 0;
+      for (int i = first; i < records.size(); i++) begin
+        if (records[i].pc == cases[c].reader && !records[i].entry) begin
+          if (records[i].fault == FaultParity) begin
+            faulted++;
+            check(!(|records[i].regs) && !(|records[i].mems), "faulting packet writes nothing");
+            check(i + 1 < records.size() && records[i+1].entry && records[i+1].pc == Parity2Pc,
+                  "slot 10 entry follows the fault");
+          end else if (records[i].fault == FaultNone) begin
+            clean++;
+          end
+        end
+      end
+      check(faulted == 1 && clean == 1, $sformatf(
+            "section %0d: reader at %h faulted %0d and ran %0d times", c + 1, cases[c].reader,
+            faulted, clean));
+    end
+    check(slot_counts[int'(FaultParity)] == 9, $sformatf("nine slot-10 entries, seen %0d",
+                                                    slot_counts[int'(FaultParity)]));
+    check(slot_counts[int'(FaultEntry)] == 2, $sformatf("two slot-14 entries, seen %0d",
+                                                   slot_counts[int'(FaultEntry)]));
+    check(slot_counts[int'(FaultNmi)] == 3, $sformatf("three NMI entries, seen %0d",
+                                                 slot_counts[int'(FaultNmi)]));
+    check(slot_counts[IrqSlot] == 1, $sformatf("one line entry, seen %0d", slot_counts[IrqSlot]));
+    check(slot_counts[int'(FaultTrap)] == 1, $sformatf("one clean trap entry, seen %0d",
+                                                  slot_counts[int'(FaultTrap)]));
+    check(nmi_acks == 3, $sformatf("three NMI acknowledges, seen %0d", nmi_acks));
+    check(nmi_returns.size() == 3 && nmi_returns[1] == Line2Pc, "NMI entered at the line handler");
+    check(u_core.u_pfu.com_par_bad_o == '0 && !u_core.u_pfu.vbr_par_bad_o,
+          "flow registers repaired by the fallback");
+    check(records[records.size()-1].pc == Halt2Pc, "second program ends at halt");
+  endtask
+
   initial begin
     logic [31:0] word;
     logic [ 7:0] image[int unsigned];
@@ -320,7 +738,8 @@ module tb_core;
 
     // an upset in the parity of the speculative st1 faults the next packet
     parity_record = records.size();
-    u_core.u_pfu.flip_parity(RegSt1, 1'b0);
+    @(negedge clk);
+    u_core.u_pfu.spec_par_q[0][0] = ~u_core.u_pfu.spec_par_q[0][0];
     repeat (60) @(negedge clk);
 
     // STRAIGHT LINE
@@ -375,13 +794,22 @@ module tb_core;
       check(records[index+4].pc == records[index].pc && records[index+4].fault == FaultNone,
             "faulting packet runs again");
     end
+    check(events.size() == 1, $sformatf("one parity event, seen %0d", events.size()));
+    if (events.size() == 1 && faults == 1) begin
+      check(events[0].kind == ErrParity && events[0].array == ArrRegPfu && events[0].syndrome == 7'(
+            RegSt1) && events[0].addr == 24'(records[index].pc) && events[0].bank == '0,
+            "parity event of st1 at the faulting packet");
+    end
+    check(nmi_acks == 0 && nmi_dispatches == 0, "no NMI from the interrupt line");
+
+    run_phase2();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
 
   initial begin
-    #(CycleLimit * 20);
+    #((CycleLimit + Phase2Limit) * 20);
     $display("FAIL time limit");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;

@@ -23,6 +23,10 @@ module tb_du;
   logic [31:0] w_st_data_e;
   logic [31:0] w_st_data_f;
   logic w_parity_fault;
+  reg_idx_e w_parity_reg;
+  reg_mask_t r_par_bad;
+  logic [1:0] t_par_bad;
+  logic rd_par_bad;
   logic w_commit;
   reg_write_t [TraceRegWrites-1:0] w_bus;
   logic flush;
@@ -52,16 +56,20 @@ module tb_du;
       .w_st_data_e_o   (w_st_data_e),
       .w_st_data_f_o   (w_st_data_f),
       .w_parity_fault_o(w_parity_fault),
+      .w_parity_reg_o  (w_parity_reg),
       .w_commit_i      (w_commit),
       .w_bus_i         (w_bus),
       .flush_i         (flush),
       .acc_r_o         (acc_r),
       .t_r_o           (t_r),
       .st0_r_o         (st0_r),
+      .r_par_bad_o     (r_par_bad),
       .t0_o            (t0_out),
       .t1_o            (t1_out),
+      .t_par_bad_o     (t_par_bad),
       .rd_idx_i        (rd_idx),
-      .rd_val_o        (rd_val)
+      .rd_val_o        (rd_val),
+      .rd_par_bad_o    (rd_par_bad)
   );
 
   initial clk = 1'b0;
@@ -1149,14 +1157,35 @@ module tb_du;
     end
   endtask
 
-  // Parity: a flipped stored bit faults a packet that reads the register,
-  // unless the value comes from the X/W register
+  // Upset of one stored parity bit, written into the file between clock edges
+  task automatic flip_stored_parity(input reg_idx_e idx);
+    @(negedge clk);
+    unique case (idx)
+      RegA0, RegA1, RegA2, RegA3: dut.u_regs.acc_par_q[idx[1:0]] = ~dut.u_regs.acc_par_q[idx[1:0]];
+      RegT0, RegT1, RegT2, RegT3: dut.u_regs.t_par_q[idx[1:0]] = ~dut.u_regs.t_par_q[idx[1:0]];
+      RegTrn0, RegTrn1:
+      dut.u_regs.trn_par_q[idx==RegTrn1] = ~dut.u_regs.trn_par_q[idx==RegTrn1];
+      RegSt0: dut.u_regs.st0_par_q[0] = ~dut.u_regs.st0_par_q[0];
+      default: ;
+    endcase
+  endtask
+
+  // Parity: a flipped stored bit faults a packet that reads the register in X,
+  // unless the value comes from the X/W register. Offsets and condition
+  // operands are checked by AD and R from the outputs of the unit.
   task automatic test_parity();
     reg_idx_e targets[7] = '{RegA0, RegA3, RegT1, RegT2, RegTrn0, RegTrn1, RegSt0};
     foreach (targets[which]) begin
       packet_t pkt;
       load_state();
-      dut.flip_parity(targets[which]);
+      flip_stored_parity(targets[which]);
+      rd_idx = targets[which];
+      #1;
+      check(rd_par_bad, $sformatf("parity of %s on the read port", targets[which].name()));
+      check(r_par_bad == reg_mask_t'(1) << targets[which],
+            $sformatf("parity of %s towards R", targets[which].name()));
+      check(t_par_bad == (targets[which] == RegT1 ? 2'b10 : 2'b00),
+            $sformatf("offset parity with %s failing", targets[which].name()));
       pkt = '0;
       pkt.valid = 1'b1;
       pkt.mov[0].valid = 1'b1;
@@ -1170,6 +1199,8 @@ module tb_du;
       @(posedge clk);
       #1;
       check(w_parity_fault, $sformatf("parity of %s detected", targets[which].name()));
+      check(w_parity_reg == targets[which],
+            $sformatf("parity of %s reported as %s", targets[which].name(), w_parity_reg.name()));
       compare_results("parity blocks the writes", 1);
       // A packet reading other registers does not fault
       @(negedge clk);
@@ -1179,14 +1210,15 @@ module tb_du;
       @(posedge clk);
       #1;
       check(!w_parity_fault, "parity: unrelated register");
-      // Condition operands read in R are checked too
+      // Condition operands are checked in R, so X leaves them alone
       @(negedge clk);
       pkt.regs.rd_x = '0;
       pkt.regs.rd_r[targets[which]] = 1'b1;
       x_pkt = pkt;
       @(posedge clk);
       #1;
-      check(w_parity_fault, "parity of a condition operand");
+      check(!w_parity_fault, "condition operand not checked again in X");
+      check(r_par_bad[targets[which]], "parity of a condition operand towards R");
       // A packet with an earlier fault reports nothing and writes nothing
       @(negedge clk);
       pkt.fault = FaultIllegal;
@@ -1215,16 +1247,18 @@ module tb_du;
       @(posedge clk);
       #1;
       check(!w_parity_fault, "parity cleared by a write");
+      check(!rd_par_bad && r_par_bad == '0 && t_par_bad == '0, "parity outputs cleared by a write");
       @(negedge clk);
       x_advance = 1'b0;
       x_pkt = '0;
     end
+    rd_idx = RegA0;
     // Bypassed value is not checked against the stale file
     begin
       packet_t writer;
       packet_t reader;
       load_state();
-      dut.u_regs.flip_parity(RegA1);
+      flip_stored_parity(RegA1);
       writer = '0;
       writer.valid = 1'b1;
       writer.mov[0].valid = 1'b1;
@@ -1243,6 +1277,7 @@ module tb_du;
       x_advance = 1'b1;
       @(posedge clk);
       #1;
+      check(!r_par_bad[RegA1], "bypassed register not flagged towards R");
       @(negedge clk);
       x_pkt = reader;
       @(posedge clk);
