@@ -6,4 +6,8 @@ tb_random_pkg.sv
 tb_reg_upset.sv
 tb_upset.sv
 tb_cover.sv
+axi_checker.sv
+axi_dma_host.sv
+adc_model.sv
+../dma/tb_dma_cases.sv
 tb_top.sv

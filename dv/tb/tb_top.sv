@@ -23,6 +23,8 @@ module tb_top;
   localparam longint unsigned IdleLimit = 200;
   localparam longint unsigned WakeDelay = 20;  // idle to interrupt line 0
   localparam int unsigned DrainCycles = 20;  // end of the program to the DTCM sweep
+  localparam longint unsigned SettleCycles = 128;  // write response to the model taking a DMA write
+  localparam longint unsigned ReadSlack = 2;  // cycles before a read request whose values count
 
   // ---------------------------------------------------------------------------
   // CLOCK, RESET AND IDLE INPUTS
@@ -38,7 +40,7 @@ module tb_top;
     forever #5 clk = ~clk;
   end
 
-  // AXI master, slave, JTAG and status outputs, not used by these tests
+  // AXI master, JTAG and status outputs, not used by these tests
   /* verilator lint_off UNUSEDSIGNAL */
   logic m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready;
   logic [3:0] m_axi_awid, m_axi_arid;
@@ -50,12 +52,19 @@ module tb_top;
   logic [63:0] m_axi_wdata;
   logic [7:0] m_axi_wstrb;
   logic m_axi_wlast;
-  logic s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid, s_axi_rlast;
-  logic [3:0] s_axi_bid, s_axi_rid;
-  logic [1:0] s_axi_bresp, s_axi_rresp;
-  logic [31:0] s_axi_rdata;
   logic tdo, tdo_oe, core_idle, halted, err_nmi, reset_req;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // AXI slave, driven by the DMA host
+  logic [3:0] s_axi_awid, s_axi_arid, s_axi_bid, s_axi_rid;
+  logic [31:0] s_axi_awaddr, s_axi_araddr, s_axi_wdata, s_axi_rdata;
+  logic [7:0] s_axi_awlen, s_axi_arlen;
+  logic [2:0] s_axi_awsize, s_axi_arsize, s_axi_awprot, s_axi_arprot;
+  logic [1:0] s_axi_awburst, s_axi_arburst, s_axi_bresp, s_axi_rresp;
+  logic [3:0] s_axi_awcache, s_axi_arcache, s_axi_wstrb;
+  logic s_axi_awvalid, s_axi_awready, s_axi_wlast, s_axi_wvalid, s_axi_wready;
+  logic s_axi_bvalid, s_axi_bready, s_axi_arvalid, s_axi_arready;
+  logic s_axi_rlast, s_axi_rvalid, s_axi_rready;
 
   hii_dsp_top u_dut (
       .clk_i          (clk),
@@ -97,39 +106,39 @@ module tb_top;
       .m_axi_rlast_i  (1'b0),
       .m_axi_rvalid_i (1'b0),
       .m_axi_rready_o (m_axi_rready),
-      .s_axi_awid_i   (4'h0),
-      .s_axi_awaddr_i (32'h0),
-      .s_axi_awlen_i  (8'h0),
-      .s_axi_awsize_i (3'h0),
-      .s_axi_awburst_i(2'b00),
-      .s_axi_awcache_i(4'h0),
-      .s_axi_awprot_i (3'h0),
-      .s_axi_awvalid_i(1'b0),
+      .s_axi_awid_i   (s_axi_awid),
+      .s_axi_awaddr_i (s_axi_awaddr),
+      .s_axi_awlen_i  (s_axi_awlen),
+      .s_axi_awsize_i (s_axi_awsize),
+      .s_axi_awburst_i(s_axi_awburst),
+      .s_axi_awcache_i(s_axi_awcache),
+      .s_axi_awprot_i (s_axi_awprot),
+      .s_axi_awvalid_i(s_axi_awvalid),
       .s_axi_awready_o(s_axi_awready),
-      .s_axi_wdata_i  (32'h0),
-      .s_axi_wstrb_i  (4'h0),
-      .s_axi_wlast_i  (1'b0),
-      .s_axi_wvalid_i (1'b0),
+      .s_axi_wdata_i  (s_axi_wdata),
+      .s_axi_wstrb_i  (s_axi_wstrb),
+      .s_axi_wlast_i  (s_axi_wlast),
+      .s_axi_wvalid_i (s_axi_wvalid),
       .s_axi_wready_o (s_axi_wready),
       .s_axi_bid_o    (s_axi_bid),
       .s_axi_bresp_o  (s_axi_bresp),
       .s_axi_bvalid_o (s_axi_bvalid),
-      .s_axi_bready_i (1'b0),
-      .s_axi_arid_i   (4'h0),
-      .s_axi_araddr_i (32'h0),
-      .s_axi_arlen_i  (8'h0),
-      .s_axi_arsize_i (3'h0),
-      .s_axi_arburst_i(2'b00),
-      .s_axi_arcache_i(4'h0),
-      .s_axi_arprot_i (3'h0),
-      .s_axi_arvalid_i(1'b0),
+      .s_axi_bready_i (s_axi_bready),
+      .s_axi_arid_i   (s_axi_arid),
+      .s_axi_araddr_i (s_axi_araddr),
+      .s_axi_arlen_i  (s_axi_arlen),
+      .s_axi_arsize_i (s_axi_arsize),
+      .s_axi_arburst_i(s_axi_arburst),
+      .s_axi_arcache_i(s_axi_arcache),
+      .s_axi_arprot_i (s_axi_arprot),
+      .s_axi_arvalid_i(s_axi_arvalid),
       .s_axi_arready_o(s_axi_arready),
       .s_axi_rid_o    (s_axi_rid),
       .s_axi_rdata_o  (s_axi_rdata),
       .s_axi_rresp_o  (s_axi_rresp),
       .s_axi_rlast_o  (s_axi_rlast),
       .s_axi_rvalid_o (s_axi_rvalid),
-      .s_axi_rready_i (1'b0),
+      .s_axi_rready_i (s_axi_rready),
       .tck_i          (1'b0),
       .tms_i          (1'b1),
       .tdi_i          (1'b0),
@@ -142,6 +151,94 @@ module tb_top;
       .reset_req_o    (reset_req),
       .trace_o        (trace)
   );
+
+  // ---------------------------------------------------------------------------
+  // DMA HOST AND PROTOCOL CHECKER ON THE SLAVE PORT
+  // ---------------------------------------------------------------------------
+  axi_dma_host u_dma (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_o   (s_axi_awid),
+      .awaddr_o (s_axi_awaddr),
+      .awlen_o  (s_axi_awlen),
+      .awsize_o (s_axi_awsize),
+      .awburst_o(s_axi_awburst),
+      .awcache_o(s_axi_awcache),
+      .awprot_o (s_axi_awprot),
+      .awvalid_o(s_axi_awvalid),
+      .awready_i(s_axi_awready),
+      .wdata_o  (s_axi_wdata),
+      .wstrb_o  (s_axi_wstrb),
+      .wlast_o  (s_axi_wlast),
+      .wvalid_o (s_axi_wvalid),
+      .wready_i (s_axi_wready),
+      .bid_i    (s_axi_bid),
+      .bresp_i  (s_axi_bresp),
+      .bvalid_i (s_axi_bvalid),
+      .bready_o (s_axi_bready),
+      .arid_o   (s_axi_arid),
+      .araddr_o (s_axi_araddr),
+      .arlen_o  (s_axi_arlen),
+      .arsize_o (s_axi_arsize),
+      .arburst_o(s_axi_arburst),
+      .arcache_o(s_axi_arcache),
+      .arprot_o (s_axi_arprot),
+      .arvalid_o(s_axi_arvalid),
+      .arready_i(s_axi_arready),
+      .rid_i    (s_axi_rid),
+      .rdata_i  (s_axi_rdata),
+      .rresp_i  (s_axi_rresp),
+      .rlast_i  (s_axi_rlast),
+      .rvalid_i (s_axi_rvalid),
+      .rready_o (s_axi_rready)
+  );
+
+  axi_checker #(
+      .NAME("s_axi")
+  ) u_axi_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (s_axi_awid),
+      .awaddr_i (s_axi_awaddr),
+      .awlen_i  (s_axi_awlen),
+      .awsize_i (s_axi_awsize),
+      .awburst_i(s_axi_awburst),
+      .awcache_i(s_axi_awcache),
+      .awprot_i (s_axi_awprot),
+      .awvalid_i(s_axi_awvalid),
+      .awready_i(s_axi_awready),
+      .wdata_i  (s_axi_wdata),
+      .wstrb_i  (s_axi_wstrb),
+      .wlast_i  (s_axi_wlast),
+      .wvalid_i (s_axi_wvalid),
+      .wready_i (s_axi_wready),
+      .bid_i    (s_axi_bid),
+      .bresp_i  (s_axi_bresp),
+      .bvalid_i (s_axi_bvalid),
+      .bready_i (s_axi_bready),
+      .arid_i   (s_axi_arid),
+      .araddr_i (s_axi_araddr),
+      .arlen_i  (s_axi_arlen),
+      .arsize_i (s_axi_arsize),
+      .arburst_i(s_axi_arburst),
+      .arcache_i(s_axi_arcache),
+      .arprot_i (s_axi_arprot),
+      .arvalid_i(s_axi_arvalid),
+      .arready_i(s_axi_arready),
+      .rid_i    (s_axi_rid),
+      .rdata_i  (s_axi_rdata),
+      .rresp_i  (s_axi_rresp),
+      .rlast_i  (s_axi_rlast),
+      .rvalid_i (s_axi_rvalid),
+      .rready_i (s_axi_rready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DMA CASES AND ADC
+  // ---------------------------------------------------------------------------
+  tb_dma_cases u_cases ();
+
+  adc_model u_adc ();
 
   // ---------------------------------------------------------------------------
   // UPSET INJECTION
@@ -200,6 +297,13 @@ module tb_top;
   string sweep_first;
   logic [15:0] dtcm_seen[int unsigned];  // data bits of every word at the sweep
 
+  // bit flips in one DTCM word, requested by the DMA cases
+  event upset_go;
+  int unsigned upset_bank;
+  int unsigned upset_row;
+  logic [DmemCheckWidth+15:0] upset_mask;
+  int upsets_done = 0;
+
   function automatic void dtcm_place(input logic [AddrBits-1:0] addr,
                                      output logic [BankBits-1:0] bank, output int unsigned row);
     bank = {addr[AddrBits-1:PairBits], addr[0]};
@@ -236,7 +340,33 @@ module tb_top;
       end
       banks_swept++;
     end
+
+    initial begin
+      forever begin
+        @(upset_go);
+        if (upset_bank == b) begin
+          logic [DmemCheckWidth+15:0] code;
+          code = u_dut.u_dmem.gen_bank[b].u_sram.peek(RowBits'(upset_row));
+          u_dut.u_dmem.gen_bank[b].u_sram.poke(RowBits'(upset_row), code ^ upset_mask);
+          upsets_done++;
+        end
+      end
+    end
   end
+
+  // Flips the given code bits of a DTCM word in the SRAM model (data bits 15:0, check bits above)
+  task automatic flip_dtcm_bits(input int unsigned addr, input logic [DmemCheckWidth+15:0] mask);
+    logic [BankBits-1:0] bank;
+    int unsigned row;
+    int done_before;
+    dtcm_place(AddrBits'(addr), bank, row);
+    done_before = upsets_done;
+    upset_bank  = int'(bank);
+    upset_row   = row;
+    upset_mask  = mask;
+    ->upset_go;
+    wait (upsets_done == done_before + 1);
+  endtask
 
   // +dtcm_dump=FILE,START,COUNT writes COUNT words from hex word address START, one per line
   function automatic void dump_dtcm();
@@ -345,33 +475,195 @@ module tb_top;
     end
   endtask
 
-  // Compare one retired packet with the model
-  task automatic check_packet(trace_t tr);
-    hii_iss_rec rec;
+  // ---------------------------------------------------------------------------
+  // MODEL AND DMA
+  // ---------------------------------------------------------------------------
+  // DMA writes change memory behind the model's back, and the bench keeps the model in step:
+  // - A DMA write to the DTCM is pending from the cycle its W beat is accepted. The model takes
+  //   it SettleCycles after its write response, long after any packet that read the word before
+  //   the slave wrote it has retired.
+  // - A packet retired while writes are pending is compared with the model without them. When
+  //   it differs, it is compared again with the oldest pending beats applied, one beat more at a
+  //   time, because the slave writes beats in order and a core read sees a prefix of them. The
+  //   first prefix that matches is taken into the model for good. A core read of a word that
+  //   DMA writes in that cycle is thereby accepted with the old or the new word and nothing else.
+  // - DMA writes to the ITCM are taken at their write response. Programs run the new code only
+  //   after a flag word that DMA writes later.
+  // - A DMA read of a DTCM word accepts every value the model held for the word from ReadSlack
+  //   cycles before the read request to the data, and the values of pending writes.
+  // - DMA writes cut off by rst_ni stay pending as orphans until a DMA read of the word shows
+  //   whether the slave wrote them.
+  typedef struct {
+    int unsigned     word;
+    logic [15:0]     value;
+    int unsigned     beat;      // entries of one beat go together
+    int unsigned     write;     // write transaction number
+    longint unsigned accepted;  // cycle of the W handshake
+    longint unsigned settle;    // cycle at which the model takes it
+    bit              answered;
+    bit              orphan;
+  } dtcm_pending_t;
+
+  typedef struct {
+    int unsigned byte_addr;
+    logic [7:0]  value;
+    int unsigned write;
+  } itcm_pending_t;
+
+  // value changes of a DTCM word in the model
+  typedef struct {
+    longint unsigned first;  // earliest cycle the value can be in the SRAM
+    longint unsigned last;   // cycle the model took it
+    logic [15:0]     value;
+  } word_change_t;
+
+  // architectural state of the model that a packet changes, besides the DTCM
+  typedef struct {
+    logic [39:0] regs[64];
+    logic [23:0] pc;
+    bit rpt_active;
+    bit level_active[2];
+    bit entry_pending;
+    int unsigned entry_slot;
+    logic [23:0] entry_return;
+  } model_state_t;
+
+  localparam int unsigned HistoryDepth = 16;
+
+  dtcm_pending_t dtcm_pending[$];
+  itcm_pending_t itcm_pending[$];
+  word_change_t dtcm_history[int unsigned][$];
+  logic [15:0] dtcm_floor[int unsigned];  // value before the oldest kept change
+  logic [15:0] model_mem[int unsigned];  // DTCM words of the model that differ from the image
+  bit dtcm_poisoned[int unsigned];  // words with an uncorrectable error in the SRAM model
+  longint unsigned bus_cycle = 0;
+  int unsigned race_new = 0;  // packets that saw a pending DMA write
+  int unsigned nmi_requests = 0;
+  int unsigned nmi_entries = 0;
+  string dma_case = "";
+  bit dma_case_done = 0;
+
+  function automatic logic [15:0] model_word(int unsigned addr);
+    if (model_mem.exists(addr)) return model_mem[addr];
+    if (image.data.exists(addr)) return image.data[addr];
+    return 16'h0000;
+  endfunction
+
+  function automatic void note_change(int unsigned addr, logic [15:0] value,
+                                      longint unsigned first);
+    word_change_t change;
+    if (dtcm_history[addr].size() == HistoryDepth) begin
+      dtcm_floor[addr] = dtcm_history[addr][0].value;
+      void'(dtcm_history[addr].pop_front());
+    end
+    change.first = first;
+    change.last  = bus_cycle;
+    change.value = value;
+    dtcm_history[addr].push_back(change);
+    model_mem[addr] = value;
+  endfunction
+
+  // Values a DMA read of a DTCM word, requested at cycle from, may return
+  function automatic void dtcm_read_values(input int unsigned addr, input longint unsigned from,
+                                           output logic [15:0] values[$]);
+    logic [15:0] earlier;
+    values.delete();
+    if (dtcm_floor.exists(addr)) earlier = dtcm_floor[addr];
+    else earlier = image.data.exists(addr) ? image.data[addr] : 16'h0000;
+    if (dtcm_history.exists(addr)) begin
+      foreach (dtcm_history[addr][i]) begin
+        if (dtcm_history[addr][i].last + ReadSlack < from) earlier = dtcm_history[addr][i].value;
+        else values.push_back(dtcm_history[addr][i].value);
+      end
+    end
+    values.push_back(earlier);
+    foreach (dtcm_pending[i])
+    if (dtcm_pending[i].word == addr) values.push_back(dtcm_pending[i].value);
+  endfunction
+
+  // DTCM words a retired packet wrote, in the model and its history
+  function automatic void take_core_writes(hii_iss_rec rec);
+    foreach (rec.mem_addr[i]) begin
+      if (int'(rec.mem_addr[i]) < DtcmWords) begin
+        note_change(int'(rec.mem_addr[i]), rec.mem_data[i], bus_cycle - 1);
+        if (dtcm_poisoned.exists(int'(rec.mem_addr[i])))
+          dtcm_poisoned.delete(int'(rec.mem_addr[i]));
+      end
+    end
+  endfunction
+
+  function automatic void take_entry(dtcm_pending_t entry);
+    iss.load_word(entry.word, entry.value);
+    note_change(entry.word, entry.value, entry.accepted);
+    if (dtcm_poisoned.exists(entry.word)) dtcm_poisoned.delete(entry.word);
+  endfunction
+
+  // The first pending beats, taken into the model for good
+  function automatic void take_pending(int unsigned beats);
+    int unsigned entries;
+    int unsigned seen;
+    entries = 0;
+    seen = 0;
+    foreach (dtcm_pending[i]) begin
+      if (i == 0 || dtcm_pending[i].beat != dtcm_pending[i-1].beat) seen++;
+      if (seen > beats) break;
+      entries++;
+    end
+    repeat (entries) take_entry(dtcm_pending.pop_front());
+  endfunction
+
+  function automatic int unsigned pending_beats();
+    int unsigned count;
+    count = 0;
+    foreach (dtcm_pending[i]) begin
+      if (i == 0 || dtcm_pending[i].beat != dtcm_pending[i-1].beat) count++;
+    end
+    return count;
+  endfunction
+
+  // Writes the first beats of the pending list into the model's array only
+  function automatic void apply_pending(int unsigned beats);
+    int unsigned applied;
+    applied = 0;
+    foreach (dtcm_pending[i]) begin
+      if (i == 0 || dtcm_pending[i].beat != dtcm_pending[i-1].beat) applied++;
+      if (applied > beats) break;
+      iss.load_word(dtcm_pending[i].word, dtcm_pending[i].value);
+    end
+  endfunction
+
+  function automatic void save_model(output model_state_t state);
+    state.regs = iss.regs;
+    state.pc = iss.pc;
+    state.rpt_active = iss.rpt_active;
+    state.level_active = iss.level_active;
+    state.entry_pending = iss.entry_pending;
+    state.entry_slot = iss.entry_slot;
+    state.entry_return = iss.entry_return;
+  endfunction
+
+  // Back to the saved state, with the words a try wrote or applied set to the model's values
+  function automatic void restore_model(model_state_t state, hii_iss_rec tried);
+    iss.regs = state.regs;
+    iss.pc = state.pc;
+    iss.rpt_active = state.rpt_active;
+    iss.level_active = state.level_active;
+    iss.entry_pending = state.entry_pending;
+    iss.entry_slot = state.entry_slot;
+    iss.entry_return = state.entry_return;
+    foreach (tried.mem_addr[i])
+    if (int'(tried.mem_addr[i]) < DtcmWords)
+      iss.load_word(int'(tried.mem_addr[i]), model_word(int'(tried.mem_addr[i])));
+    foreach (dtcm_pending[i]) iss.load_word(dtcm_pending[i].word, model_word(dtcm_pending[i].word));
+  endfunction
+
+  // Differences between a retired packet and the model's record of it
+  function automatic string packet_diffs(trace_t tr, hii_iss_rec rec);
     string diffs;
     int unsigned addrs[$];
-    int unsigned addr;
-    logic [5:0] idx;
-
-    rec = iss.step();
-    packets++;
     diffs = "";
-    if (show_trace) $display("%0d: %s", cycle, trace_text(tr));
-
-    for (int i = 0; i < TraceRegWrites; i++) begin
-      if (tr.regs[i].valid) begin
-        idx = tr.regs[i].idx;
-        if (!reg_exists(idx)) diffs = {diffs, $sformatf(" write to reserved index %02h;", idx)};
-        else shadow_regs[idx] = tr.regs[i].value & reg_mask(idx);
-      end
-    end
-    for (int i = 0; i < TraceMemWrites; i++) begin
-      if (tr.mems[i].valid) begin
-        addr = int'(tr.mems[i].addr);
-        addrs.push_back(addr);
-        if (addr < DtcmWords) shadow_mem[addr] = tr.mems[i].data;
-      end
-    end
+    for (int i = 0; i < TraceMemWrites; i++)
+    if (tr.mems[i].valid) addrs.push_back(int'(tr.mems[i].addr));
     foreach (rec.mem_addr[i]) addrs.push_back(int'(rec.mem_addr[i]));
 
     if (tr.pc !== rec.pc) diffs = {diffs, " pc;"};
@@ -406,6 +698,110 @@ module tb_top;
           )
         };
     end
+    return diffs;
+  endfunction
+
+  // One model step for a retired packet, trying the prefixes of the pending DMA writes
+  function automatic hii_iss_rec step_model(trace_t tr, output string diffs);
+    hii_iss_rec   first;
+    hii_iss_rec   rec;
+    model_state_t state;
+    int unsigned  beats;
+    if (dtcm_pending.size() == 0) begin
+      rec   = iss.step();
+      diffs = packet_diffs(tr, rec);
+      take_core_writes(rec);
+      return rec;
+    end
+    save_model(state);
+    first = iss.step();
+    diffs = packet_diffs(tr, first);
+    if (diffs == "") begin
+      take_core_writes(first);
+      return first;
+    end
+    beats = pending_beats();
+    rec   = first;
+    for (int unsigned n = 1; n <= beats; n++) begin
+      restore_model(state, rec);
+      apply_pending(n);
+      rec = iss.step();
+      if (packet_diffs(tr, rec) == "") begin
+        take_pending(n);
+        take_core_writes(rec);
+        race_new++;
+        diffs = "";
+        return rec;
+      end
+    end
+    restore_model(state, rec);
+    rec = iss.step();
+    return first;
+  endfunction
+
+  // The error NMI is requested by the error unit, so the design decides when it is entered.
+  // An entry through slot 1 is accepted once for every rise of err_nmi_o and given to the model.
+  function automatic void take_nmi_entry(trace_t tr);
+    logic [23:0] vector;
+    vector = iss.get_reg(RegVbr) [23:0] + 24'(VectorSlotBytes * int'(FaultNmi));
+    if (!tr.entry || iss.entry_pending || nmi_requests == 0 || tr.pc !== vector) return;
+    nmi_requests--;
+    nmi_entries++;
+    iss.entry_pending = 1;
+    iss.entry_slot = int'(FaultNmi);
+    iss.entry_return = iss.pc;
+  endfunction
+
+  // rst_ni in the middle of a run: the model goes back to reset state and keeps its memories
+  task automatic core_reset(input int unsigned low_cycles);
+    logic [ 7:0] prog_kept[];
+    logic [15:0] dmem_kept[];
+    @(negedge clk);
+    running = 0;
+    rst_n   = 1'b0;
+    repeat (low_cycles) @(negedge clk);
+    prog_kept = iss.prog;
+    dmem_kept = iss.dmem;
+    iss.reset();
+    iss.prog = prog_kept;
+    iss.dmem = dmem_kept;
+    foreach (shadow_regs[n]) shadow_regs[n] = iss.get_reg(6'(n));
+    nmi_requests = 0;
+    wake_at = 0;
+    irq_line0 = 1'b0;
+    rst_n = 1'b1;
+    last_retire = cycle;
+    finished = 0;
+    running = 1;
+  endtask
+
+  // Compare one retired packet with the model
+  task automatic check_packet(trace_t tr);
+    hii_iss_rec rec;
+    string diffs;
+    string reserved;
+    logic [5:0] idx;
+
+    packets++;
+    if (show_trace) $display("%0d: %s", cycle, trace_text(tr));
+
+    reserved = "";
+    for (int i = 0; i < TraceRegWrites; i++) begin
+      if (tr.regs[i].valid) begin
+        idx = tr.regs[i].idx;
+        if (!reg_exists(idx))
+          reserved = {reserved, $sformatf(" write to reserved index %02h;", idx)};
+        else shadow_regs[idx] = tr.regs[i].value & reg_mask(idx);
+      end
+    end
+    for (int i = 0; i < TraceMemWrites; i++) begin
+      if (tr.mems[i].valid && int'(tr.mems[i].addr) < DtcmWords)
+        shadow_mem[int'(tr.mems[i].addr)] = tr.mems[i].data;
+    end
+
+    take_nmi_entry(tr);
+    rec   = step_model(tr, diffs);
+    diffs = {reserved, diffs};
 
     // idle: raise interrupt line 0 a while after it commits, drop it at the next packet
     irq_line0 <= 1'b0;
@@ -421,11 +817,477 @@ module tb_top;
     end else if (rec.halt) begin
       // stop checking packets; the design keeps branching to itself
       finished = 1;
-      fork
-        final_sweep();
-      join_none
+      if (dma_case == "") begin
+        fork
+          final_sweep();
+        join_none
+      end
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // SLAVE PORT REFERENCE
+  // ---------------------------------------------------------------------------
+  // Expected responses and data of the slave port, from the AXI4 slave section of the
+  // interface specification. Responses are sets (one bit per code) where the specification
+  // leaves the choice open.
+  typedef enum logic [1:0] {
+    TargetNone,
+    TargetItcm,
+    TargetDtcm,
+    TargetMmr
+  } slave_target_e;
+
+  typedef struct {
+    logic [3:0]      id;
+    logic [31:0]     addr;
+    logic [7:0]      len;
+    logic [2:0]      size;
+    logic [1:0]      burst;
+    longint unsigned accepted;
+    int unsigned     number;
+    int unsigned     beats;      // beats handled
+    longint unsigned last_beat;
+    logic [3:0]      errors;     // error codes some beat may answer
+    bit              all_okay;   // every beat may answer OKAY
+  } slave_burst_t;
+
+  typedef struct {
+    logic [31:0] data;
+    logic [3:0]  strb;
+    bit          last;
+  } slave_wbeat_t;
+
+  localparam logic [1:0] BurstFixed = 2'b00;
+  localparam logic [1:0] BurstWrap = 2'b10;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [3:0] AllowOkay = 4'b0001;
+  localparam logic [3:0] AllowSlvErr = 4'b0100;
+  localparam logic [3:0] AllowDecErr = 4'b1000;
+
+  slave_burst_t slave_aw[$];
+  slave_burst_t slave_b[$];
+  slave_burst_t slave_ar[$];
+  slave_wbeat_t slave_w[$];
+  int unsigned write_count = 0;
+  int unsigned beat_count = 0;
+  int unsigned slave_beats_checked = 0;
+  int unsigned slave_errors = 0;
+  longint unsigned longest_response = 0;  // cycles from a write's last W beat to its response
+  string slave_first_error;
+  logic err_nmi_q = 1'b0;
+
+  function automatic void slave_error(string text);
+    if (slave_errors == 0) slave_first_error = text;
+    slave_errors++;
+    $display("SLAVE-MISMATCH cycle %0d: %s", bus_cycle, text);
+  endfunction
+
+  function automatic slave_target_e slave_target(logic [31:0] addr);
+    if (addr - SlvItcmBase < ItcmBytes) return TargetItcm;
+    if (addr >= SlvDtcmBase && addr - SlvDtcmBase < 2 * DtcmWords) return TargetDtcm;
+    if (addr >= SlvMmrBase && addr - SlvMmrBase < SlvMmrBytes) return TargetMmr;
+    return TargetNone;
+  endfunction
+
+  // Burst forms the slave serves; others answer SLVERR on every beat
+  function automatic bit burst_served(slave_burst_t req);
+    logic [31:0] bytes;
+    if (req.size > 3'd2) return 0;
+    bytes = 32'd1 << req.size;
+    if (req.burst == BurstWrap) begin
+      if (!(req.len inside {8'd1, 8'd3, 8'd7, 8'd15})) return 0;
+      if ((req.addr & (bytes - 1)) != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic logic [31:0] beat_address(slave_burst_t req, int unsigned beat);
+    logic [31:0] bytes;
+    logic [31:0] total;
+    logic [31:0] base;
+    bytes = 32'd1 << req.size;
+    case (req.burst)
+      BurstFixed: return req.addr;
+      BurstWrap: begin
+        total = bytes * (32'(req.len) + 1);
+        base  = req.addr & ~(total - 1);
+        return base + ((req.addr + 32'(beat) * bytes) & (total - 1));
+      end
+      default: begin
+        if (beat == 0) return req.addr;
+        return (req.addr & ~(bytes - 1)) + 32'(beat) * bytes;
+      end
+    endcase
+  endfunction
+
+  // Byte lanes of a beat of the given size at the given address
+  function automatic logic [3:0] beat_lanes(logic [31:0] addr, logic [2:0] size);
+    case (size)
+      3'd0: return 4'b0001 << addr[1:0];
+      3'd1: return addr[1] ? 4'b1100 : 4'b0011;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  function automatic int unsigned dtcm_pair(logic [31:0] addr);
+    return int'((addr - SlvDtcmBase) >> 2) * 2;
+  endfunction
+
+  function automatic int unsigned mmr_pair(logic [31:0] addr);
+    return int'(MmrBase) + int'((addr - SlvMmrBase) >> 2) * 2;
+  endfunction
+
+  // One W beat against the burst at the head of slave_aw
+  function automatic void write_beat(slave_wbeat_t wbeat);
+    logic [31:0] addr;
+    slave_target_e target;
+    logic [3:0] allowed;
+    int unsigned word;
+    logic [1:0] half_strb;
+    addr = beat_address(slave_aw[0], slave_aw[0].beats);
+    target = slave_target(addr);
+    allowed = AllowOkay;
+    if (!burst_served(slave_aw[0])) begin
+      allowed = AllowSlvErr;
+    end else if (target == TargetNone || target != slave_target(slave_aw[0].addr)) begin
+      allowed = AllowDecErr;
+    end else if (target == TargetDtcm) begin
+      word = dtcm_pair(addr);
+      for (int h = 0; h < 2; h++) begin
+        half_strb = wbeat.strb[2*h+:2];
+        if (half_strb == 2'b01 || half_strb == 2'b10) allowed = AllowSlvErr;
+      end
+      if (allowed == AllowOkay) begin
+        for (int h = 0; h < 2; h++) begin
+          dtcm_pending_t entry;
+          if (wbeat.strb[2*h+:2] != 2'b11) continue;
+          entry.word = word + h;
+          entry.value = wbeat.data[16*h+:16];
+          entry.beat = beat_count;
+          entry.write = slave_aw[0].number;
+          entry.accepted = bus_cycle;
+          entry.settle = 0;
+          entry.answered = 0;
+          entry.orphan = 0;
+          dtcm_pending.push_back(entry);
+        end
+        beat_count++;
+      end
+    end else if (target == TargetItcm) begin
+      for (int i = 0; i < 4; i++) begin
+        itcm_pending_t entry;
+        if (!wbeat.strb[i]) continue;
+        entry.byte_addr = int'(addr & ~32'd3) + i;
+        entry.value = wbeat.data[8*i+:8];
+        entry.write = slave_aw[0].number;
+        itcm_pending.push_back(entry);
+      end
+    end else begin
+      word = mmr_pair(addr);
+      for (int h = 0; h < 2; h++) begin
+        half_strb = wbeat.strb[2*h+:2];
+        if (word + h < int'(MmrUnitBase)) begin
+          if (half_strb != 2'b00) allowed = AllowSlvErr;
+          else if (allowed == AllowOkay) allowed = AllowOkay | AllowSlvErr;
+        end else if (half_strb == 2'b01 || half_strb == 2'b10) begin
+          allowed = AllowSlvErr;
+        end
+      end
+    end
+    slave_aw[0].errors = slave_aw[0].errors | (allowed & ~AllowOkay);
+    if (!allowed[0]) slave_aw[0].all_okay = 0;
+    slave_aw[0].beats++;
+    if (wbeat.last != (slave_aw[0].beats == int'(slave_aw[0].len) + 1))
+      slave_error(
+          $sformatf(
+          "WLAST %0b on beat %0d of write %0d", wbeat.last, slave_aw[0].beats, slave_aw[0].number));
+    if (slave_aw[0].beats == int'(slave_aw[0].len) + 1) begin
+      slave_aw[0].last_beat = bus_cycle;
+      slave_b.push_back(slave_aw.pop_front());
+    end
+  endfunction
+
+  function automatic void write_response(logic [3:0] id, logic [1:0] resp);
+    slave_burst_t req;
+    logic [3:0] allowed;
+    if (slave_b.size() == 0) begin
+      slave_error($sformatf("write response ID %0d with no finished write", id));
+      return;
+    end
+    req = slave_b.pop_front();
+    if (bus_cycle - req.last_beat > longest_response) longest_response = bus_cycle - req.last_beat;
+    allowed = req.errors | (req.all_okay ? AllowOkay : 4'b0000);
+    if (id != req.id)
+      slave_error($sformatf("write %0d ID %0d answered with ID %0d", req.number, req.id, id));
+    if (!allowed[resp])
+      slave_error($sformatf(
+                  "write %0d at %08h (len %0d size %0d burst %0d) answered %0d, allowed %04b",
+                  req.number,
+                  req.addr,
+                  req.len,
+                  req.size,
+                  req.burst,
+                  resp,
+                  allowed
+                  ));
+    foreach (dtcm_pending[i]) begin
+      if (dtcm_pending[i].write == req.number && !dtcm_pending[i].orphan) begin
+        dtcm_pending[i].answered = 1;
+        dtcm_pending[i].settle   = bus_cycle + SettleCycles;
+      end
+    end
+    for (int i = 0; i < itcm_pending.size();) begin
+      if (itcm_pending[i].write == req.number) begin
+        iss.load_byte(itcm_pending[i].byte_addr, itcm_pending[i].value);
+        itcm_pending.delete(i);
+      end else begin
+        i++;
+      end
+    end
+  endfunction
+
+  function automatic bit write_pending(int unsigned addr);
+    foreach (dtcm_pending[i]) if (dtcm_pending[i].word == addr) return 1;
+    return 0;
+  endfunction
+
+  // Orphans of a word that a DMA read has seen: the slave wrote the beats up to the one whose
+  // value came back, or none from the word's first orphan on
+  function automatic void resolve_orphans(int unsigned addr, logic [15:0] value);
+    int last_hit;
+    int first;
+    last_hit = -1;
+    first = -1;
+    foreach (dtcm_pending[i]) begin
+      if (!dtcm_pending[i].orphan || dtcm_pending[i].word != addr) continue;
+      if (first < 0) first = i;
+      if (dtcm_pending[i].value == value) last_hit = i;
+    end
+    if (first < 0) return;
+    if (last_hit >= 0) begin
+      for (int i = 0; i <= last_hit;) begin
+        if (dtcm_pending[i].orphan) begin
+          dtcm_pending_t entry;
+          entry = dtcm_pending[i];
+          dtcm_pending.delete(i);
+          last_hit--;
+          take_entry(entry);
+        end else begin
+          i++;
+        end
+      end
+    end else if (value == model_word(addr)) begin
+      for (int i = first; i < dtcm_pending.size();) begin
+        if (dtcm_pending[i].orphan) dtcm_pending.delete(i);
+        else i++;
+      end
+    end
+  endfunction
+
+  function automatic void read_beat(logic [3:0] id, logic [31:0] data, logic [1:0] resp, bit last);
+    slave_burst_t req;
+    logic [31:0] addr;
+    slave_target_e target;
+    logic [3:0] allowed;
+    logic [3:0] lanes;
+    int unsigned word;
+    string where;
+    if (slave_ar.size() == 0) begin
+      slave_error($sformatf("read data ID %0d with no read", id));
+      return;
+    end
+    req = slave_ar[0];
+    addr = beat_address(req, req.beats);
+    target = slave_target(addr);
+    lanes = beat_lanes(addr, req.size);
+    where = $sformatf("read %0d beat %0d at %08h", req.number, req.beats, addr);
+    allowed = AllowOkay;
+    slave_beats_checked++;
+    if (id != req.id) slave_error($sformatf("%s: ID %0d answered with ID %0d", where, req.id, id));
+    if (last != (req.beats == int'(req.len))) slave_error($sformatf("%s: RLAST %0b", where, last));
+
+    if (!burst_served(req)) begin
+      allowed = AllowSlvErr;
+    end else if (target == TargetNone || target != slave_target(req.addr)) begin
+      allowed = AllowDecErr;
+    end else if (target == TargetDtcm) begin
+      word = dtcm_pair(addr);
+      // a word with an uncorrectable error answers SLVERR until a write repairs it; an error
+      // in the other half of the row is left open
+      for (int h = 0; h < 2; h++) begin
+        if (!dtcm_poisoned.exists(word + h)) continue;
+        if (lanes[2*h+:2] == 2'b00 || write_pending(word + h)) allowed = allowed | AllowSlvErr;
+        else allowed = AllowSlvErr;
+      end
+      if (resp == RespOkay) begin
+        for (int h = 0; h < 2; h++) begin
+          logic [15:0] mask;
+          logic [15:0] seen;
+          logic [15:0] values[$];
+          bit ok;
+          if (lanes[2*h+:2] == 2'b00) continue;
+          mask = {{8{lanes[2*h+1]}}, {8{lanes[2*h]}}};
+          seen = data[16*h+:16];
+          dtcm_read_values(word + h, req.accepted, values);
+          ok = 0;
+          foreach (values[v]) if (((values[v] ^ seen) & mask) == 16'h0000) ok = 1;
+          if (!ok)
+            slave_error($sformatf(
+                        "%s: DTCM word %04h read %04h (lanes %04b), model %04h",
+                        where,
+                        word + h,
+                        seen,
+                        lanes,
+                        model_word(
+                            word + h
+                        )
+                        ));
+          else if (mask == 16'hFFFF) resolve_orphans(word + h, seen);
+        end
+      end
+    end else if (target == TargetItcm) begin
+      word = int'(addr & ~32'd3);
+      for (int i = 0; i < 4; i++) begin
+        logic [7:0] expected;
+        bit pending;
+        if (!lanes[i]) continue;
+        expected = iss.pbyte(24'(word + i));
+        pending  = 0;
+        foreach (itcm_pending[p])
+        if (itcm_pending[p].byte_addr == word + i && itcm_pending[p].value == data[8*i+:8])
+          pending = 1;
+        if (resp == RespOkay && data[8*i+:8] !== expected && !pending)
+          slave_error(
+              $sformatf(
+              "%s: ITCM byte %06h read %02h, model %02h", where, word + i, data[8*i+:8], expected));
+      end
+    end else begin
+      word = mmr_pair(addr);
+      for (int h = 0; h < 2; h++) begin
+        if (lanes[2*h+:2] == 2'b00) continue;
+        if (word + h < int'(MmrUnitBase)) begin
+          allowed = AllowSlvErr;
+          if ((data[16*h+:16] & {{8{lanes[2*h+1]}}, {8{lanes[2*h]}}}) != 16'h0000)
+            slave_error($sformatf(
+                        "%s: core register window read %04h, not zero", where, data[16*h+:16]));
+        end
+      end
+    end
+    if (!allowed[resp])
+      slave_error($sformatf(
+                  "%s (len %0d size %0d burst %0d): response %0d, allowed %04b",
+                  where,
+                  req.len,
+                  req.size,
+                  req.burst,
+                  resp,
+                  allowed
+                  ));
+    slave_ar[0].beats++;
+    if (slave_ar[0].beats == int'(req.len) + 1) void'(slave_ar.pop_front());
+  endfunction
+
+  // Everything in flight is forgotten by the slave at rst_ni
+  function automatic void slave_reset();
+    slave_aw.delete();
+    slave_b.delete();
+    slave_ar.delete();
+    slave_w.delete();
+    foreach (dtcm_pending[i]) if (!dtcm_pending[i].answered) dtcm_pending[i].orphan = 1;
+    if (itcm_pending.size() != 0)
+      slave_error(
+          $sformatf(
+          "%0d ITCM bytes written by DMA were cut off by reset, not followed", itcm_pending.size()
+          ));
+    itcm_pending.delete();
+  endfunction
+
+  // The model takes DMA writes whose responses came back long enough ago. Orphans stay, except
+  // those of a word that a later write overwrites.
+  function automatic void settle_pending(bit all);
+    for (int i = 0; i < dtcm_pending.size();) begin
+      dtcm_pending_t entry;
+      if (dtcm_pending[i].orphan) begin
+        i++;
+        continue;
+      end
+      if (!dtcm_pending[i].answered || (!all && bus_cycle < dtcm_pending[i].settle)) break;
+      entry = dtcm_pending[i];
+      dtcm_pending.delete(i);
+      for (int j = 0; j < i;) begin
+        if (dtcm_pending[j].word == entry.word) begin
+          dtcm_pending.delete(j);
+          i--;
+        end else begin
+          j++;
+        end
+      end
+      take_entry(entry);
+    end
+  endfunction
+
+  // Handshakes are sampled one step after the falling edge, where they are stable
+  initial begin
+    forever begin
+      @(negedge clk);
+      #1;
+      bus_cycle++;
+      if (!rst_n) begin
+        err_nmi_q = 1'b0;
+        slave_reset();
+        continue;
+      end
+      if (err_nmi && !err_nmi_q) nmi_requests++;
+      err_nmi_q = err_nmi;
+      if (s_axi_awvalid && s_axi_awready) begin
+        slave_burst_t req;
+        req.id = s_axi_awid;
+        req.addr = s_axi_awaddr;
+        req.len = s_axi_awlen;
+        req.size = s_axi_awsize;
+        req.burst = s_axi_awburst;
+        req.accepted = bus_cycle;
+        req.number = write_count++;
+        req.beats = 0;
+        req.last_beat = 0;
+        req.errors = 4'b0000;
+        req.all_okay = 1;
+        slave_aw.push_back(req);
+      end
+      if (s_axi_wvalid && s_axi_wready) begin
+        slave_wbeat_t wbeat;
+        wbeat.data = s_axi_wdata;
+        wbeat.strb = s_axi_wstrb;
+        wbeat.last = s_axi_wlast;
+        slave_w.push_back(wbeat);
+      end
+      while (slave_w.size() != 0 && slave_aw.size() != 0) write_beat(slave_w.pop_front());
+      if (s_axi_bvalid && s_axi_bready) write_response(s_axi_bid, s_axi_bresp);
+      if (s_axi_arvalid && s_axi_arready) begin
+        slave_burst_t req;
+        req.id = s_axi_arid;
+        req.addr = s_axi_araddr;
+        req.len = s_axi_arlen;
+        req.size = s_axi_arsize;
+        req.burst = s_axi_arburst;
+        req.accepted = bus_cycle;
+        req.number = 0;
+        req.beats = 0;
+        req.last_beat = 0;
+        req.errors = 4'b0000;
+        req.all_okay = 1;
+        slave_ar.push_back(req);
+      end
+      if (s_axi_rvalid && s_axi_rready) read_beat(s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast);
+      settle_pending(0);
+      if (slave_errors != 0 && !finished)
+        finish_test(0, $sformatf("slave port differs from the specification: %s", slave_first_error
+                    ));
+      if (dma_case != "" && !dma_case_done && bus_cycle >= max_cycles)
+        finish_test(0, $sformatf("DMA case %s did not finish in %0d cycles", dma_case, max_cycles));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // MONITOR AND WATCHDOG
@@ -458,6 +1320,56 @@ module tb_top;
       finish_test(0, $sformatf("cycle limit %0d reached, model pc %06h", max_cycles, iss.pc));
   endtask
 
+  // A DMA case runs beside the program; the DTCM is compared once both have ended and the
+  // model has taken every DMA write
+  task automatic run_dma_case();
+    // traffic shape by seed: defaults, back to back, heavy backpressure, W after AW
+    case (seed % 4)
+      2: u_dma.configure(0, 0, 0, 1'b1);
+      3: u_dma.configure(60, 8, 70, 1'b1);
+      0: u_dma.configure(20, 2, 20, 1'b0);
+      default: ;
+    endcase
+    if (dma_case == "adc") u_adc.run();
+    else u_cases.run(dma_case);
+    wait (finished);
+    u_dma.wait_idle();
+    repeat (DrainCycles) @(negedge clk);
+    settle_pending(1);
+    if (dtcm_pending.size() != 0)
+      slave_error($sformatf(
+                  "%0d DMA writes cut off by reset were never read back", dtcm_pending.size()));
+    dma_case_done = 1;
+    if (slave_errors != 0)
+      finish_test(0, $sformatf("slave port differs from the specification: %s", slave_first_error));
+    $display("DMA case %s: %0d writes, %0d read beats checked, %0d packets saw a DMA write %s",
+             dma_case, write_count, slave_beats_checked, race_new,
+             $sformatf("in flight, %0d error NMI entries, longest write response %0d cycles",
+                       nmi_entries, longest_response));
+    final_sweep();
+  endtask
+
+  // +dma=NAME selects a DMA case; a program named dma_NAME.s selects its own
+  function automatic string case_from_path(string path);
+    int start;
+    int stop;
+    string name;
+    start = 0;
+    stop  = path.len();
+    for (int i = 0; i < path.len(); i++) begin
+      if (path[i] == "/") start = i + 1;
+    end
+    for (int i = path.len() - 1; i > start; i--) begin
+      if (path[i] == ".") begin
+        stop = i;
+        break;
+      end
+    end
+    name = path.substr(start, stop - 1);
+    if (name.len() > 4 && name.substr(0, 3) == "dma_") return name;
+    return "";
+  endfunction
+
   // ---------------------------------------------------------------------------
   // TEST SEQUENCE
   // ---------------------------------------------------------------------------
@@ -476,7 +1388,8 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     show_trace = $test$plusargs("trace");
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
-    void'($urandom(seed));
+    process::self().srandom(seed);
+    u_dma.set_seed(seed);
 
     image = new();
     if ($value$plusargs("random=%d", random_packets)) begin
@@ -495,6 +1408,8 @@ module tb_top;
       $display("0 passed, 1 failed");
       $fatal(1, "bad image");
     end
+    if (!$value$plusargs("dma=%s", dma_case) && !$value$plusargs("random=%d", random_packets))
+      dma_case = case_from_path(prog_path);
 
     // reference model
     iss = new(ItcmBytes, DtcmWords);
@@ -542,6 +1457,8 @@ module tb_top;
     repeat (2) @(negedge clk);
     fetch_en = 1'b1;
     running  = 1;
+
+    if (dma_case != "") run_dma_case();
   end
 
 endmodule
