@@ -151,6 +151,9 @@ package hii_iss_pkg;
     int unsigned entry_slot;
     logic [23:0] entry_return;
 
+    // fault of an upset that the model cannot see, taken by the next packet
+    fault_e forced_fault;
+
     // PACKET SCRATCH
     fault_e pf;
     bit pkt_user;
@@ -192,6 +195,12 @@ package hii_iss_pkg;
       level_active[0] = 0;
       level_active[1] = 0;
       entry_pending = 0;
+      forced_fault = FaultNone;
+    endfunction
+
+    // The next packet (not an entry) faults with this slot unless an earlier check faults it
+    function void force_fault(fault_e slot);
+      forced_fault = slot;
     endfunction
 
     function void set_pc(logic [23:0] value);
@@ -1420,6 +1429,10 @@ package hii_iss_pkg;
       if (paired && !pair_ok(i1, i2)) set_fault(FaultIllegal);
       if (repeat_forbidden(i1, i2, paired)) set_fault(FaultIllegal);
       if (i1.priv || (paired && i2.priv)) set_fault(FaultPrivilege);
+      if (forced_fault != FaultNone) begin
+        set_fault(forced_fault);
+        forced_fault = FaultNone;
+      end
 
       if (pf == FaultNone) begin
         exec(pc);

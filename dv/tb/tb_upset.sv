@@ -1,3 +1,510 @@
 // Soft-error injection into the SRAM models and register files of the top.
 module tb_upset;
+
+  import hii_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // ARRAYS (default parameters of the top)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ItcmWords = 8192;
+  localparam int unsigned ItcmWidth = 32 + ImemCheckWidth;
+  localparam int unsigned DtcmBanks = 16;
+  localparam int unsigned BankRows = 2048;
+  localparam int unsigned DtcmWidth = 16 + DmemCheckWidth;
+  localparam int unsigned DtcmWords = DtcmBanks * BankRows;
+  localparam int unsigned AddrBits = $clog2(DtcmWords);
+  localparam int unsigned BankBits = $clog2(DtcmBanks);
+  localparam int unsigned RowBits = $clog2(BankRows);
+  localparam int unsigned CodeBits = 64;
+
+  typedef logic [CodeBits-1:0] code_t;
+
+  // Reads and writes of one word seen at the SRAM ports
+  typedef struct {
+    longint unsigned first_read;
+    longint unsigned last_read;
+    int unsigned     reads;
+    longint unsigned first_write;
+    longint unsigned last_write;
+    int unsigned     writes;
+  } access_t;
+
+  tb_reg_upset u_reg ();
+
+  // ---------------------------------------------------------------------------
+  // PLAN OF THE RUN
+  // ---------------------------------------------------------------------------
+  string array_name = "";  // itcm, dtcm or reg
+  int unsigned target_addr;  // ITCM word, DTCM word address or register bit
+  logic [BankBits-1:0] target_bank;
+  int unsigned target_row;
+  string bit_text = "";
+  code_t flip_mask = '0;
+  longint unsigned inject_cycle = 0;
+  bit armed = 0;
+  bit injected = 0;
+  string inject_text = "none";
+
+  // state of the upset word after the injection
+  code_t word_before;
+  code_t word_after;
+  code_t word_last;
+  string word_state = "none";
+
+  // first ECC or parity fault, first other fault and the NMI, after the injection
+  bit fault_seen = 0;
+  string fault_text = "none";
+  bit other_seen = 0;
+  string other_text = "none";
+  bit nmi_seen = 0;
+  longint unsigned nmi_cycle = 0;
+
+  // fault forced on the model at the packet that consumes the upset (directed runs)
+  bit model_armed = 0;
+  pc_t model_pc;
+  int unsigned model_hit;
+  fault_e model_slot;
+  int unsigned model_hits = 0;
+  int unsigned model_packet = 0;
+  longint last_packets = -1;
+
+  // access log of a clean run
+  string log_path = "";
+  access_t itcm_log[int unsigned];
+  access_t dtcm_log[int unsigned];
+
+  bit result_printed = 0;
+  string readout_text = "not-run";
+
+  // ---------------------------------------------------------------------------
+  // PLUSARGS
+  // ---------------------------------------------------------------------------
+  function automatic void plan_error(string why);
+    $display("UPSET-ERROR %s", why);
+    $display("0 passed, 1 failed");
+    $fatal(1, "bad upset plusargs");
+  endfunction
+
+  function automatic void parse_bits(string text, int unsigned width);
+    int unsigned position;
+    string item;
+    int start;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        item = text.substr(start, i - 1);
+        if ($sscanf(item, "%d", position) != 1 || position >= width)
+          plan_error($sformatf("bit '%s' is not a bit of a %0d-bit word", item, width));
+        if (flip_mask[position]) plan_error($sformatf("bit %0d named twice", position));
+        flip_mask[position] = 1'b1;
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  function automatic void read_plan();
+    string text;
+    logic [BankBits-1:0] bank;
+    int unsigned row;
+    void'($value$plusargs("upset_log=%s", log_path));
+    if ($value$plusargs("upset_model=%s", text)) begin
+      logic [3:0] slot;
+      if ($sscanf(text, "%h,%d,%d", model_pc, model_hit, slot) != 3 || model_hit == 0)
+        plan_error($sformatf("+upset_model=%s is not PC,HIT,SLOT", text));
+      model_slot  = fault_e'(slot);
+      model_armed = 1;
+    end
+    if (!$value$plusargs("upset_array=%s", array_name)) return;
+    if (!$value$plusargs("upset_cycle=%d", inject_cycle)) plan_error("no +upset_cycle");
+    case (array_name)
+      "itcm", "dtcm": begin
+        if (!$value$plusargs("upset_addr=%h", target_addr)) plan_error("no +upset_addr");
+        if (!$value$plusargs("upset_bits=%s", bit_text)) plan_error("no +upset_bits");
+        if (array_name == "itcm") begin
+          if (target_addr >= ItcmWords) plan_error("ITCM word outside the array");
+          parse_bits(bit_text, ItcmWidth);
+        end else begin
+          if (target_addr >= DtcmWords) plan_error("DTCM word outside the array");
+          parse_bits(bit_text, DtcmWidth);
+          tb_top.dtcm_place(AddrBits'(target_addr), bank, row);
+          target_bank = bank;
+          target_row  = row;
+        end
+      end
+      "reg": begin
+        if (!$value$plusargs("upset_bit=%d", target_addr)) plan_error("no +upset_bit");
+        bit_text = $sformatf("%0d", target_addr);
+      end
+      default: plan_error($sformatf("unknown array '%s'", array_name));
+    endcase
+    armed = 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // INJECTION AND WORD STATE
+  // ---------------------------------------------------------------------------
+  function automatic bit due();
+    return armed && !injected && tb_top.cycle >= inject_cycle;
+  endfunction
+
+  function automatic string place_text();
+    if (array_name == "dtcm")
+      return $sformatf("addr=%04h bank=%0d row=%0d", target_addr, target_bank, target_row);
+    return $sformatf("addr=%04h", target_addr);
+  endfunction
+
+  function automatic void note_injection(code_t old_code, code_t new_code);
+    injected = 1;
+    word_before = old_code;
+    word_after = new_code;
+    word_last = new_code;
+    word_state = "upset";
+    inject_text = $sformatf("array=%s %s bits=%s cycle=%0d", array_name, place_text(), bit_text,
+                            tb_top.cycle);
+    $display("UPSET-INJECT %s old=%0h new=%0h", inject_text, old_code, new_code);
+  endfunction
+
+  // A read of the upset word at its SRAM, which may or may not reach a packet
+  function automatic void note_read();
+    if (word_state != "upset" || tb_top.finished) return;
+    $display("UPSET-READ cycle=%0d", tb_top.cycle);
+  endfunction
+
+  // A change of the upset word: back to the word before the upset, or rewritten
+  function automatic void track_word(code_t now);
+    if (now === word_last) return;
+    word_last = now;
+    if (now === word_after) word_state = "upset";
+    else if (now === word_before) word_state = "restored";
+    else word_state = "rewritten";
+    $display("UPSET-WORD cycle=%0d state=%s code=%0h", tb_top.cycle, word_state, now);
+  endfunction
+
+  function automatic void inject_register();
+    int unsigned position;
+    string name;
+    if (u_reg.bits() == 0) begin
+      injected = 1;
+      inject_text =
+          $sformatf("array=reg bit=%s cycle=%0d none=no-register-bits", bit_text, tb_top.cycle);
+      $display("UPSET-INJECT %s", inject_text);
+      return;
+    end
+    injected = 1;
+    position = target_addr % u_reg.bits();
+    name = u_reg.flip(position);
+    inject_text = $sformatf("array=reg bit=%0d name=%s cycle=%0d", position, name, tb_top.cycle);
+    word_state = "register";
+    $display("UPSET-INJECT %s", inject_text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ACCESS LOG
+  // ---------------------------------------------------------------------------
+  function automatic void log_access(ref access_t log[int unsigned], input int unsigned word,
+                                     input bit write);
+    access_t entry;
+    if (!log.exists(word)) entry = '{0, 0, 0, 0, 0, 0};
+    else entry = log[word];
+    if (write) begin
+      if (entry.writes == 0) entry.first_write = tb_top.cycle;
+      entry.last_write = tb_top.cycle;
+      entry.writes++;
+    end else begin
+      if (entry.reads == 0) entry.first_read = tb_top.cycle;
+      entry.last_read = tb_top.cycle;
+      entry.reads++;
+    end
+    log[word] = entry;
+  endfunction
+
+  function automatic int unsigned bank_word(logic [BankBits-1:0] bank, logic [RowBits-1:0] row);
+    return 32'({bank[BankBits-1:1], row, bank[0]});
+  endfunction
+
+  function automatic bit logging();
+    return log_path != "" && tb_top.running && !tb_top.finished;
+  endfunction
+
+  // One line per word: array, word, then first, last and count of reads and of writes
+  function automatic void write_log();
+    int fd;
+    if (log_path == "") return;
+    fd = $fopen(log_path, "w");
+    if (fd == 0) begin
+      $display("UPSET-ERROR cannot write %s", log_path);
+      return;
+    end
+    foreach (itcm_log[w])
+    $fdisplay(
+        fd,
+        "itcm %04h %0d %0d %0d %0d %0d %0d",
+        w,
+        itcm_log[w].first_read,
+        itcm_log[w].last_read,
+        itcm_log[w].reads,
+        itcm_log[w].first_write,
+        itcm_log[w].last_write,
+        itcm_log[w].writes
+    );
+    foreach (dtcm_log[w])
+    $fdisplay(
+        fd,
+        "dtcm %04h %0d %0d %0d %0d %0d %0d",
+        w,
+        dtcm_log[w].first_read,
+        dtcm_log[w].last_read,
+        dtcm_log[w].reads,
+        dtcm_log[w].first_write,
+        dtcm_log[w].last_write,
+        dtcm_log[w].writes
+    );
+    $fclose(fd);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ITCM
+  // ---------------------------------------------------------------------------
+  initial begin
+    forever begin
+      @(negedge tb_top.clk);
+      if (!tb_top.running) continue;
+      if (array_name == "itcm" && due()) begin
+        code_t old_code;
+        old_code = code_t'(tb_top.u_dut.u_itcm.u_sram.mem_q[target_addr]);
+        tb_top.u_dut.u_itcm.u_sram.mem_q[target_addr] = ItcmWidth'(old_code ^ flip_mask);
+        note_injection(old_code, old_code ^ flip_mask);
+      end
+      if (array_name == "itcm" && injected) begin
+        track_word(code_t'(tb_top.u_dut.u_itcm.u_sram.mem_q[target_addr]));
+        if (tb_top.u_dut.u_itcm.u_sram.req_i && !tb_top.u_dut.u_itcm.u_sram.we_i &&
+            int'(tb_top.u_dut.u_itcm.u_sram.addr_i) == target_addr)
+          note_read();
+      end
+      if (logging() && tb_top.u_dut.u_itcm.u_sram.req_i)
+        log_access(itcm_log, int'(tb_top.u_dut.u_itcm.u_sram.addr_i),
+                   tb_top.u_dut.u_itcm.u_sram.we_i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DTCM BANKS
+  // ---------------------------------------------------------------------------
+  for (genvar b = 0; b < DtcmBanks; b++) begin : gen_bank
+    localparam logic [BankBits-1:0] Bank = BankBits'(b);
+
+    initial begin
+      logic [RowBits-1:0] row;
+      forever begin
+        @(negedge tb_top.clk);
+        if (!tb_top.running) continue;
+        if (array_name == "dtcm" && target_bank == Bank) begin
+          if (due()) begin
+            code_t old_code;
+            old_code = code_t'(tb_top.u_dut.u_dmem.gen_bank[b].u_sram.mem_q[target_row]);
+            tb_top.u_dut.u_dmem.gen_bank[b].u_sram.mem_q[target_row] =
+                DtcmWidth'(old_code ^ flip_mask);
+            note_injection(old_code, old_code ^ flip_mask);
+          end
+          if (injected) begin
+            track_word(code_t'(tb_top.u_dut.u_dmem.gen_bank[b].u_sram.mem_q[target_row]));
+            if (tb_top.u_dut.u_dmem.gen_bank[b].u_sram.req_i &&
+                !tb_top.u_dut.u_dmem.gen_bank[b].u_sram.we_i &&
+                int'(tb_top.u_dut.u_dmem.gen_bank[b].u_sram.addr_i) == target_row)
+              note_read();
+          end
+        end
+        if (logging() && tb_top.u_dut.u_dmem.gen_bank[b].u_sram.req_i) begin
+          row = RowBits'(tb_top.u_dut.u_dmem.gen_bank[b].u_sram.addr_i);
+          log_access(dtcm_log, bank_word(Bank, row), tb_top.u_dut.u_dmem.gen_bank[b].u_sram.we_i);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REGISTERS, TRACE AND NMI
+  // ---------------------------------------------------------------------------
+  // A record seen at a negedge is checked by the bench at the next posedge as packet
+  // packets + 1. Records after the bench has stopped checking are marked late.
+  function automatic string record_text(pc_t pc, fault_e fault);
+    string packet;
+    packet = tb_top.finished ? "late" : $sformatf("%0d", tb_top.packets + 1);
+    return $sformatf("packet=%s pc=%06h slot=%0d cycle=%0d", packet, pc, fault, tb_top.cycle + 1);
+  endfunction
+
+  function automatic void watch_trace();
+    fault_e fault;
+    fault = tb_top.trace.fault;
+    if (!tb_top.trace.valid || fault == FaultNone) return;
+    if ((fault == FaultEcc || fault == FaultParity) && !fault_seen) begin
+      fault_seen = 1;
+      fault_text = record_text(tb_top.trace.pc, fault);
+      $display("UPSET-FAULT %s", fault_text);
+    end else if (fault != FaultEcc && fault != FaultParity && !other_seen) begin
+      other_seen = 1;
+      other_text = record_text(tb_top.trace.pc, fault);
+      $display("UPSET-OTHER-FAULT %s", other_text);
+    end
+  endfunction
+
+  // The model's next step is packet packets + 1 at its pc unless an entry is pending
+  function automatic void force_model();
+    if (longint'(tb_top.packets) == last_packets) return;
+    last_packets = longint'(tb_top.packets);
+    if (tb_top.iss.entry_pending || tb_top.iss.pc != model_pc) return;
+    model_hits++;
+    if (model_hits != model_hit) return;
+    model_armed  = 0;
+    model_packet = tb_top.packets + 1;
+    tb_top.iss.force_fault(model_slot);
+    $display("UPSET-MODEL packet=%0d pc=%06h slot=%0d", model_packet, model_pc, model_slot);
+  endfunction
+
+  initial begin
+    int unsigned itcm_size;
+    int unsigned bank_size;
+    read_plan();
+    $display("UPSET-INFO itcm_words=%0d itcm_width=%0d dtcm_words=%0d dtcm_width=%0d reg_bits=%0d",
+             ItcmWords, ItcmWidth, DtcmWords, DtcmWidth, u_reg.bits());
+    itcm_size = $size(tb_top.u_dut.u_itcm.u_sram.mem_q);
+    bank_size = $size(tb_top.u_dut.u_dmem.gen_bank[0].u_sram.mem_q);
+    if (itcm_size != ItcmWords || bank_size != BankRows)
+      plan_error("the SRAM models do not have the default sizes of the top");
+    forever begin
+      @(negedge tb_top.clk);
+      if (!tb_top.running) continue;
+      if (array_name == "reg" && due()) inject_register();
+      if (model_armed && !tb_top.finished) force_model();
+      if (injected) begin
+        watch_trace();
+        if (tb_top.err_nmi && !nmi_seen) begin
+          nmi_seen  = 1;
+          nmi_cycle = tb_top.cycle;
+          $display("UPSET-NMI cycle=%0d", nmi_cycle);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ERROR UNIT READOUT AND SCRUBBER
+  // ---------------------------------------------------------------------------
+`ifdef UPSET_DMA_HOST
+  localparam logic [31:0] WindowBase = 32'h0020_0000;
+
+  function automatic logic [31:0] window_address(daddr_t addr);
+    daddr_t offset;
+    offset = addr - MmrBase;
+    return WindowBase + {15'd0, offset, 1'b0};
+  endfunction
+
+  bit readout_bus_error = 0;
+
+  task automatic read_register_pair(input daddr_t addr, output word_t low, output word_t high);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    tb_top.u_dma.read32(window_address(addr), data, resp);
+    if (resp != 2'b00) readout_bus_error = 1;
+    low  = data[15:0];
+    high = data[31:16];
+  endtask
+
+  // Capture, counters and NMI status against the injected upset
+  task automatic read_error_unit();
+    word_t status, addr_lo, addr_hi, syndrome, low, high, nmi_status;
+    word_t counters[daddr_t];
+    string bad;
+    bad = "";
+    read_register_pair(16'h8200, status, addr_lo);
+    read_register_pair(16'h8202, addr_hi, syndrome);
+    for (daddr_t a = 16'h8210; a < 16'h8216; a += 2) begin
+      read_register_pair(a, low, high);
+      counters[a]   = low;
+      counters[a+1] = high;
+    end
+    for (daddr_t a = 16'h8220; a < 16'h8240; a += 2) begin
+      read_register_pair(a, low, high);
+      counters[a]   = low;
+      counters[a+1] = high;
+    end
+    read_register_pair(16'h8242, low, nmi_status);
+    readout_text = $sformatf(
+        "status=%04h addr=%02h%04h bank=%0d synd=%02h nmi_status=%04h",
+        status,
+        addr_hi[7:0],
+        addr_lo,
+        addr_hi[12:8],
+        syndrome,
+        nmi_status
+    );
+    foreach (counters[a]) begin
+      if (counters[a] != 0) readout_text = {readout_text, $sformatf(" [%04h]=%0d", a, counters[a])};
+    end
+    if (array_name == "itcm" || array_name == "dtcm") begin
+      bit double;
+      logic [2:0] kind;
+      daddr_t counter;
+      double = $countones(flip_mask) == 2;
+      kind   = status[10:8];
+      if (double) counter = array_name == "itcm" ? 16'h8211 : 16'h8230 + 16'(target_bank);
+      else counter = array_name == "itcm" ? 16'h8210 : 16'h8220 + 16'(target_bank);
+      if (double && fault_seen && !status[15]) bad = {bad, " no capture;"};
+      if (status[15]) begin
+        if (status[3:0] != (array_name == "itcm" ? 4'd0 : 4'd1)) bad = {bad, " source;"};
+        if ({addr_hi[7:0], addr_lo} != 24'(target_addr)) bad = {bad, " address;"};
+        if (array_name == "dtcm" && addr_hi[12:8] != 5'(target_bank)) bad = {bad, " bank;"};
+        if (double && fault_seen && kind != 3'(ErrUncorrected)) bad = {bad, " kind;"};
+        if (!double && kind != 3'(ErrCorrected)) bad = {bad, " kind;"};
+        if (counters[counter] == 0) bad = {bad, " count;"};
+        if (kind inside {3'(ErrDma), 3'(ErrScrub)} && !nmi_status[1]) bad = {bad, " NMI status;"};
+      end
+    end else if (array_name == "reg" && fault_seen) begin
+      if (!status[15] || status[10:8] != 3'(ErrParity)) bad = {bad, " parity capture;"};
+      if (counters[16'h8214] == 0) bad = {bad, " register count;"};
+    end
+    if (readout_bus_error) bad = {bad, " error response;"};
+    readout_text = {bad == "" ? "ok " : {"bad:", bad, " "}, readout_text};
+  endtask
+
+  // +upset_scrub=RATE enables both scrubbers with RATE cycles between DTCM steps
+  initial begin
+    int unsigned rate;
+    logic [1:0] resp;
+    if ($value$plusargs("upset_scrub=%d", rate)) begin
+      wait (tb_top.running);
+      tb_top.u_dma.write32(window_address(MmrDmemBase), {16'(rate), 16'h0003}, 4'b1111, resp);
+      $display("UPSET-SCRUB rate=%0d resp=%0d", rate, resp);
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // RESULT
+  // ---------------------------------------------------------------------------
+  function automatic void print_result(bit passed);
+    if (result_printed) return;
+    result_printed = 1;
+    $display("UPSET-RESULT %s passed=%0b packets=%0d cycles=%0d fault=(%s) other=(%s) %s",
+             inject_text, passed, tb_top.packets, tb_top.cycle, fault_text, other_text,
+             $sformatf("model=%0d nmi=%0d word=%s readout=%s", model_packet,
+                       nmi_seen ? int'(nmi_cycle) : -1, word_state, readout_text));
+  endfunction
+
+  // Called by the bench before it ends a run, while the design still runs
+  task automatic end_of_test(input bit passed);
+`ifdef UPSET_DMA_HOST
+    int readout;
+    if ($value$plusargs("upset_readout=%d", readout) && readout != 0) read_error_unit();
+`endif
+    print_result(passed);
+  endtask
+
+  // The bench ends a passing run with $finish and a failing one with $fatal, which skips
+  // final blocks, so a failing run has only the event lines unless end_of_test is called.
+  final begin
+    write_log();
+    print_result(tb_top.finished && tb_top.sweep_errors == 0 && tb_top.banks_swept == DtcmBanks);
+  end
+
 endmodule

@@ -1,0 +1,42 @@
+# Soft-error upsets in the TCM models and register files during kernel and random runs.
+# make upset runs the full campaign outside CI. The CI tests run fixed-seed subsets, one per
+# class: TCM single-bit upsets with the mac2 coefficient case, TCM double-bit upsets and
+# register upsets. Reports and the logs of missed upsets go to $(BUILD)/upset*/.
+UPSET_DIR := $(BUILD)/upset
+UPSET_SEED ?= 1
+UPSET_JOBS ?= $(shell nproc)
+UPSET_SINGLE ?= 10000
+UPSET_DOUBLE ?= 1000
+UPSET_UNREAD ?= 100
+UPSET_REGISTER ?= 1000
+UPSET_CAMPAIGN = python3 dv/upset/campaign.py --seed $(UPSET_SEED) --jobs $(UPSET_JOBS)
+TESTS += upset upset-double upset-reg
+
+.PHONY: upset test-upset test-upset-double test-upset-reg
+
+upset:
+	@mkdir -p $(UPSET_DIR)
+	bench=$(TB_BENCH); $(MAKE) --no-print-directory tb || bench=not-built; \
+	$(UPSET_CAMPAIGN) --tb $$bench --out $(UPSET_DIR) --directed --single $(UPSET_SINGLE) \
+	  --double $(UPSET_DOUBLE) --unread $(UPSET_UNREAD) --register $(UPSET_REGISTER) \
+	  $(TEST_RUN_ARGS) 2>&1 | tee $(UPSET_DIR)/campaign.log
+
+# $(call upset_test,NAME,CAMPAIGN_OPTIONS) runs one subset as test-NAME in $(BUILD)/NAME/
+define upset_test
+.PHONY: test-$(1)
+test-$(1):
+	@mkdir -p $(BUILD)/$(1)
+	@rm -f $(BUILD)/$(1)/status
+	@echo "test-$(1): building and running, log in $(BUILD)/$(1)/test.log"
+	@code=0; \
+	{ bench=$(TB_BENCH); \
+	  $(MAKE) --no-print-directory tb || bench=not-built; \
+	  $(UPSET_CAMPAIGN) --tb $$$$bench --out $(BUILD)/$(1)/run $(2) $(TEST_RUN_ARGS); \
+	} >$(BUILD)/$(1)/test.log 2>&1 || code=$$$$?; \
+	grep -E '^(mac2-coefficient|MISS|single-bit|double-bit|register)' $(BUILD)/$(1)/test.log || true; \
+	dv/test_result.sh record $(1) $$$$code $(BUILD)/$(1)/test.log $(BUILD)/$(1)/status
+endef
+
+$(eval $(call upset_test,upset,--directed --single 200))
+$(eval $(call upset_test,upset-double,--double 100))
+$(eval $(call upset_test,upset-reg,--register 50))
