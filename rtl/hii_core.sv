@@ -18,6 +18,8 @@ module hii_core
     input  ifetch_rsp_t       itcm_rsp_i,
     // instruction cache port
     output ifetch_req_t       icache_req_o,
+    output logic              icache_user_o,
+    output logic              icache_inval_o,    // isync: invalidate every line
     input  logic              icache_gnt_i,
     input  ifetch_rsp_t       icache_rsp_i,
     // DTCM core side
@@ -135,6 +137,7 @@ module hii_core
       .itcm_gnt_i    (itcm_gnt_i),
       .itcm_rsp_i    (itcm_rsp_i),
       .icache_req_o  (icache_req_o),
+      .icache_user_o (icache_user_o),
       .icache_gnt_i  (icache_gnt_i),
       .icache_rsp_i  (icache_rsp_i),
       .fetch_alt_o   (fetch_alt),
@@ -582,6 +585,9 @@ module hii_core
       .hold_o        (hold),
       .flush_o       (flush)
   );
+
+  // The cache drops its lines in the cycle of the isync redirect, before any younger fetch
+  assign icache_inval_o = redirect.valid && redirect.kind == RedirSync;
 
   // ---------------------------------------------------------------------------
   // UNUSED

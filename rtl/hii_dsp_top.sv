@@ -120,6 +120,8 @@ module hii_dsp_top
   logic        itcm_gnt;
   ifetch_rsp_t itcm_rsp;
   ifetch_req_t icache_req;
+  logic        icache_user;
+  logic        icache_inval;
   ifetch_rsp_t icache_rsp_q;
   dm_read_t    dm_rd_b;
   dm_read_t    dm_rd_c;
@@ -155,6 +157,8 @@ module hii_dsp_top
       .itcm_gnt_i      (itcm_gnt),
       .itcm_rsp_i      (itcm_rsp),
       .icache_req_o    (icache_req),
+      .icache_user_o   (icache_user),
+      .icache_inval_o  (icache_inval),
       .icache_gnt_i    (1'b1),
       .icache_rsp_i    (icache_rsp_q),
       .dm_rd_b_o       (dm_rd_b),
@@ -406,7 +410,7 @@ module hii_dsp_top
   assign unused_inputs = ^{test_en_i, irq_i, m_axi_awready_i, m_axi_wready_i, m_axi_bid_i,
                            m_axi_bresp_i, m_axi_bvalid_i, m_axi_arready_i, m_axi_rid_i,
                            m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, m_axi_rvalid_i, tck_i,
-                           tms_i, tdi_i, trst_ni, irq_ack, icache_req.addr};
+                           tms_i, tdi_i, trst_ni, irq_ack, icache_req.addr, icache_user, icache_inval};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -17,6 +17,7 @@ module hii_fetch
 
     // cache port, responses in request order at least one cycle after the grant
     output ifetch_req_t icache_req_o,
+    output logic        icache_user_o,  // mode the request is fetched under
     input  logic        icache_gnt_i,
     input  ifetch_rsp_t icache_rsp_i,
 
@@ -341,6 +342,7 @@ module hii_fetch
         valid: want && !blocked && f0_source == SrcCache,
         addr: {f0_pc[PcWidth-1:2], 2'b00}
     };
+    icache_user_o = f0_user;
     fetch_alt_o = to_alt;
   end
 

@@ -235,6 +235,8 @@ module tb_core;
       .itcm_gnt_i      (itcm_gnt),
       .itcm_rsp_i      (itcm_rsp),
       .icache_req_o    (icache_req),
+      .icache_user_o   (),
+      .icache_inval_o  (),
       .icache_gnt_i    (1'b1),
       .icache_rsp_i    (icache_rsp),
       .dm_rd_b_o       (rd_b),

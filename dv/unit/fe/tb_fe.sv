@@ -69,6 +69,7 @@ module tb_fe;
       .itcm_gnt_i    (itcm_gnt),
       .itcm_rsp_i    (itcm_rsp),
       .icache_req_o  (icache_req),
+      .icache_user_o (),
       .icache_gnt_i  (icache_gnt),
       .icache_rsp_i  (icache_rsp),
       .fetch_alt_o   (fetch_alt),
