@@ -463,6 +463,7 @@ module tb_top;
 
   task automatic finish_test(bit pass, string why);
     finished = 1;
+    u_upset.end_of_test(pass);
     if (pass) begin
       $display("PASS %s: %0d packets, %0d cycles, halted at pc %06h", prog_path, packets, cycle,
                iss.pc);
