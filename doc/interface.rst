@@ -211,10 +211,24 @@ reset_req_o, which stays asserted until rst_ni. Writing 0x5A5A to WDT_CTRL and e
 watchdog both reload the count and end the first timeout. A write of WDT_LOAD takes effect at
 the next reload.
 
+Writes and events of one cycle meet as follows. An FE_CLEAR write goes first, so an event of
+that cycle is captured. A counter write clears the old value, and the events of its cycle
+still count. A write of WDT_CTRL other than 0x5A5A sets the enable from bit 0, and enabling
+means writing 1 while the watchdog is disabled. While disabled, WDT_COUNT holds its value. A
+unit is 256 counting cycles from the cycle after the enabling or restarting write, so a
+timeout takes effect after 256 x WDT_LOAD counting cycles (a WDT_LOAD of 0 acts as 1), and
+WDT_COUNT reads WDT_LOAD in the first unit and 1 in the last. A restart or enable in the cycle
+of a timeout is taken and the timeout is not, and a reload in the cycle of a WDT_LOAD write
+uses the previous value. Clearing NMI_STATUS bit 0 does not end the first timeout.
+
 err_nmi_o is high while any NMI_STATUS bit is set. A bit that becomes set, also while others
 are set, requests the error NMI, which is entered through slot 1 whatever st1.INTM is. The
-request is withdrawn when its entry commits, so one event is entered once, and a handler
-clears the status bits it has handled.
+request starts in the cycle after the event and is withdrawn in the cycle after its entry
+commits, so one event is entered once, and a handler clears the status bits it has handled. A
+bit counts as becoming set when it was clear, or when it is set in the cycle of its
+write-1-clear. An event for a bit that is already set requests nothing, so an event that
+arrives between a handler's read of NMI_STATUS and its write-1-clear is counted and captured
+but not entered again.
 
 Debug counters (0x8280), external data (0x8300), cache (0x8310) and DTCM (0x8320)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -291,7 +305,8 @@ The master carries instruction-cache refills, external loads and posted stores.
 ============= ===== ================================================================
 Source        ID    Transfers
 ============= ===== ================================================================
-cache refill  0     one 2-beat INCR read of 64 bits per 16-byte line, wrapping order
+cache refill  0     one 2-beat WRAP read of 64 bits per 16-byte line, from the 8-byte half
+                    that holds the missed word
 external load 1     single-beat read, 16 or 32 bits with size 1 or 2
 write buffer  2     single-beat write, 16 or 32 bits, strobes on the written bytes
 ============= ===== ================================================================
@@ -311,6 +326,27 @@ supervisor access and bit 2 for an instruction fetch.
 - An error response on a load faults the packet (slot 8). An error response on a refill leaves
   the line invalid and tags the bytes, so only a packet that consumes them faults (slot 7).
   An error response on a posted store counts in CNT_AXI and raises the error NMI.
+
+Each source has one transaction on the bus at a time, and refill and load addresses alternate
+when both wait. SLVERR and DECERR are errors and EXOKAY counts as OKAY. FE_ADDR of a store bus
+error is bits 24:1 of its AXI address. A refill's AxPROT bit 0 follows the mode of the fetch
+that missed.
+
+Instruction cache
+-----------------
+
+A hit answers two cycles after the fetch request is granted, as the ITCM does, one word per
+cycle, also across line boundaries. A line is installed only when both refill beats answer
+OKAY. Otherwise the set stays as it was, except that entries with a code error are made
+invalid. A way that holds the line is refilled in place. With the lock bit set, way 1 is
+replaced. Otherwise an invalid way goes first (way 0 first), then the least recently used way.
+A code error reports one event per lookup, tag before data, with the program byte address of
+the word, and only while the cache is enabled. While the cache is disabled every fetch
+refills its line and nothing is installed. The tags are kept, so software runs ``isync``
+before enabling the cache again. An ICCTRL write applies to lookups from the next cycle. The
+sweep that invalidates every tag after reset and after ``isync`` takes ICACHE_KB x 32 cycles,
+and no fetch is granted meanwhile. A refill in flight at ``isync`` finishes and answers first,
+then its line is swept.
 
 AXI4 slave
 ----------
@@ -333,21 +369,31 @@ reads zero and writes nothing. Each 16-bit half of a register-window beat is one
 access, done in address order. A half is written only when both of its strobes are set, and
 a half with a single strobe writes nothing and answers SLVERR.
 
-A 16-bit half of a DTCM beat is written only when both of its strobes are set. A beat with a
-single byte strobe on a DTCM half writes nothing and answers SLVERR.
+A 16-bit half of a DTCM beat is written only when both of its strobes are set. A single byte
+strobe on either half of a DTCM or register-window beat makes the whole beat write nothing
+and answer SLVERR, because the DTCM keeps no code per byte. A DTCM read beat reads both words
+of its pair, so a narrow read answers SLVERR when either word is uncorrectable. A
+register-window read beat reads only the registers under its byte lanes, the lower address
+first.
 
 INCR, WRAP and FIXED bursts of up to 256 beats are accepted, one beat per cycle while the banks
 are free. A FIXED burst repeats its one address and a WRAP burst of 2, 4, 8 or 16 beats wraps
 at its total size. A burst whose beat size is above 4 bytes, or a WRAP burst of another
 length or with an unaligned start, answers SLVERR for every beat and touches no memory. A beat
 outside the target of the burst's first beat answers DECERR and touches nothing, and the other
-beats are served. Reads and writes are served in order of acceptance,
+beats are served. A burst whose first beat is unmapped answers DECERR on every beat, even
+when its size or shape is not served, and a burst of the reserved type 0b11 answers SLVERR on
+every beat and touches no memory. The write response is the highest code among the burst's
+beats, DECERR above SLVERR above OKAY. Write strobes are used as given, and WLAST is not
+checked because AWLEN ends the burst. AxCACHE and AxPROT are ignored, and every slave access
+has supervisor rights. Reads and writes are served in order of acceptance,
 one transaction at a time per direction, and responses keep the request's ID. The read and
 write channels work at the same time. Against the core each beat waits at most as long as the
 starvation bound of the memory (8 cycles, see Requests that meet), and a register access waits
 while the core itself uses the register bus. A 32-bit beat to the DTCM writes an even and an
-odd bank in one cycle. A partial write to the ITCM is a read, merge, encode and write. A DMA
-read of a word with an uncorrectable error returns SLVERR and counts the error. The slave holds
+odd bank in one cycle. A partial write to the ITCM is a read, merge, encode and write, and a
+partial write over an uncorrectable ITCM word writes nothing and answers SLVERR. A DMA read of
+a word with an uncorrectable error returns SLVERR and counts the error (kind 6). The slave holds
 its ready signals low while the clk_i domain is in reset.
 
 JTAG
@@ -421,6 +467,8 @@ alternate-path fill against sequential fetch    the fill goes first
 debug against DMA                               debug first
 slave read and write bursts on one word         the order is free. The read returns the old or
                                                 the new word, never a mix
+slave read and write channels on one memory or  they alternate, and a waiting request keeps the
+the register bus                                port until it is taken
 core and slave on the register bus, same cycle  the core goes first and the slave's access
                                                 waits a cycle
 core load after an older store to one word      the load waits until the store is written
