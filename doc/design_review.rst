@@ -38,10 +38,10 @@ DR-8  interrupt latency unbounded behind external  medium   a packet waiting on 
       accesses                                              buffer space can be flushed by an entry
 DR-9  cache parity missed double-bit upsets        medium   SECDED on cache data and tags, used to detect,       fault campaign (cache)                   open
                                                             refetch on any error
-DR-10 register parity checked only in X            high     parity checked where each register is read (D, AD,   test-du, test-agu, test-core parity      partial
-                                                            R, X)                                                cases; t0/t1 offsets and condition
-                                                                                                                 operands are checked in X of the same
-                                                                                                                 packet, which still faults it
+DR-10 register parity checked only in X            high     parity checked where each register is read (D, AD,   test-du, test-agu, test-core parity      passes
+                                                            R, X)                                                cases in D, AD, AC1, R, X and W; t0/t1
+                                                                                                                 offsets are checked in AD and condition
+                                                                                                                 operands in R
 ===== ============================================ ======== ==================================================== ======================================== ========
 
 Second review
@@ -63,8 +63,8 @@ R2-3  a fault in the entry's own frame push        high     entries push on the 
 R2-4  interrupt latency reached about 18 cycles    medium   the entry also flushes the packets in AD and AC1     test plan: latency with a             open
       behind a store, a load of the same word and           and undoes their AD and repeat-state changes         serializing access and a memory RAW
       a serializing access                                  (interface, Interrupt entry)                         hold in flight
-R2-5  old instructions ran after DMA rewrote the   medium   the cache sweeps its tags after every reset before   test plan: DMA code load then isync;  open
-      ITCM or external code, because queued bytes           the first fetch; ``isync`` discards the queue, both  reset with stale cache lines
-      and cache valid bits survived                         alternate buffers and the whole cache, including
+R2-5  old instructions ran after DMA rewrote the   medium   the cache sweeps its tags after every reset before   ``dma_itcm`` in test-top (ITCM part); partial
+      ITCM or external code, because queued bytes           the first fetch; ``isync`` discards the queue, both  test-icache (sweeps after reset and
+      and cache valid bits survived                         alternate buffers and the whole cache, including     isync); top-level cache case open
                                                             the locked way
 ===== ============================================ ======== ==================================================== ===================================== ========

@@ -29,7 +29,25 @@ decoder                              test-decode           every opcode, illegal
 address generation                   test-agu              every mode, circular, bit-reversed     runs
 data computation                     test-du               MAC, ALU, shifter, modes, parity       runs
 core bring-up                        test-core             trace records, idle and wake, two      runs
-                                                           entries, a register parity fault
+                                                           entries, a parity fault in each
+                                                           stage that checks one with its error
+                                                           event, both slot-14 fallbacks, NMI
+                                                           entries whatever INTM is
+error unit                           test-err,             capture, overflow, every counter,      runs
+                                     test-err-banks8       watchdog, NMI request and acknowledge,
+                                                           reset in traffic, against a model in
+                                                           the bench
+system slave                         test-slave,           random bursts of every type and size,  runs
+                                     test-slave-small      strobes, both channels at once,
+                                                           backpressure, ITCM fetch contention,
+                                                           withheld register bus, bit flips,
+                                                           resets in bursts
+instruction cache                    test-icache,          hits, misses, line-crossing runs,      runs
+                                     test-icache-4k,       isync, lock, disable, refill errors,
+                                     test-icache-16k       tag and data flips, hit throughput,
+                                                           reset in a refill
+AXI master                           test-axi              three sources, IDs, errors, posted     runs
+                                                           store errors, backpressure
 instruction-set model                test-iss              hand-worked cases from the spec        runs
 assembler                            test-asm              every opcode and field class           runs
 ==================================== ===================== ====================================== ========
@@ -45,7 +63,29 @@ illegal), interlock class of design review DR-5, bank conflicts, branches, calls
 repeats and the mispredict cases of DR-1 and DR-3. ``idle_wake`` is known to fail until the
 interrupt controller exists.
 
+The ``dma_*`` programs run with a DMA host model on the AXI4 slave port, random valid gaps and
+backpressure, an AXI4 protocol checker on the port, and a reference of the slave written from
+the specification that checks every response and read beat. A DMA write to the DTCM is
+pending in the bench from its W beat until 128 cycles after its write response, when the model
+takes it. A packet that retires meanwhile is checked against the model without the pending
+writes, then with the oldest one, two and more beats applied, and the first match is kept, so
+a core read of a word that DMA writes in that cycle may see the old or the new word and
+nothing else. ITCM writes reach the model at their write response, and DMA reads accept every
+value the model held for the word between the read request and the data.
+
 ``make top-long`` runs 200 random programs of 800 packets (outside CI).
+
+``make test-adc`` streams echo blocks from an ADC model through the slave into a DTCM ring with
+a flag and an acknowledge per block. The firmware runs the correlation kernel on each block,
+and every block's output is compared bit-exact with the NumPy model (1 seed and 6 blocks in CI,
+8 seeds and 64 blocks in ``make adc-long``).
+
+``make upset`` is the soft-error campaign and ``make test-upset`` its fixed-seed subset in CI.
+Each trial puts one upset into the ITCM or DTCM SRAM model, or into one bit of a parity-
+protected register, at a random cycle of a FIR, FFT, correlation or random-program run. A
+single-bit upset must leave the results bit-exact. A double-bit or register upset must fault
+the consuming packet precisely, with that packet the first difference from the model, or be
+reported by the error unit with the error NMI.
 
 ``make test-penalty`` measures the mispredict penalty of the ``penalty_*`` programs from the
 retirement trace. ``make test-kernels`` runs the FIR, FFT and correlation kernels of
@@ -61,9 +101,9 @@ Case                                                            Test            
 interrupt on the last packet of an rpt nested in two rptb       interrupt tests                             planned
 a pair whose second instruction faults after the first has      ``fault_pair_data_access``, illegal-pair    runs
 moved a pointer                                                 programs
-a double-bit error on a dual MAC's coefficient read             fault campaign on the DTCM                  planned
-a branch target straddling two lines, bus error on the second   cache tests                                 planned
-a DMA write to the word the core reads that cycle               test-dmem (unit); top-level with the slave  planned
+a double-bit error on a dual MAC's coefficient read             ``mac2_coef`` in test-upset                 runs
+a branch target straddling two lines, bus error on the second   test-icache (unit)                          runs
+a DMA write to the word the core reads that cycle               ``dma_race`` in test-top                    runs
 =============================================================== =========================================== ========
 
 Review cases still open
@@ -78,8 +118,9 @@ These come from the second design review and wait for their units.
   loads from two FIFOs flushed at two levels: each FIFO is popped exactly once and each load
   gets its own data.
 - Upsets in reta, cfct, st1 and ssp before an exception: the entry goes to slot 14 and the
-  handler runs. The case of ssp outside the DTCM runs today as ``entry_fault_ssp``.
+  handler runs. The case of ssp outside the DTCM runs as ``entry_fault_ssp``, and the reta and
+  ssp upsets as parity cases of test-core.
 - Interrupt latency with a store, a load of the same word and a register-window access in D
   when the line rises: at most 14 cycles to the handler's first packet in D.
-- DMA loads new code behind a polling loop, then ``isync``: the new code runs. A reset after
-  external code changes: no stale cache line hits.
+- A reset after external code changes: no stale cache line hits. The ITCM part, DMA loading
+  new code behind a polling loop and then ``isync``, runs as ``dma_itcm`` in test-top.
