@@ -1,5 +1,6 @@
 +incdir+.
 hii_pkg.sv
+hii_axi_pkg.sv
 -F prim.f
 hii_arith_pkg.sv
 hii_decode_pkg.sv
@@ -35,4 +36,6 @@ hii_sys_slave_rd.sv
 hii_sys_slave_wr.sv
 hii_sys_slave.sv
 hii_err_unit.sv
+hii_icache.sv
+hii_axi_master.sv
 hii_dsp_top.sv

@@ -3,6 +3,7 @@
 
 module hii_dsp_top
   import hii_pkg::*;
+  import hii_axi_pkg::*;
 #(
     parameter int unsigned ITCM_KB    = 32,
     parameter int unsigned DTCM_KB    = 64,
@@ -122,7 +123,8 @@ module hii_dsp_top
   ifetch_req_t icache_req;
   logic        icache_user;
   logic        icache_inval;
-  ifetch_rsp_t icache_rsp_q;
+  logic        icache_gnt;
+  ifetch_rsp_t icache_rsp;
   dm_read_t    dm_rd_b;
   dm_read_t    dm_rd_c;
   dm_read_t    dm_rd_d;
@@ -159,8 +161,8 @@ module hii_dsp_top
       .icache_req_o    (icache_req),
       .icache_user_o   (icache_user),
       .icache_inval_o  (icache_inval),
-      .icache_gnt_i    (1'b1),
-      .icache_rsp_i    (icache_rsp_q),
+      .icache_gnt_i    (icache_gnt),
+      .icache_rsp_i    (icache_rsp),
       .dm_rd_b_o       (dm_rd_b),
       .dm_rd_c_o       (dm_rd_c),
       .dm_rd_d_o       (dm_rd_d),
@@ -189,18 +191,6 @@ module hii_dsp_top
       .err_event_o     (core_err),
       .trace_o         (trace_o)
   );
-
-  // The instruction cache is not built yet: every request is granted and
-  // answered one cycle later as a fetch access fault.
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      icache_rsp_q <= '0;
-    end else begin
-      icache_rsp_q.valid <= icache_req.valid;
-      icache_rsp_q.data  <= '0;
-      icache_rsp_q.err   <= FetchAccess;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // MEMORIES
@@ -263,6 +253,88 @@ module hii_dsp_top
   );
 
   // ---------------------------------------------------------------------------
+  // INSTRUCTION CACHE AND AXI MASTER
+  // ---------------------------------------------------------------------------
+  mmr_req_t        cache_mmr_req;
+  mmr_rsp_t        cache_mmr_rsp;
+  axi_refill_req_t refill_req;
+  logic            refill_ready;
+  axi_refill_rsp_t refill_rsp;
+  err_event_t      cache_err;
+  err_event_t      axi_err;
+  logic            unused_load_ready;
+  axi_load_rsp_t   unused_load_rsp;
+  logic            unused_store_ready;
+  axi_store_rsp_t  unused_store_rsp;
+
+  hii_icache #(
+      .ICACHE_KB(ICACHE_KB)
+  ) u_icache (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .fetch_req_i   (icache_req),
+      .fetch_user_i  (icache_user),
+      .fetch_gnt_o   (icache_gnt),
+      .fetch_rsp_o   (icache_rsp),
+      .inval_i       (icache_inval),
+      .mmr_req_i     (cache_mmr_req),
+      .mmr_rsp_o     (cache_mmr_rsp),
+      .refill_req_o  (refill_req),
+      .refill_ready_i(refill_ready),
+      .refill_rsp_i  (refill_rsp),
+      .err_event_o   (cache_err)
+  );
+
+  // external loads and posted stores stay idle until the external data unit exists
+  hii_axi_master u_axi_master (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .refill_req_i   (refill_req),
+      .refill_ready_o (refill_ready),
+      .refill_rsp_o   (refill_rsp),
+      .load_req_i     ('0),
+      .load_ready_o   (unused_load_ready),
+      .load_rsp_o     (unused_load_rsp),
+      .store_req_i    ('0),
+      .store_ready_o  (unused_store_ready),
+      .store_rsp_o    (unused_store_rsp),
+      .err_event_o    (axi_err),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arsize_o (m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_arcache_o(m_axi_arcache_o),
+      .m_axi_arprot_o (m_axi_arprot_o),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_rid_i    (m_axi_rid_i),
+      .m_axi_rdata_i  (m_axi_rdata_i),
+      .m_axi_rresp_i  (m_axi_rresp_i),
+      .m_axi_rlast_i  (m_axi_rlast_i),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (m_axi_rready_o)
+  );
+
+  // ---------------------------------------------------------------------------
   // REGISTER BUS
   // ---------------------------------------------------------------------------
   // The core's register accesses cannot wait, so the slave takes the bus only in
@@ -271,6 +343,7 @@ module hii_dsp_top
   logic     slave_mmr_gnt;
   mmr_req_t unit_mmr_req;
   logic     unit_mmr_err;
+  logic     unit_mmr_cache;
   mmr_req_t err_mmr_req;
   mmr_rsp_t err_mmr_rsp;
 
@@ -278,15 +351,26 @@ module hii_dsp_top
   assign unit_mmr_req = core_mmr_req.valid ? core_mmr_req : slave_mmr_req;
   assign unit_mmr_err  = unit_mmr_req.addr >= MmrErrBase &&
       unit_mmr_req.addr < MmrErrBase + daddr_t'(MmrBlockWords);
+  assign unit_mmr_cache = unit_mmr_req.addr[15:4] == MmrCacheBase[15:4];
 
   always_comb begin
-    err_mmr_req        = unit_mmr_req;
-    err_mmr_req.valid  = unit_mmr_req.valid && unit_mmr_err;
-    dmem_mmr_req       = unit_mmr_req;
-    dmem_mmr_req.valid = unit_mmr_req.valid && !unit_mmr_err;
+    err_mmr_req         = unit_mmr_req;
+    err_mmr_req.valid   = unit_mmr_req.valid && unit_mmr_err;
+    cache_mmr_req       = unit_mmr_req;
+    cache_mmr_req.valid = unit_mmr_req.valid && unit_mmr_cache;
+    dmem_mmr_req        = unit_mmr_req;
+    dmem_mmr_req.valid  = unit_mmr_req.valid && !unit_mmr_err && !unit_mmr_cache;
   end
 
-  assign mmr_rsp = unit_mmr_err ? err_mmr_rsp : dmem_mmr_rsp;
+  always_comb begin
+    if (unit_mmr_err) begin
+      mmr_rsp = err_mmr_rsp;
+    end else if (unit_mmr_cache) begin
+      mmr_rsp = cache_mmr_rsp;
+    end else begin
+      mmr_rsp = dmem_mmr_rsp;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // SYSTEM SLAVE
@@ -347,10 +431,12 @@ module hii_dsp_top
   err_event_t [ErrSources-1:0] err_events;
 
   always_comb begin
-    err_events             = '0;
-    err_events[ErrSrcItcm] = itcm_err;
-    err_events[ErrSrcDtcm] = dmem_err;
-    err_events[ErrSrcCore] = core_err;
+    err_events              = '0;
+    err_events[ErrSrcItcm]  = itcm_err;
+    err_events[ErrSrcDtcm]  = dmem_err;
+    err_events[ErrSrcCore]  = core_err;
+    err_events[ErrSrcCache] = cache_err;
+    err_events[ErrSrcAxi]   = axi_err;
   end
 
   hii_err_unit #(
@@ -371,46 +457,21 @@ module hii_dsp_top
   // ---------------------------------------------------------------------------
   // PORTS OF UNITS NOT BUILT YET
   // ---------------------------------------------------------------------------
-  // AXI master: driven by hii_axi_master
-  assign m_axi_awid_o    = '0;
-  assign m_axi_awaddr_o  = '0;
-  assign m_axi_awlen_o   = '0;
-  assign m_axi_awsize_o  = '0;
-  assign m_axi_awburst_o = '0;
-  assign m_axi_awcache_o = '0;
-  assign m_axi_awprot_o  = '0;
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_wdata_o   = '0;
-  assign m_axi_wstrb_o   = '0;
-  assign m_axi_wlast_o   = 1'b0;
-  assign m_axi_wvalid_o  = 1'b0;
-  assign m_axi_bready_o  = 1'b0;
-  assign m_axi_arid_o    = '0;
-  assign m_axi_araddr_o  = '0;
-  assign m_axi_arlen_o   = '0;
-  assign m_axi_arsize_o  = '0;
-  assign m_axi_arburst_o = '0;
-  assign m_axi_arcache_o = '0;
-  assign m_axi_arprot_o  = '0;
-  assign m_axi_arvalid_o = 1'b0;
-  assign m_axi_rready_o  = 1'b0;
-
   // JTAG: driven by hii_jtag_tap
-  assign tdo_o           = 1'b0;
-  assign tdo_oe_o        = 1'b0;
+  assign tdo_o    = 1'b0;
+  assign tdo_oe_o = 1'b0;
 
   // status: halted by hii_dbg
-  assign halted_o        = 1'b0;
+  assign halted_o = 1'b0;
 
   // ---------------------------------------------------------------------------
   // UNUSED
   // ---------------------------------------------------------------------------
   logic unused_inputs;
 
-  assign unused_inputs = ^{test_en_i, irq_i, m_axi_awready_i, m_axi_wready_i, m_axi_bid_i,
-                           m_axi_bresp_i, m_axi_bvalid_i, m_axi_arready_i, m_axi_rid_i,
-                           m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, m_axi_rvalid_i, tck_i,
-                           tms_i, tdi_i, trst_ni, irq_ack, icache_req.addr, icache_user, icache_inval};
+  assign unused_inputs = ^{test_en_i, irq_i, tck_i, tms_i, tdi_i, trst_ni, irq_ack,
+                           unused_load_ready, unused_load_rsp,
+                           unused_store_ready, unused_store_rsp};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -420,6 +481,5 @@ module hii_dsp_top
   `HII_ASSERT_INIT(BanksRange_A, DTCM_BANKS >= 8 && DTCM_BANKS <= 16)
   `HII_ASSERT_INIT(IcacheSizeRange_A, ICACHE_KB >= 4 && ICACHE_KB <= 16)
   `HII_ASSERT_INIT(IrqLinesRange_A, IRQ_LINES >= 8 && IRQ_LINES <= 64)
-  `HII_ASSERT(ItcmOnlyFetch_A, !icache_rsp_q.valid || icache_rsp_q.err == FetchAccess, clk_i, rst_n)
 
 endmodule

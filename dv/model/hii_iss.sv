@@ -138,6 +138,8 @@ package hii_iss_pkg;
     int unsigned dtcm_words;
 
     logic [7:0] prog[];
+    logic [7:0] ext_prog[int unsigned];  // external program bytes, 0 where not loaded
+    bit ext_error[int unsigned];  // external bytes whose refill answers with an error
     logic [15:0] dmem[];
 
     // ARCHITECTURAL STATE
@@ -209,6 +211,12 @@ package hii_iss_pkg;
 
     function void load_byte(int unsigned addr, logic [7:0] value);
       if (addr < itcm_bytes) prog[addr] = value;
+      else if (addr >= ExtProgBase) ext_prog[addr] = value;
+    endfunction
+
+    // A packet that uses this external byte faults with a fetch bus error
+    function void mark_fetch_error(int unsigned addr);
+      if (addr >= ExtProgBase) ext_error[addr] = 1;
     endfunction
 
     function void load_word(int unsigned addr, logic [15:0] value);
@@ -259,12 +267,21 @@ package hii_iss_pkg;
       return v;
     endfunction
 
+    function fault_e fetch_fault(logic [23:0] addr);
+      if (int'(addr) < int'(itcm_bytes)) return FaultNone;
+      if (addr < ExtProgBase) return FaultFetchAccess;
+      if (ext_error.exists(int'(addr))) return FaultFetchBus;
+      return FaultNone;
+    endfunction
+
     function bit byte_ok(logic [23:0] addr);
-      return int'(addr) < int'(itcm_bytes);
+      return fetch_fault(addr) == FaultNone;
     endfunction
 
     function logic [7:0] pbyte(logic [23:0] addr);
-      return byte_ok(addr) ? prog[addr] : 8'h00;
+      if (!byte_ok(addr)) return 8'h00;
+      if (int'(addr) < int'(itcm_bytes)) return prog[addr];
+      return ext_prog.exists(int'(addr)) ? ext_prog[int'(addr)] : 8'h00;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1422,9 +1439,10 @@ package hii_iss_pkg;
 
       // fetch, legality, privilege
       for (int n = 0; n < int'(pkt_len); n++)
-      if (!byte_ok(pc + 24'(n))) set_fault(FaultFetchAccess);
+      if (!byte_ok(pc + 24'(n))) set_fault(fetch_fault(pc + 24'(n)));
       // decode reads the byte after a pairable first instruction for its P bit
-      if (!i1.pbit && i1.pairable && !byte_ok(pc + 24'(i1.len))) set_fault(FaultFetchAccess);
+      if (!i1.pbit && i1.pairable && !byte_ok(pc + 24'(i1.len)))
+        set_fault(fetch_fault(pc + 24'(i1.len)));
       if (i1.pbit || !i1.legal) set_fault(FaultIllegal);
       if (paired && !pair_ok(i1, i2)) set_fault(FaultIllegal);
       if (repeat_forbidden(i1, i2, paired)) set_fault(FaultIllegal);

@@ -7,6 +7,7 @@ tb_reg_upset.sv
 tb_upset.sv
 tb_cover.sv
 axi_checker.sv
+axi_mem_model.sv
 axi_dma_host.sv
 adc_model.sv
 ../dma/tb_dma_cases.sv

@@ -4,6 +4,7 @@ module tb_top;
   import hii_iss_pkg::*;
   import tb_image_pkg::*;
   import tb_random_pkg::*;
+  import hii_axi_pkg::AxiProgBase;
 
   // ---------------------------------------------------------------------------
   // CONFIGURATION (default parameters of the top)
@@ -20,7 +21,8 @@ module tb_top;
   localparam int unsigned PairBits = $clog2(2 * BankWords);
   localparam int unsigned RowBits = $clog2(BankWords);
   localparam int unsigned BankBits = $clog2(DtcmBanks);
-  localparam longint unsigned IdleLimit = 200;
+  localparam int unsigned IcacheKb = 8;
+  localparam longint unsigned IdleLimit = 200 + IcacheKb * 32;  // covers the sweep after isync
   localparam longint unsigned WakeDelay = 20;  // idle to interrupt line 0
   localparam int unsigned DrainCycles = 20;  // end of the program to the DTCM sweep
   localparam longint unsigned SettleCycles = 128;  // write response to the model taking a DMA write
@@ -40,20 +42,23 @@ module tb_top;
     forever #5 clk = ~clk;
   end
 
-  // AXI master, JTAG and status outputs, not used by these tests
+  // JTAG and status outputs, not used by these tests
   /* verilator lint_off UNUSEDSIGNAL */
+  logic tdo, tdo_oe, core_idle, halted, err_nmi, reset_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // AXI master, answered by the memory model
   logic m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready;
-  logic [3:0] m_axi_awid, m_axi_arid;
+  logic m_axi_awready, m_axi_wready, m_axi_bvalid, m_axi_arready, m_axi_rvalid;
+  logic [3:0] m_axi_awid, m_axi_arid, m_axi_bid, m_axi_rid;
   logic [31:0] m_axi_awaddr, m_axi_araddr;
   logic [7:0] m_axi_awlen, m_axi_arlen;
   logic [2:0] m_axi_awsize, m_axi_arsize, m_axi_awprot, m_axi_arprot;
-  logic [1:0] m_axi_awburst, m_axi_arburst;
+  logic [1:0] m_axi_awburst, m_axi_arburst, m_axi_bresp, m_axi_rresp;
   logic [3:0] m_axi_awcache, m_axi_arcache;
-  logic [63:0] m_axi_wdata;
+  logic [63:0] m_axi_wdata, m_axi_rdata;
   logic [7:0] m_axi_wstrb;
-  logic m_axi_wlast;
-  logic tdo, tdo_oe, core_idle, halted, err_nmi, reset_req;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic m_axi_wlast, m_axi_rlast;
 
   // AXI slave, driven by the DMA host
   logic [3:0] s_axi_awid, s_axi_arid, s_axi_bid, s_axi_rid;
@@ -81,15 +86,15 @@ module tb_top;
       .m_axi_awcache_o(m_axi_awcache),
       .m_axi_awprot_o (m_axi_awprot),
       .m_axi_awvalid_o(m_axi_awvalid),
-      .m_axi_awready_i(1'b0),
+      .m_axi_awready_i(m_axi_awready),
       .m_axi_wdata_o  (m_axi_wdata),
       .m_axi_wstrb_o  (m_axi_wstrb),
       .m_axi_wlast_o  (m_axi_wlast),
       .m_axi_wvalid_o (m_axi_wvalid),
-      .m_axi_wready_i (1'b0),
-      .m_axi_bid_i    (4'h0),
-      .m_axi_bresp_i  (2'b00),
-      .m_axi_bvalid_i (1'b0),
+      .m_axi_wready_i (m_axi_wready),
+      .m_axi_bid_i    (m_axi_bid),
+      .m_axi_bresp_i  (m_axi_bresp),
+      .m_axi_bvalid_i (m_axi_bvalid),
       .m_axi_bready_o (m_axi_bready),
       .m_axi_arid_o   (m_axi_arid),
       .m_axi_araddr_o (m_axi_araddr),
@@ -99,12 +104,12 @@ module tb_top;
       .m_axi_arcache_o(m_axi_arcache),
       .m_axi_arprot_o (m_axi_arprot),
       .m_axi_arvalid_o(m_axi_arvalid),
-      .m_axi_arready_i(1'b0),
-      .m_axi_rid_i    (4'h0),
-      .m_axi_rdata_i  (64'h0),
-      .m_axi_rresp_i  (2'b00),
-      .m_axi_rlast_i  (1'b0),
-      .m_axi_rvalid_i (1'b0),
+      .m_axi_arready_i(m_axi_arready),
+      .m_axi_rid_i    (m_axi_rid),
+      .m_axi_rdata_i  (m_axi_rdata),
+      .m_axi_rresp_i  (m_axi_rresp),
+      .m_axi_rlast_i  (m_axi_rlast),
+      .m_axi_rvalid_i (m_axi_rvalid),
       .m_axi_rready_o (m_axi_rready),
       .s_axi_awid_i   (s_axi_awid),
       .s_axi_awaddr_i (s_axi_awaddr),
@@ -231,6 +236,92 @@ module tb_top;
       .rlast_i  (s_axi_rlast),
       .rvalid_i (s_axi_rvalid),
       .rready_i (s_axi_rready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MEMORY MODEL AND PROTOCOL CHECKER ON THE MASTER PORT
+  // ---------------------------------------------------------------------------
+  axi_mem_model #(
+      .DATA_WIDTH(64)
+  ) u_axi_mem (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .s_axi_awid_i   (m_axi_awid),
+      .s_axi_awaddr_i (m_axi_awaddr),
+      .s_axi_awlen_i  (m_axi_awlen),
+      .s_axi_awsize_i (m_axi_awsize),
+      .s_axi_awburst_i(m_axi_awburst),
+      .s_axi_awcache_i(m_axi_awcache),
+      .s_axi_awprot_i (m_axi_awprot),
+      .s_axi_awvalid_i(m_axi_awvalid),
+      .s_axi_awready_o(m_axi_awready),
+      .s_axi_wdata_i  (m_axi_wdata),
+      .s_axi_wstrb_i  (m_axi_wstrb),
+      .s_axi_wlast_i  (m_axi_wlast),
+      .s_axi_wvalid_i (m_axi_wvalid),
+      .s_axi_wready_o (m_axi_wready),
+      .s_axi_bid_o    (m_axi_bid),
+      .s_axi_bresp_o  (m_axi_bresp),
+      .s_axi_bvalid_o (m_axi_bvalid),
+      .s_axi_bready_i (m_axi_bready),
+      .s_axi_arid_i   (m_axi_arid),
+      .s_axi_araddr_i (m_axi_araddr),
+      .s_axi_arlen_i  (m_axi_arlen),
+      .s_axi_arsize_i (m_axi_arsize),
+      .s_axi_arburst_i(m_axi_arburst),
+      .s_axi_arcache_i(m_axi_arcache),
+      .s_axi_arprot_i (m_axi_arprot),
+      .s_axi_arvalid_i(m_axi_arvalid),
+      .s_axi_arready_o(m_axi_arready),
+      .s_axi_rid_o    (m_axi_rid),
+      .s_axi_rdata_o  (m_axi_rdata),
+      .s_axi_rresp_o  (m_axi_rresp),
+      .s_axi_rlast_o  (m_axi_rlast),
+      .s_axi_rvalid_o (m_axi_rvalid),
+      .s_axi_rready_i (m_axi_rready)
+  );
+
+  axi_checker #(
+      .DATA_WIDTH     (64),
+      .DESIGN_IS_SLAVE(1'b0),
+      .IN_ORDER       (1'b0),
+      .NAME           ("m_axi")
+  ) u_m_axi_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (m_axi_awid),
+      .awaddr_i (m_axi_awaddr),
+      .awlen_i  (m_axi_awlen),
+      .awsize_i (m_axi_awsize),
+      .awburst_i(m_axi_awburst),
+      .awcache_i(m_axi_awcache),
+      .awprot_i (m_axi_awprot),
+      .awvalid_i(m_axi_awvalid),
+      .awready_i(m_axi_awready),
+      .wdata_i  (m_axi_wdata),
+      .wstrb_i  (m_axi_wstrb),
+      .wlast_i  (m_axi_wlast),
+      .wvalid_i (m_axi_wvalid),
+      .wready_i (m_axi_wready),
+      .bid_i    (m_axi_bid),
+      .bresp_i  (m_axi_bresp),
+      .bvalid_i (m_axi_bvalid),
+      .bready_i (m_axi_bready),
+      .arid_i   (m_axi_arid),
+      .araddr_i (m_axi_araddr),
+      .arlen_i  (m_axi_arlen),
+      .arsize_i (m_axi_arsize),
+      .arburst_i(m_axi_arburst),
+      .arcache_i(m_axi_arcache),
+      .arprot_i (m_axi_arprot),
+      .arvalid_i(m_axi_arvalid),
+      .arready_i(m_axi_arready),
+      .rid_i    (m_axi_rid),
+      .rdata_i  (m_axi_rdata),
+      .rresp_i  (m_axi_rresp),
+      .rlast_i  (m_axi_rlast),
+      .rvalid_i (m_axi_rvalid),
+      .rready_i (m_axi_rready)
   );
 
   // ---------------------------------------------------------------------------
@@ -462,6 +553,10 @@ module tb_top;
   endfunction
 
   task automatic finish_test(bit pass, string why);
+    if (pass) begin
+      why  = external_verdict();
+      pass = why == "";
+    end
     finished = 1;
     u_upset.end_of_test(pass);
     if (pass) begin
@@ -475,6 +570,184 @@ module tb_top;
       $fatal(1, "test failed");
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // EXTERNAL PROGRAM
+  // ---------------------------------------------------------------------------
+  // A program can carry bench options in its source, one per line as "; bench: +key=value",
+  // the same keys as plusargs (a plusarg wins):
+  //   fetch_error=FIRST:LAST    refill beats touching these program bytes answer SLVERR
+  //   same_cycles=A:B:C:D       last A-to-B retirement time must equal the last C-to-D one
+  //   ext_reload=PC:SRC:DST:LEN when the packet at PC retires, LEN program bytes are copied
+  //                             from SRC to DST in external memory and in the model
+  // Addresses are hexadecimal program addresses.
+  localparam int unsigned ZeroLines = 3;  // lines after program bytes that read as zero
+  localparam int unsigned LineBytes = 16;
+  localparam int unsigned BeatBytes = 8;
+
+  string source_options[string];
+  bit same_cycles_on = 0;
+  logic [23:0] block_pc[4];
+  longint unsigned block_start[2];
+  longint signed block_cycles[2] = '{-1, -1};
+  bit reload_armed = 0;
+  logic [23:0] reload_pc;
+  int unsigned reload_source;
+  int unsigned reload_dest;
+  int unsigned reload_length;
+
+  function automatic string program_name(string path);
+    int start;
+    int stop;
+    start = 0;
+    stop  = path.len();
+    for (int i = 0; i < path.len(); i++) begin
+      if (path[i] == "/") start = i + 1;
+    end
+    for (int i = path.len() - 1; i > start; i--) begin
+      if (path[i] == ".") begin
+        stop = i;
+        break;
+      end
+    end
+    return path.substr(start, stop - 1);
+  endfunction
+
+  // The image lost its comments, so the options are read from the program's source
+  function automatic void read_source_options(string path);
+    int fd;
+    string line;
+    string option;
+    int equals;
+    fd = $fopen({"dv/tests/cases/", program_name(path), ".s"}, "r");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "; bench: +%s", option) != 1) continue;
+      equals = -1;
+      for (int i = 0; i < option.len(); i++) begin
+        if (option[i] == "=") begin
+          equals = i;
+          break;
+        end
+      end
+      if (equals > 0)
+        source_options[option.substr(0, equals-1)] = option.substr(equals + 1, option.len() - 1);
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic bit bench_option(string key, output string value);
+    if ($value$plusargs({key, "=%s"}, value)) return 1;
+    if (!source_options.exists(key)) return 0;
+    value = source_options[key];
+    return 1;
+  endfunction
+
+  // Traffic shape of the memory by seed: defaults, no wait, slow, heavy backpressure
+  function automatic void configure_memory();
+    u_axi_mem.set_seed(64'(seed));
+    case (seed % 4)
+      2: begin
+        u_axi_mem.ar_ready_pct = 100;
+        u_axi_mem.r_valid_pct  = 100;
+        u_axi_mem.latency_min  = 1;
+        u_axi_mem.latency_max  = 1;
+      end
+      3: begin
+        u_axi_mem.latency_min = 10;
+        u_axi_mem.latency_max = 40;
+      end
+      0: begin
+        u_axi_mem.ar_ready_pct = 30;
+        u_axi_mem.r_valid_pct  = 40;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Program bytes above the ITCM go to the memory model, and the lines around them read as
+  // zero like unloaded bytes of the model
+  function automatic void load_external();
+    int unsigned line;
+    foreach (image.prog[a]) begin
+      if (a < ExtProgBase) continue;
+      line = a - a % LineBytes;
+      for (int unsigned b = line; b < line + (ZeroLines + 1) * LineBytes; b++) begin
+        if (!image.prog.exists(b)) u_axi_mem.write_byte(AxiProgBase + b, 8'h00);
+      end
+    end
+    foreach (image.prog[a]) begin
+      if (a >= ExtProgBase) u_axi_mem.write_byte(AxiProgBase + a, image.prog[a]);
+    end
+  endfunction
+
+  // Returns 0 on an option that does not parse
+  function automatic bit external_options();
+    string value;
+    int unsigned first;
+    int unsigned last;
+    int unsigned pcs[4];
+    if (bench_option("fetch_error", value)) begin
+      if ($sscanf(value, "%h:%h", first, last) != 2) return 0;
+      u_axi_mem.add_error_range(AxiProgBase + first, AxiProgBase + last, 2'b10);
+      // every byte of a beat that answers with the error is tagged
+      for (int unsigned b = first - first % BeatBytes; b <= last; b++) iss.mark_fetch_error(b);
+      for (int unsigned b = last + 1; b % BeatBytes != 0; b++) iss.mark_fetch_error(b);
+    end
+    if (bench_option("same_cycles", value)) begin
+      if ($sscanf(value, "%h:%h:%h:%h", pcs[0], pcs[1], pcs[2], pcs[3]) != 4) return 0;
+      foreach (pcs[i]) block_pc[i] = 24'(pcs[i]);
+      same_cycles_on = 1;
+    end
+    if (bench_option("ext_reload", value)) begin
+      if ($sscanf(value, "%h:%h:%h:%h", first, reload_source, reload_dest, reload_length) != 4)
+        return 0;
+      reload_pc = 24'(first);
+      reload_armed = 1;
+    end
+    return 1;
+  endfunction
+
+  function automatic void time_block(logic [23:0] pc);
+    if (!same_cycles_on) return;
+    for (int i = 0; i < 2; i++) begin
+      if (pc == block_pc[2*i]) block_start[i] = cycle;
+      if (pc == block_pc[2*i+1]) block_cycles[i] = longint'(cycle - block_start[i]);
+    end
+  endfunction
+
+  function automatic void reload_external();
+    logic [7:0] value;
+    reload_armed = 0;
+    for (int unsigned i = 0; i < reload_length; i++) begin
+      value = iss.pbyte(24'(reload_source + i));
+      u_axi_mem.write_byte(AxiProgBase + reload_dest + i, value);
+      iss.load_byte(reload_dest + i, value);
+    end
+  endfunction
+
+  // Empty when the external checks of a passing program hold
+  function automatic string external_verdict();
+    if (u_axi_mem.protocol_errors != 0)
+      return $sformatf(
+          "%0d AXI protocol errors seen by the memory model", u_axi_mem.protocol_errors
+      );
+    if (u_axi_mem.reads_accepted != 0)
+      $display(
+          "external memory: %0d reads, %0d beats with an error response",
+          u_axi_mem.reads_accepted,
+          u_axi_mem.read_errors
+      );
+    if (reload_armed) return $sformatf("ext_reload: no packet retired at %06h", reload_pc);
+    if (!same_cycles_on) return "";
+    $display("same_cycles: %06h to %06h took %0d cycles, %06h to %06h took %0d cycles",
+             block_pc[0], block_pc[1], block_cycles[0], block_pc[2], block_pc[3], block_cycles[1]);
+    if (block_cycles[0] < 0 || block_cycles[1] < 0) return "same_cycles: a block never ran";
+    if (block_cycles[0] != block_cycles[1]) return "same_cycles: the blocks took different times";
+    return "";
+  endfunction
 
   // ---------------------------------------------------------------------------
   // MODEL AND DMA
@@ -801,12 +1074,16 @@ module tb_top;
     end
 
     take_nmi_entry(tr);
-    rec   = step_model(tr, diffs);
+    rec = step_model(tr, diffs);
+    if (!rec.entry && rec.fault == FaultNone) begin
+      time_block(rec.pc);
+      if (reload_armed && rec.pc == reload_pc) reload_external();
+    end
     diffs = {reserved, diffs};
 
     // idle: raise interrupt line 0 a while after it commits, drop it at the next packet
     irq_line0 <= 1'b0;
-    if (!rec.entry && rec.fault == FaultNone && iss.prog[rec.pc][6:0] == 7'(OpIdle))
+    if (!rec.entry && rec.fault == FaultNone && iss.pbyte(rec.pc) [6:0] == 7'(OpIdle))
       wake_at = cycle + WakeDelay;
 
     if (diffs != "") begin
@@ -1415,11 +1692,22 @@ module tb_top;
     // reference model
     iss = new(ItcmBytes, DtcmWords);
     foreach (image.prog[a]) begin
-      if (a >= ItcmBytes) $display("note: program byte at %06h is outside the ITCM", a);
+      if (a >= ItcmBytes && a < ExtProgBase)
+        $display("note: program byte at %06h is outside every program region", a);
       iss.load_byte(a, image.prog[a]);
     end
     foreach (image.data[a]) iss.load_word(a, image.data[a]);
     foreach (shadow_regs[n]) shadow_regs[n] = iss.get_reg(6'(n));
+
+    // external program and its bench options
+    configure_memory();
+    load_external();
+    if (!$value$plusargs("random=%d", random_packets)) read_source_options(prog_path);
+    if (!external_options()) begin
+      $display("FAIL %s: a bench option does not parse", prog_path);
+      $display("0 passed, 1 failed");
+      $fatal(1, "bad option");
+    end
 
     // ITCM: zeros, then the program words
     encode_itcm(32'h0, icode);
