@@ -603,6 +603,34 @@ A pointer used as data (a ``mov`` or ``st`` source, an X-stage AU operand, a con
 read in AD, and the value is carried with the packet. Every speculative write made in D or AD
 is also made to the committed copy when the packet commits.
 
+Timing
+------
+
+D dispatches one packet per cycle. A packet that meets no hold retires in the cycle after the
+packet before it, and the table gives the cycles that a case adds to that count. The figures
+hold for code in the ITCM and data in the DTCM.
+
+================================================================ ==============
+Case                                                             Cycles added
+================================================================ ==============
+pointer written in AD (``lda``, address-stage AU op) and used    0
+for an address by the next packet
+X result used in X by the next packet, such as back-to-back      0
+MACs on one accumulator, which take the sum from the X/W
+register
+each run of a packet under ``rpt``                               0
+loop-back of a block-repeat level whose body the queue holds,    0
+and the exit from the loop
+taken branch predicted by the BTB, up to the second packet at    0
+its target
+conditional branch mispredicted                                  at most 5
+================================================================ ==============
+
+The queue holds a block-repeat body whose last packet starts at most 50 bytes after its first
+byte, so that the body takes at most 56 bytes. From the second pass of such a body on, no fetch
+request is made until D dispatches the last packet of the loop. A body that is longer is
+fetched again on every pass, and fetch jumps to its start as a prediction.
+
 Examples
 --------
 

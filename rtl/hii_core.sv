@@ -6,7 +6,8 @@ module hii_core
   import hii_core_pkg::*;
 #(
     parameter int unsigned ITCM_WORDS = 8192,
-    parameter int unsigned DTCM_WORDS = 32768
+    parameter int unsigned DTCM_WORDS = 32768,
+    parameter int unsigned DTCM_BANKS = 16
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -71,6 +72,38 @@ module hii_core
     return 32'(addr) < DTCM_WORDS;
   endfunction
 
+  // Banks of a store as the data memory maps them, the second one for a pair only
+  localparam int unsigned DtcmAddrWidth = $clog2(DTCM_WORDS);
+  localparam int unsigned DtcmBankWidth = $clog2(DTCM_BANKS);
+  localparam int unsigned DtcmRowWidth = DtcmAddrWidth - DtcmBankWidth;
+
+  function automatic logic [1:0][DtcmBankWidth-1:0] store_banks(input memop_t op);
+    logic [DtcmAddrWidth-1:0] addr;
+    addr = op.addr[DtcmAddrWidth-1:0];
+    store_banks[0] = {addr[DtcmAddrWidth-1:DtcmRowWidth+1], addr[0] && !op.wide};
+    store_banks[1] = {addr[DtcmAddrWidth-1:DtcmRowWidth+1], 1'b1};
+  endfunction
+
+  function automatic logic stores_meet(input memop_t first, input memop_t second);
+    logic [1:0][DtcmBankWidth-1:0] first_banks;
+    logic [1:0][DtcmBankWidth-1:0] second_banks;
+    logic [1:0] first_used;
+    logic [1:0] second_used;
+    first_banks  = store_banks(first);
+    second_banks = store_banks(second);
+    first_used   = {first.wide, 1'b1};
+    second_used  = {second.wide, 1'b1};
+    stores_meet  = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        if (first_used[i] && second_used[j] && first_banks[i] == second_banks[j]) begin
+          stores_meet = 1'b1;
+        end
+      end
+    end
+    stores_meet &= first.valid && second.valid && in_dtcm(first.addr) && in_dtcm(second.addr);
+  endfunction
+
   // Store into the core window at ssp or vbr
   function automatic logic guarded_store(input memop_t op);
     return op.valid && op.addr >= MmrCoreBase && op.addr < MmrCoreBase + 16'h0080 &&
@@ -119,6 +152,7 @@ module hii_core
   logic        [1:0] alt_release;
   loop_level_t [1:0] loop;
   logic              loop_load;
+  logic              loop_back;
   btb_update_t       btb_update;
   iq_window_t        window;
   logic        [3:0] consume;
@@ -151,6 +185,7 @@ module hii_core
       .alt_release_i (alt_release),
       .loop_i        (loop),
       .loop_load_i   (loop_load),
+      .loop_back_o   (loop_back),
       .btb_update_i  (btb_update),
       .window_o      (window),
       .consume_i     (consume != '0),
@@ -222,6 +257,7 @@ module hii_core
       .btb_update_o   (btb_update),
       .loop_o         (loop),
       .loop_load_o    (loop_load),
+      .loop_back_i    (loop_back),
       .pkt_i          (pkt_q),
       .side_i         (side_q),
       .acc_r_i        (acc_r),
@@ -484,6 +520,23 @@ module hii_core
   logic w_leave;
   logic w_store;
 
+  // Two stores of one packet on one bank take W two cycles, E first. The banks are compared
+  // on the X packet, so that the W hold starts from a flop rather than from the arbiter.
+  logic x_split;
+  logic w_split_q;
+  logic w_split;
+
+  assign x_split = stores_meet(pkt_q[StX].wr_e, pkt_q[StX].wr_f);
+  assign w_split = w_split_q && w_store;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_split_q <= 1'b0;
+    end else begin
+      w_split_q <= x_advance && x_split;
+    end
+  end
+
   assign w_leave = pkt_q[StW].valid && !hold[StW];
   assign w_store = pkt_q[StW].valid && w_fault == FaultNone && pkt_q[StW].flow.kind != FlowTrap;
   assign w_fault = pkt_q[StW].fault != FaultNone ? pkt_q[StW].fault :
@@ -577,7 +630,7 @@ module hii_core
       .pkt_i         (pkt_q),
       .mmr_i         (stage_mmr),
       .dm_ac1_hold_i (dm_ac1_hold_i),
-      .dm_w_hold_i   (dm_w_hold_i),
+      .dm_w_hold_i   (w_split),
       .w_flush_i     (w_flush),
       .r_mispredict_i(r_mispredict),
       .w_commit_i    (w_commit),
@@ -594,12 +647,14 @@ module hii_core
   // ---------------------------------------------------------------------------
   logic unused_signals;
 
-  assign unused_signals = ^{fetch_alt, alt_done, mpu_addr, mpu_user};
+  assign unused_signals = ^{fetch_alt, alt_done, mpu_addr, mpu_user, dm_w_hold_i};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HII_ASSERT(TraceOnePerCycle_A, !trace_o.valid || $past(w_leave), clk_i, rst_ni)
+  `HII_ASSERT(SplitMatchesMemory_A, w_split == dm_w_hold_i, clk_i, rst_ni)
+  `HII_ASSERT(SplitOneCycle_A, w_split |=> !w_split, clk_i, rst_ni)
   `HII_ASSERT(NoStoreFromFault_A, !(dm_wr_e_o.valid || dm_wr_f_o.valid) || w_store, clk_i, rst_ni)
   `HII_ASSERT(FaultedPacketSilent_A, w_fault == FaultNone || !(|w_bus), clk_i, rst_ni)
   `HII_ASSERT(ParityEventOnFault_A, !err_event_o.valid || !w_commit, clk_i, rst_ni)

@@ -149,7 +149,8 @@ module hii_dsp_top
 
   hii_core #(
       .ITCM_WORDS(ItcmWords),
-      .DTCM_WORDS(DtcmWords)
+      .DTCM_WORDS(DtcmWords),
+      .DTCM_BANKS(DTCM_BANKS)
   ) u_core (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),

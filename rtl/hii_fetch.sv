@@ -36,6 +36,7 @@ module hii_fetch
     input  logic        [1:0] alt_release_i,
     input  loop_level_t [1:0] loop_i,
     input  logic              loop_load_i,
+    output logic              loop_back_o,
     input  btb_update_t       btb_update_i,
 
     // decode
@@ -184,6 +185,7 @@ module hii_fetch
       .redirect_i         (redirect_i),
       .redirect_hit_o     (iq_hit),
       .loop_i             (loop_i),
+      .loop_back_o        (loop_back_o),
       .window_o           (window_o),
       .consume_i          (consume_i),
       .consume_len_i      (consume_len_i),

@@ -36,7 +36,8 @@ module hii_iq
     /* verilator lint_on UNUSEDSIGNAL */
     output logic      redirect_hit_o,
 
-    input loop_level_t [1:0] loop_i,
+    input  loop_level_t [1:0] loop_i,
+    output logic              loop_back_o, // the head packet is followed by the held start
 
     // decode
     output iq_window_t       window_o,
@@ -81,6 +82,9 @@ module hii_iq
   logic retain_level_q;
   pc_t retain_start_q;
   iq_byte_t [HeadBytes-1:0] head_q;  // copy of the three words from rd_q
+  logic [1:0] mark_q;  // start of each level kept at mark_ptr_q
+  ptr_t mark_ptr_q[2];
+  pc_t mark_start_q[2];
 
   ptr_t wr_d;
   ptr_t rd_d;
@@ -93,6 +97,9 @@ module hii_iq
   logic retain_level_d;
   pc_t retain_start_d;
   iq_byte_t [HeadBytes-1:0] head_d;
+  logic [1:0] mark_d;
+  ptr_t mark_ptr_d[2];
+  pc_t mark_start_d[2];
 
   ptr_t ahead;
   ptr_t live;
@@ -232,6 +239,28 @@ module hii_iq
         (live == ptr_t'(Entries) && window_count < 4'(DecideBytes) && !window_ends_taken));
   end
 
+  // LOOP-BACK
+  // Each level's start is marked in the queue when the head passes it while the body is
+  // kept. When D consumes the last packet of a level that loops back, the head restarts at
+  // the mark in the same cycle, so that a kept body loses no cycle to a redirect.
+  logic [1:0] level_back;
+  logic back_level;
+  logic loop_back;
+  ptr_t back_ptr;
+  pc_t back_start;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      level_back[l] = loop_i[l].active && pc_q == loop_i[l].last && loop_i[l].count != '0;
+    end
+    back_level = level_back[1];
+    back_ptr = mark_ptr_q[back_level];
+    back_start = mark_start_q[back_level];
+    loop_back_o = |level_back && mark_q[back_level] &&
+        back_start == loop_i[back_level].start && !pending_q && !overrun_q;
+    loop_back = loop_back_o && consume && !overrun_now;
+  end
+
   // NEXT HEAD
   entry_t next_word[HeadWords];
   logic next_valid[HeadWords];
@@ -289,6 +318,18 @@ module hii_iq
           next_valid[j] = 1'b1;
         end
       end
+    end else if (loop_back) begin
+      rd_d = back_ptr;
+      offset_d = back_start[1:0];
+      pc_d = back_start;
+      for (int j = 0; j < HeadWords; j++) begin
+        next_word[j]  = entry_q[index_t'(back_ptr+ptr_t'(j))];
+        next_valid[j] = ptr_t'(j) < wr_q - back_ptr;
+        if (fill_valid_i && wr_q - back_ptr == ptr_t'(j)) begin
+          next_word[j]  = fill_entry;
+          next_valid[j] = 1'b1;
+        end
+      end
     end else if (overrun_now) begin
       overrun_d = 1'b1;
     end else if (consume) begin
@@ -316,6 +357,19 @@ module hii_iq
     retain_level_d = arm ? arm_level : retain_level_q;
     retain_start_d = arm ? loop_i[arm_level].start : retain_start_q;
     base_d = retain_d ? base_q : rd_d;
+
+    // A mark lasts while the kept bytes do
+    for (int l = 0; l < 2; l++) begin
+      mark_d[l] = retain_d && mark_q[l];
+      mark_ptr_d[l] = mark_ptr_q[l];
+      mark_start_d[l] = mark_start_q[l];
+      if (retain_d && level_short[l] && pc_q == loop_i[l].start && !pending_q && !overrun_q &&
+          window_o.bytes[0].valid && window_o.bytes[0].err == FetchOk) begin
+        mark_d[l] = 1'b1;
+        mark_ptr_d[l] = rd_q;
+        mark_start_d[l] = pc_q;
+      end
+    end
 
     // Byte flags: valid up to and including the first taken byte
     for (int p = 0; p < HeadBytes; p++) begin
@@ -346,6 +400,9 @@ module hii_iq
       retain_level_q <= 1'b0;
       retain_start_q <= '0;
       head_q         <= '0;
+      mark_q         <= '0;
+      mark_ptr_q     <= '{default: '0};
+      mark_start_q   <= '{default: '0};
     end else begin
       wr_q           <= wr_d;
       rd_q           <= rd_d;
@@ -358,6 +415,9 @@ module hii_iq
       retain_level_q <= retain_level_d;
       retain_start_q <= retain_start_d;
       head_q         <= head_d;
+      mark_q         <= mark_d;
+      mark_ptr_q     <= mark_ptr_d;
+      mark_start_q   <= mark_start_d;
     end
   end
 

@@ -32,6 +32,7 @@ module hii_pfu
     output btb_update_t                 btb_update_o,
     output loop_level_t [          1:0] loop_o,
     output logic                        loop_load_o,
+    input  logic                        loop_back_i,      // the queue loops back on consume
     // packets in AD to W
     input  packet_t     [NumStages-1:1] pkt_i,
     input  side_t       [NumStages-1:1] side_i,
@@ -689,6 +690,9 @@ module hii_pfu
       if (d_redirect.valid && (dispatch || !cand_valid)) begin
         redirect_d  = d_redirect;
         loop_load_d = 1'b1;
+        if (cand_valid && cand_redirect.kind == RedirLoop && loop_back_i) begin
+          redirect_d.valid = 1'b0;
+        end
       end
     end
 

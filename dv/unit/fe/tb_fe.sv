@@ -55,6 +55,7 @@ module tb_fe;
   logic [1:0] alt_release;
   loop_level_t [1:0] loop_levels;
   logic loop_load;
+  logic loop_back;
   btb_update_t btb_update;
   iq_window_t window;
   logic consume;
@@ -83,6 +84,7 @@ module tb_fe;
       .alt_release_i (alt_release),
       .loop_i        (loop_levels),
       .loop_load_i   (loop_load),
+      .loop_back_o   (loop_back),
       .btb_update_i  (btb_update),
       .window_o      (window),
       .consume_i     (consume),
@@ -470,6 +472,7 @@ module tb_fe;
   int mispredicts;
   int corrections;
   int queue_hits;
+  int queue_loop_backs;
   int btb_taken_runs;
   int btb_marked_runs;
   int short_loop_backs;
@@ -837,7 +840,15 @@ module tb_fe;
             level_pass[l]++;
             check_short_loop(l);
             next = levels[l].start;
-            do_redirect(RedirLoop, next, d_user, 1'b0, 1'b0);
+            if (loop_back) begin
+              // the queue has moved its head to the kept start with this consume
+              queue_loop_backs++;
+              expect_pc  = next;
+              after_mark = 1'b0;
+              load_next  = 1'b1;
+            end else begin
+              do_redirect(RedirLoop, next, d_user, 1'b0, 1'b0);
+            end
             redirected = 1'b1;
             break;
           end
@@ -899,7 +910,6 @@ module tb_fe;
     consume = 1'b0;
     consume_len = 4'd1;
     btb_update = '0;
-    loop_levels = levels;
     loop_load = load_next;
     load_next = 1'b0;
     itcm_deny = chance(k.p_deny);
@@ -945,6 +955,11 @@ module tb_fe;
 
   always @(negedge clk) begin
     d_cycle();
+  end
+
+  // D's repeat state reaches fetch at the clock edge after the dispatch that changed it
+  always @(posedge clk) begin
+    loop_levels <= levels;
   end
 
   // Statistics only
@@ -1055,7 +1070,6 @@ module tb_fe;
     consume = 1'b0;
     consume_len = 4'd1;
     btb_update = '0;
-    loop_levels = '0;
     loop_load = 1'b0;
     itcm_deny = 1'b0;
     icache_deny = 1'b0;
@@ -1147,6 +1161,8 @@ module tb_fe;
       run_phase(n);
       check(errors_short_loop == 0 && short_loop_backs > 100, $sformatf(
             "short bodies loop with no ITCM request (%0d loop-backs checked)", short_loop_backs));
+      check(queue_loop_backs > 100, $sformatf(
+            "short bodies loop back in the queue without a redirect (%0d)", queue_loop_backs));
 
       n = base_knobs("loop_long");
       n.p_rptb = 15;

@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+"""Cycle checks of the specification's examples, measured from the retirement trace.
+
+Usage: cycles.py BENCH OUT_DIR [PLUSARGS...]
+"""
+import os
+import re
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "asm"))
+
+import hiias  # noqa: E402
+
+MISPREDICT_LIMIT = 5  # cycles
+DISPATCH_TO_RETIRE = 6  # cycles from D to W
+RETIRED = re.compile(r"^(\d+): pc=([0-9a-f]+) ", re.M)
+FETCHED = re.compile(r"^fetch (\d+): addr=([0-9a-f]+)", re.M)
+
+
+class Run:
+    def __init__(self, bench, out, name, plusargs):
+        source = os.path.join(HERE, name + ".s")
+        with open(source, encoding="utf-8") as handle:
+            assembler, text = hiias.assemble(handle.read(), source)
+        image = os.path.join(out, name + ".img")
+        with open(image, "w", encoding="utf-8") as handle:
+            handle.write(text)
+        with open(os.path.join(out, name + ".lst"), "w", encoding="utf-8") as handle:
+            handle.write(assembler.listing())
+        self.labels = assembler.symbols
+        run = subprocess.run([bench, f"+prog={image}", "+trace", "+fetch_trace"] + plusargs,
+                             capture_output=True, text=True, timeout=300)
+        with open(os.path.join(out, name + ".log"), "w", encoding="utf-8") as handle:
+            handle.write(run.stdout + run.stderr)
+        self.passed = run.returncode == 0 and re.search(r"^PASS ", run.stdout, re.M) is not None
+        self.retired = [(int(m.group(1)), int(m.group(2), 16))
+                        for m in RETIRED.finditer(run.stdout)]
+        self.fetched = [int(m.group(1)) for m in FETCHED.finditer(run.stdout)]
+
+    def indices(self, label):
+        pc = self.labels[label]
+        return [i for i, (_, retired_pc) in enumerate(self.retired) if retired_pc == pc]
+
+    def lost(self, first, last):
+        """Cycles lost from retirement index first to last, against one packet a cycle."""
+        return [f"{self.retired[i + 1][0] - self.retired[i][0] - 1} after {self.retired[i][1]:06x}"
+                for i in range(first, last) if self.retired[i + 1][0] - self.retired[i][0] != 1]
+
+
+def straight(run, first, last):
+    """No cycle lost from the first retirement of first to the first retirement of last."""
+    start, end = run.indices(first)[0], run.indices(last)[0]
+    gaps = run.lost(start, end)
+    cycles = run.retired[end][0] - run.retired[start][0] + 1
+    text = f"{end - start + 1} packets in {cycles} cycles"
+    if gaps:
+        text += ", cycles lost: " + ", ".join(gaps[:4])
+    return not gaps, text
+
+
+def rpt_nested(run):
+    ok, text = straight(run, "outer", "after")
+    # From the second outer pass on, the queue alone feeds D until the last packet of the loop
+    # is dispatched
+    start = run.retired[run.indices("outer")[1]][0]
+    stop = run.retired[run.indices("outer_end")[-1]][0] - DISPATCH_TO_RETIRE
+    fetches = [cycle for cycle in run.fetched if start <= cycle <= stop]
+    if not run.fetched:
+        return False, f"{text}; no fetch request seen, the fetch monitor is missing"
+    return ok and not fetches, f"{text}; {len(fetches)} ITCM fetches in cycles {start} to {stop}"
+
+
+def rptb_lda(run):
+    return straight(run, "first", "after")
+
+
+def mac_chain(run):
+    return straight(run, "first", "last")
+
+
+def store_split(run):
+    # The held packet retires one cycle late, and the packets behind it follow at once
+    start, end = run.indices("before")[0], run.indices("last")[0]
+    lost = {run.retired[i][1]: run.retired[i + 1][0] - run.retired[i][0] - 1
+            for i in range(start, end)}
+    held = lost.pop(run.labels["before"])
+    ok = held == 1 and not any(lost.values())
+    return ok, (f"stores on one bank: {held} cycle lost, expected 1; "
+                f"on two banks and after: {sum(lost.values())}, expected 0")
+
+
+def bcc_loop(run):
+    # The BTB learns the branch when it resolves, so the first two passes train it, as in the
+    # mispredict measurement
+    branches = run.indices("branch")
+    lost = [run.retired[b][0] - run.retired[a][0] - (b - a)
+            for a, b in zip(branches[2:-1], branches[3:])]
+    last = branches[-1]
+    exit_cost = run.retired[last + 1][0] - run.retired[last][0] - 1
+    ok = (len(branches) == 16 and lost and not any(lost) and exit_cost <= MISPREDICT_LIMIT
+          and run.retired[last + 1][1] == run.labels["after"])
+    return ok, (f"trained passes lose {sorted(set(lost))} cycles each; "
+                f"fall-through mispredicted: {exit_cost} cycles, limit {MISPREDICT_LIMIT}")
+
+
+CASES = [
+    ("rpt_nested", rpt_nested),
+    ("rptb_lda", rptb_lda),
+    ("mac_chain", mac_chain),
+    ("store_split", store_split),
+    ("bcc_loop", bcc_loop),
+]
+
+
+def known_reason(name):
+    """Reason a case is listed as a known failure (as cycles/NAME), empty if it is not."""
+    path = os.path.join(HERE, "..", "known_issues.txt")
+    if not os.path.exists(path):
+        return ""
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            fields = line.split(None, 1)
+            if fields and fields[0] == "cycles/" + name:
+                return fields[1].strip() if len(fields) > 1 else "listed"
+    return ""
+
+
+def main():
+    bench, out, plusargs = sys.argv[1], sys.argv[2], sys.argv[3:]
+    os.makedirs(out, exist_ok=True)
+    passed = failed = known = 0
+    for name, check in CASES:
+        try:
+            run = Run(bench, out, name, plusargs)
+            ok, text = check(run)
+            if not run.passed:
+                ok, text = False, "run did not pass against the model; " + text
+        except (IndexError, KeyError, hiias.AsmError, subprocess.TimeoutExpired) as exc:
+            ok, text = False, f"no measurement: {exc!r}"
+        reason = known_reason(name)
+        if reason and not ok:
+            verdict = "KNOWN"
+            text += "; known issue: " + reason
+            known += 1
+        elif reason:
+            verdict = "FIXED"
+            text += "; passes but is listed in dv/known_issues.txt, remove its line"
+            passed += 1
+        else:
+            verdict = "PASS" if ok else "FAIL"
+            passed += ok
+            failed += not ok
+        print(f"{name:12s} {verdict:5s}  {text}")
+    if known:
+        print(f"{known} known failing case(s) listed in dv/known_issues.txt, not counted")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

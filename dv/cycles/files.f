@@ -1,0 +1,2 @@
+-F ../tb/files.f
+fetch_monitor.sv
