@@ -73,7 +73,20 @@ a core read of a word that DMA writes in that cycle may see the old or the new w
 nothing else. ITCM writes reach the model at their write response, and DMA reads accept every
 value the model held for the word between the read request and the data.
 
+The ``cache_*`` programs run code at 0x100000 through the instruction cache and the AXI
+master. An AXI memory model answers on the master port, with random latency and backpressure
+by seed and SLVERR on a range that the program names, and an AXI4 protocol checker watches the
+port. They cover runs and loops with the cache on and off, calls across the ITCM boundary, a
+kernel kept in the locked way, new code after ``isync``, a straddling target with a bus error on
+its second line (slot 7 only when taken) and hit throughput, which must equal the ITCM's.
+
 ``make top-long`` runs 200 random programs of 800 packets (outside CI).
+
+``make test-cycles`` runs the requirement's examples under the timing rules of ``isa.rst``
+(Timing) and fails on one cycle more than they allow: ``rpt 63`` inside two ``rptb`` levels with
+no ITCM fetch after the first outer pass, ``rptb 255, end || lda r4, #buf`` followed by an
+access through r4, back-to-back MACs into one accumulator, two stores of one packet on one bank,
+and a ``bcc.nz`` loop (known to lose 4 cycles a pass, see ``dv/known_issues.txt``).
 
 ``make test-adc`` streams echo blocks from an ADC model through the slave into a DTCM ring with
 a flag and an acknowledge per block. The firmware runs the correlation kernel on each block,
@@ -102,7 +115,7 @@ interrupt on the last packet of an rpt nested in two rptb       interrupt tests 
 a pair whose second instruction faults after the first has      ``fault_pair_data_access``, illegal-pair    runs
 moved a pointer                                                 programs
 a double-bit error on a dual MAC's coefficient read             ``mac2_coef`` in test-upset                 runs
-a branch target straddling two lines, bus error on the second   test-icache (unit)                          runs
+a branch target straddling two lines, bus error on the second   ``cache_bus_error`` in test-top, test-icache runs
 a DMA write to the word the core reads that cycle               ``dma_race`` in test-top                    runs
 =============================================================== =========================================== ========
 
