@@ -115,7 +115,8 @@ interrupt on the last packet of an rpt nested in two rptb       interrupt tests 
 a pair whose second instruction faults after the first has      ``fault_pair_data_access``, illegal-pair    runs
 moved a pointer                                                 programs
 a double-bit error on a dual MAC's coefficient read             ``mac2_coef`` in test-upset                 runs
-a branch target straddling two lines, bus error on the second   ``cache_bus_error`` in test-top, test-icache runs
+a branch target straddling two lines, bus error on the second   ``cache_bus_error`` in test-top,            runs
+                                                                test-icache
 a DMA write to the word the core reads that cycle               ``dma_race`` in test-top                    runs
 =============================================================== =========================================== ========
 
