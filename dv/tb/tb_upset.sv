@@ -73,6 +73,7 @@ module tb_upset;
   access_t itcm_log[int unsigned];
   access_t dtcm_log[int unsigned];
 
+  bit verbose = 0;  // upset lines only in runs with an upset plusarg
   bit result_printed = 0;
   string readout_text = "not-run";
 
@@ -106,6 +107,7 @@ module tb_upset;
     string text;
     logic [BankBits-1:0] bank;
     int unsigned row;
+    verbose = $value$plusargs("upset_%s", text);
     void'($value$plusargs("upset_log=%s", log_path));
     if ($value$plusargs("upset_model=%s", text)) begin
       logic [3:0] slot;
@@ -335,9 +337,11 @@ module tb_upset;
 
   function automatic void watch_trace();
     fault_e fault;
+    bit entry_fault;
     fault = tb_top.trace.fault;
     if (!tb_top.trace.valid || fault == FaultNone) return;
-    if ((fault == FaultEcc || fault == FaultParity) && !fault_seen) begin
+    entry_fault = array_name == "reg" && fault == FaultEntry;
+    if ((fault == FaultEcc || fault == FaultParity || entry_fault) && !fault_seen) begin
       fault_seen = 1;
       fault_text = record_text(tb_top.trace.pc, fault);
       $display("UPSET-FAULT %s", fault_text);
@@ -365,8 +369,15 @@ module tb_upset;
     int unsigned itcm_size;
     int unsigned bank_size;
     read_plan();
-    $display("UPSET-INFO itcm_words=%0d itcm_width=%0d dtcm_words=%0d dtcm_width=%0d reg_bits=%0d",
-             ItcmWords, ItcmWidth, DtcmWords, DtcmWidth, u_reg.bits());
+    if (verbose)
+      $display(
+          "UPSET-INFO itcm_words=%0d itcm_width=%0d dtcm_words=%0d dtcm_width=%0d reg_bits=%0d",
+          ItcmWords,
+          ItcmWidth,
+          DtcmWords,
+          DtcmWidth,
+          u_reg.bits()
+      );
     itcm_size = $size(tb_top.u_dut.u_itcm.u_sram.mem_q);
     bank_size = $size(tb_top.u_dut.u_dmem.gen_bank[0].u_sram.mem_q);
     if (itcm_size != ItcmWords || bank_size != BankRows)
@@ -378,7 +389,7 @@ module tb_upset;
       if (model_armed && !tb_top.finished) force_model();
       if (injected) begin
         watch_trace();
-        if (tb_top.err_nmi && !nmi_seen) begin
+        if (tb_top.err_nmi && !nmi_seen && !tb_top.finished) begin
           nmi_seen  = 1;
           nmi_cycle = tb_top.cycle;
           $display("UPSET-NMI cycle=%0d", nmi_cycle);
@@ -390,100 +401,191 @@ module tb_upset;
   // ---------------------------------------------------------------------------
   // ERROR UNIT READOUT AND SCRUBBER
   // ---------------------------------------------------------------------------
-`ifdef UPSET_DMA_HOST
   localparam logic [31:0] WindowBase = 32'h0020_0000;
+  localparam logic [31:0] DtcmBase = 32'h0010_0000;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam daddr_t FeStatus = 16'h8200;
+  localparam daddr_t FeAddrHi = 16'h8202;
+  localparam daddr_t CntItcmC = 16'h8210;
+  localparam daddr_t CntReg = 16'h8214;
+  localparam daddr_t CntDtcmC = 16'h8220;
+  localparam daddr_t CntDtcmULast = 16'h823E;
+  localparam daddr_t WdtCount = 16'h8242;
+  localparam daddr_t ScrubCtrl = 16'h8320;
+  localparam int unsigned ReadoutCycles = 20000;  // bound on one readout through the slave
+  localparam int unsigned NmiWaitCycles = 8;
+
+  int unsigned scrub_rate = 0;  // DTCM scrub step distance, 0 leaves the scrubber off
+  int unsigned scrub_wait = 0;  // cycles end_of_test waits for the scrubber's NMI
+  logic [6:0] expected_syndrome;
+  bit readout_error;
+  string readout_lines[$];
 
   function automatic logic [31:0] window_address(daddr_t addr);
-    daddr_t offset;
-    offset = addr - MmrBase;
-    return WindowBase + {15'd0, offset, 1'b0};
+    return WindowBase + 32'({addr - MmrBase, 1'b0});
   endfunction
-
-  bit readout_bus_error = 0;
 
   task automatic read_register_pair(input daddr_t addr, output word_t low, output word_t high);
     logic [31:0] data;
     logic [ 1:0] resp;
     tb_top.u_dma.read32(window_address(addr), data, resp);
-    if (resp != 2'b00) readout_bus_error = 1;
+    if (resp != RespOkay) readout_error = 1;
     low  = data[15:0];
     high = data[31:16];
   endtask
 
-  // Capture, counters and NMI status against the injected upset
-  task automatic read_error_unit();
-    word_t status, addr_lo, addr_hi, syndrome, low, high, nmi_status;
-    word_t counters[daddr_t];
-    string bad;
-    bad = "";
-    read_register_pair(16'h8200, status, addr_lo);
-    read_register_pair(16'h8202, addr_hi, syndrome);
-    for (daddr_t a = 16'h8210; a < 16'h8216; a += 2) begin
+  // One snapshot of the capture, every counter and NMI_STATUS, as one line for the campaign
+  task automatic read_error_unit(input string phase);
+    /* verilator lint_off UNUSEDSIGNAL */
+    word_t status, addr_lo, addr_hi, syndrome, low, high, nmi_status;  // reserved bits read as zero
+    /* verilator lint_on UNUSEDSIGNAL */
+    string capture;
+    string counters;
+    readout_error = 0;
+    read_register_pair(FeStatus, status, addr_lo);
+    read_register_pair(FeAddrHi, addr_hi, syndrome);
+    counters = "";
+    for (daddr_t a = CntItcmC; a <= CntReg; a += 2) begin
       read_register_pair(a, low, high);
-      counters[a]   = low;
-      counters[a+1] = high;
+      counters = {counters, $sformatf(" c%04h=%0d c%04h=%0d", a, low, a + 16'd1, high)};
     end
-    for (daddr_t a = 16'h8220; a < 16'h8240; a += 2) begin
+    for (daddr_t a = CntDtcmC; a <= CntDtcmULast; a += 2) begin
       read_register_pair(a, low, high);
-      counters[a]   = low;
-      counters[a+1] = high;
+      counters = {counters, $sformatf(" c%04h=%0d c%04h=%0d", a, low, a + 16'd1, high)};
     end
-    read_register_pair(16'h8242, low, nmi_status);
-    readout_text = $sformatf(
-        "status=%04h addr=%02h%04h bank=%0d synd=%02h nmi_status=%04h",
+    read_register_pair(WdtCount, low, nmi_status);
+    capture = $sformatf(
+        "status=%04h addr=%02h%04h bank=%0d synd=%02h",
         status,
         addr_hi[7:0],
         addr_lo,
         addr_hi[12:8],
-        syndrome,
-        nmi_status
+        syndrome[6:0]
     );
-    foreach (counters[a]) begin
-      if (counters[a] != 0) readout_text = {readout_text, $sformatf(" [%04h]=%0d", a, counters[a])};
-    end
-    if (array_name == "itcm" || array_name == "dtcm") begin
-      bit double;
-      logic [2:0] kind;
-      daddr_t counter;
-      double = $countones(flip_mask) == 2;
-      kind   = status[10:8];
-      if (double) counter = array_name == "itcm" ? 16'h8211 : 16'h8230 + 16'(target_bank);
-      else counter = array_name == "itcm" ? 16'h8210 : 16'h8220 + 16'(target_bank);
-      if (double && fault_seen && !status[15]) bad = {bad, " no capture;"};
-      if (status[15]) begin
-        if (status[3:0] != (array_name == "itcm" ? 4'd0 : 4'd1)) bad = {bad, " source;"};
-        if ({addr_hi[7:0], addr_lo} != 24'(target_addr)) bad = {bad, " address;"};
-        if (array_name == "dtcm" && addr_hi[12:8] != 5'(target_bank)) bad = {bad, " bank;"};
-        if (double && fault_seen && kind != 3'(ErrUncorrected)) bad = {bad, " kind;"};
-        if (!double && kind != 3'(ErrCorrected)) bad = {bad, " kind;"};
-        if (counters[counter] == 0) bad = {bad, " count;"};
-        if (kind inside {3'(ErrDma), 3'(ErrScrub)} && !nmi_status[1]) bad = {bad, " NMI status;"};
-      end
-    end else if (array_name == "reg" && fault_seen) begin
-      if (!status[15] || status[10:8] != 3'(ErrParity)) bad = {bad, " parity capture;"};
-      if (counters[16'h8214] == 0) bad = {bad, " register count;"};
-    end
-    if (readout_bus_error) bad = {bad, " error response;"};
-    readout_text = {bad == "" ? "ok " : {"bad:", bad, " "}, readout_text};
+    readout_lines.push_back($sformatf(
+                            "UPSET-READOUT phase=%s %s nmi_status=%04h pin=%0b bus_error=%0b%s",
+                            phase,
+                            capture,
+                            nmi_status,
+                            tb_top.err_nmi,
+                            readout_error,
+                            counters
+                            ));
   endtask
 
-  // +upset_scrub=RATE enables both scrubbers with RATE cycles between DTCM steps
-  initial begin
-    int unsigned rate;
+  // Syndrome of the upset word from the encoder of the bench: check bits of its data against
+  // its stored check bits
+  task automatic find_syndrome();
+    /* verilator lint_off UNUSEDSIGNAL */
+    if (array_name == "itcm") begin
+      logic [ItcmWidth-1:0] code;
+      tb_top.encode_itcm(word_after[31:0], code);
+      expected_syndrome = 7'(code[ItcmWidth-1:32] ^ word_after[ItcmWidth-1:32]);
+    end else begin
+      logic [DtcmWidth-1:0] code;
+      tb_top.encode_dtcm(word_after[15:0], code);
+      expected_syndrome = 7'(code[DtcmWidth-1:16] ^ word_after[DtcmWidth-1:16]);
+    end
+    /* verilator lint_on UNUSEDSIGNAL */
+  endtask
+
+  // The upset word through the slave. This read stands for the scrubber's pass over a word
+  // that still holds an uncorrectable upset, because the scrubber needs up to a full pass to
+  // reach it; the scrubber itself is tested in the ITCM and DTCM unit tests.
+  task automatic read_upset_word();
+    logic [31:0] address;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] data;  // an uncorrectable word reads as no data
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [1:0] resp;
-    if ($value$plusargs("upset_scrub=%d", rate)) begin
-      wait (tb_top.running);
-      tb_top.u_dma.write32(window_address(MmrDmemBase), {16'(rate), 16'h0003}, 4'b1111, resp);
-      $display("UPSET-SCRUB rate=%0d resp=%0d", rate, resp);
+    bit pin;
+    if (array_name == "itcm") begin
+      address = {target_addr[29:0], 2'b00};
+    end else begin
+      address = DtcmBase + {target_addr[30:1], 2'b00};
+      // the bench's own slave checker then allows the error response
+      tb_top.dtcm_poisoned[target_addr] = 1;
+    end
+    tb_top.u_dma.read32(address, data, resp);
+    pin = tb_top.err_nmi;
+    for (int i = 0; i < NmiWaitCycles && !pin; i++) begin
+      @(negedge tb_top.clk);
+      pin = tb_top.err_nmi;
+    end
+    readout_lines.push_back($sformatf(
+                            "UPSET-DMA-READ address=%08h resp=%0d pin=%0b", address, resp, pin));
+  endtask
+
+  // Waits at most scrub_wait cycles for the error NMI of a scrubber pass
+  task automatic wait_scrubber();
+    int unsigned waited;
+    waited = 0;
+    while (!tb_top.err_nmi && waited < scrub_wait) begin
+      @(negedge tb_top.clk);
+      waited++;
+    end
+    readout_lines.push_back($sformatf("UPSET-SCRUB-WAIT cycles=%0d pin=%0b", waited, tb_top.err_nmi
+                            ));
+  endtask
+
+  task automatic readout_steps();
+    bit tcm;
+    tcm = array_name == "itcm" || array_name == "dtcm";
+    if (tcm) find_syndrome();
+    if (scrub_rate != 0) wait_scrubber();
+    read_error_unit("end");
+    if (tcm && scrub_rate == 0 && $countones(flip_mask) == 2 && word_state == "upset") begin
+      read_upset_word();
+      read_error_unit("dma");
+    end
+  endtask
+
+  // Bounded, so that a hung register bus still ends the run with its result line
+  task automatic read_out();
+    bit done;
+    done = 0;
+    fork
+      begin
+        readout_steps();
+        done = 1;
+      end
+      begin
+        repeat (ReadoutCycles + scrub_wait) @(negedge tb_top.clk);
+      end
+    join_any
+    disable fork;
+    foreach (readout_lines[i]) $display("%s", readout_lines[i]);
+    if (array_name != "reg") $display("UPSET-SYNDROME synd=%02h", expected_syndrome);
+    readout_text = done ? "done" : "time-out";
+  endtask
+
+  // +upset_scrub=RATE,WAIT enables the DTCM scrubber with RATE cycles between steps, and the
+  // end of the run waits up to WAIT cycles for its error NMI
+  task automatic start_scrubber();
+    logic [1:0] rate_resp;
+    logic [1:0] ctrl_resp;
+    wait (tb_top.running);
+    tb_top.u_dma.write32(window_address(ScrubCtrl), {16'(scrub_rate), 16'h0000}, 4'b1100,
+                         rate_resp);
+    tb_top.u_dma.write32(window_address(ScrubCtrl), 32'h0000_0001, 4'b0011, ctrl_resp);
+    $display("UPSET-SCRUB rate=%0d resp=%0d,%0d cycle=%0d", scrub_rate, rate_resp, ctrl_resp,
+             tb_top.cycle);
+  endtask
+
+  initial begin
+    string text;
+    if ($value$plusargs("upset_scrub=%s", text)) begin
+      if ($sscanf(text, "%d,%d", scrub_rate, scrub_wait) != 2 || scrub_rate == 0)
+        plan_error($sformatf("+upset_scrub=%s is not RATE,WAIT", text));
+      start_scrubber();
     end
   end
-`endif
 
   // ---------------------------------------------------------------------------
   // RESULT
   // ---------------------------------------------------------------------------
   function automatic void print_result(bit passed);
-    if (result_printed) return;
+    if (result_printed || !verbose) return;
     result_printed = 1;
     $display("UPSET-RESULT %s passed=%0b packets=%0d cycles=%0d fault=(%s) other=(%s) %s",
              inject_text, passed, tb_top.packets, tb_top.cycle, fault_text, other_text,
@@ -493,10 +595,7 @@ module tb_upset;
 
   // Called by the bench before it ends a run, while the design still runs
   task automatic end_of_test(input bit passed);
-`ifdef UPSET_DMA_HOST
-    int readout;
-    if ($value$plusargs("upset_readout=%d", readout) && readout != 0) read_error_unit();
-`endif
+    if (injected && !result_printed) read_out();
     print_result(passed);
   endtask
 

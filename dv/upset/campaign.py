@@ -38,18 +38,48 @@ class Array:
 ARRAYS = [Array("itcm", 8192, 39, 32), Array("dtcm", 32768, 22, 16)]
 ARRAY = {array.name: array for array in ARRAYS}
 
-CLASSES = ("single", "double", "register")
+CLASSES = ("single", "double", "unread", "register")
+RUN_ORDER = ("double", "unread", "register", "single")
 CLASS_TITLES = {
     "single": "single-bit TCM upsets",
     "double": "double-bit TCM upsets in words read after the upset",
     "unread": "double-bit TCM upsets in words never read",
     "register": "register upsets",
 }
-UNREAD_REASON = ("needs the scrubber (SCRUB_CTRL through the DMA host) and the error unit readout, "
-                 "and a bench that keeps running after the program halts until the scrubber "
-                 "reaches the word; the system slave and DMA host are not built")
-READOUT_REASON = ("error unit readout not run: the system slave and DMA host are not built "
-                  "(tb_upset reads it only with +define+UPSET_DMA_HOST and +upset_readout=1)")
+
+# DTCM scrubber of the never-read trials: SCRUB_RATE, and the cycles the end of a run waits for
+# its error NMI. A pass over the DTCM takes about 130,000 cycles at any small rate, and the wait
+# covers two passes because the scrubber may pass the word just before the upset.
+SCRUB_RATE = 2
+SCRUB_WAIT = 280000
+UNREAD_TIMEOUT = 240
+
+# Error unit (Interface, Error unit)
+KIND_CORRECTED, KIND_UNCORRECTABLE, KIND_PARITY, KIND_DMA, KIND_SCRUB = 0, 1, 2, 6, 7
+SOURCE = {"itcm": 0, "dtcm": 1, "du": 4, "agu": 5, "regs": 5, "pfu": 6}
+SOURCE_AXI = 7
+CNT_ITCM_C, CNT_ITCM_U, CNT_REG, CNT_AXI = 0x8210, 0x8211, 0x8214, 0x8215
+CNT_DTCM_C, CNT_DTCM_U = 0x8220, 0x8230
+NMI_UNCORRECTABLE = 1 << 1
+SLVERR = 2
+# A single-bit word read at its SRAM without a count. Such a read may reach no decoder (fetch
+# ahead, a flushed packet, the unused half of a pair), and the specification does not say
+# whether it counts, so these disagreements are totalled apart.
+UNCOUNTED = "read, not counted"
+
+# Register indices (Instruction set, Registers)
+REGISTER_INDEX = dict(
+    [("a%d" % i, i) for i in range(4)] + [("t%d" % i, 4 + i) for i in range(4)]
+    + [("r%d" % i, 8 + i) for i in range(8)] + [("bk%d" % i, 0x20 + i) for i in range(8)]
+    + [("bsa%d" % i, 0x30 + i) for i in range(8)]
+    + [("c", 0x10), ("sp", 0x11), ("ssp", 0x12), ("trn0", 0x13), ("trn1", 0x14), ("st0", 0x15),
+       ("st1", 0x16), ("st2", 0x17), ("reta", 0x18), ("cfct", 0x19), ("brc0", 0x1A), ("brc1", 0x1B),
+       ("rsa0", 0x1C), ("rea0", 0x1D), ("rsa1", 0x1E), ("rea1", 0x1F), ("bkc", 0x28), ("vbr", 0x29),
+       ("rptc", 0x2A), ("bsac", 0x38)])
+ENTRY_FAULT_REGISTERS = ("reta", "cfct", "st1", "ssp")
+# The slot 14 entry is traced as an entry record without a fault code, and is known by the
+# registers it sets (Instruction set, Entries and returns)
+ENTRY_FAULT_STATE = {"ssp": "%010x" % ARRAY["dtcm"].words, "st1": "0000004000"}
 
 PASS_LINE = re.compile(r"^PASS .*: (\d+) packets, (\d+) cycles")
 MISMATCH = re.compile(r"^MISMATCH program .* cycle (\d+) packet (\d+) pc ([0-9a-f]+):(.*)$")
@@ -212,7 +242,7 @@ def prepare(args, bench_args):
 @dataclass
 class Trial:
     number: int
-    kind: str  # single, double or register
+    kind: str  # single, double, unread or register
     selection: str
     workload: Workload
     array: str
@@ -232,7 +262,10 @@ class Trial:
         args = ["+upset_array=" + self.array, "+upset_cycle=%d" % self.cycle]
         if self.array == "reg":
             return args + ["+upset_bit=%d" % self.word]
-        return args + ["+upset_addr=%x" % self.word, "+upset_bits=" + ",".join(str(b) for b in self.bits)]
+        args += ["+upset_addr=%x" % self.word, "+upset_bits=" + ",".join(str(b) for b in self.bits)]
+        if self.kind == "unread":
+            args.append("+upset_scrub=%d,%d" % (SCRUB_RATE, SCRUB_WAIT))
+        return args
 
 
 def pick_bit(rng, pool):
@@ -269,6 +302,16 @@ def draw(args, workloads):
         array, word = rng.choice(candidates)
         add("double", "read after", workload, array, word, rng.sample(range(ARRAY[array].width), 2), cycle)
 
+    for _ in range(args.unread):
+        workload = rng.choice(workloads)
+        cycle = rng.randint(1, workload.cycles)
+        used_words = set(workload.used("dtcm"))
+        while True:
+            word = rng.randrange(ARRAY["dtcm"].words)
+            if word not in used_words:
+                break
+        add("unread", "never read", workload, "dtcm", word, rng.sample(range(ARRAY["dtcm"].width), 2), cycle)
+
     for _ in range(args.register):
         workload = rng.choice(workloads)
         cycle = rng.randint(1, workload.cycles)
@@ -293,9 +336,15 @@ class Run:
     word_reads: int = 0  # reads of the upset word at its SRAM while it held the upset
     mismatch: tuple = None  # packet, pc, differences
     seen_fault: int = None
+    seen_record: dict = None  # fields of the design's record at the first mismatch
     sweep: tuple = None  # words, first address, expected, seen
     failure: str = ""
     readout: str = "not-run"
+    snapshots: dict = field(default_factory=dict)  # phase -> fields of an error unit readout
+    dma_read: dict = None
+    scrub_wait: dict = None
+    syndrome: int = None
+    register: str = ""
 
 
 def parse_run(code, lines):
@@ -305,6 +354,17 @@ def parse_run(code, lines):
             fields = dict(FIELDS.findall(line))
             run.injected = "none" not in fields
             run.not_injected = fields.get("none", "")
+            if " name=" in line:
+                run.register = line.split(" name=", 1)[1].split(" cycle=", 1)[0]
+        elif line.startswith("UPSET-READOUT"):
+            fields = dict(FIELDS.findall(line))
+            run.snapshots[fields["phase"]] = fields
+        elif line.startswith("UPSET-DMA-READ"):
+            run.dma_read = dict(FIELDS.findall(line))
+        elif line.startswith("UPSET-SCRUB-WAIT"):
+            run.scrub_wait = dict(FIELDS.findall(line))
+        elif line.startswith("UPSET-SYNDROME"):
+            run.syndrome = int(dict(FIELDS.findall(line))["synd"], 16)
         elif line.startswith("UPSET-FAULT"):
             run.fault = dict(FIELDS.findall(line))
         elif line.startswith("UPSET-OTHER-FAULT"):
@@ -313,7 +373,7 @@ def parse_run(code, lines):
             run.model = int(dict(FIELDS.findall(line))["packet"])
         elif line.startswith("UPSET-NMI"):
             run.nmi = True
-        elif line.startswith("UPSET-READ"):
+        elif line.startswith("UPSET-READ "):
             run.word_reads += 1
         elif line.startswith("UPSET-WORD"):
             run.word = dict(FIELDS.findall(line))["state"]
@@ -327,6 +387,7 @@ def parse_run(code, lines):
                 run.mismatch = (int(match.group(2)), match.group(3), match.group(4).strip())
         elif SEEN_FAULT.match(line) and run.seen_fault is None:
             run.seen_fault = int(SEEN_FAULT.match(line).group(1))
+            run.seen_record = dict(FIELDS.findall(line))
         elif line.startswith("FAIL") and not run.failure:
             run.failure = line
             match = SWEEP.search(line)
@@ -346,7 +407,7 @@ def data_mask(trial):
 
 def latent_only(trial, run):
     """The run differs from the model only in the upset word, which still holds exactly the upset."""
-    if run.word != "upset":
+    if trial.array == "reg" or run.word != "upset":
         return False
     if trial.array == "itcm" or data_mask(trial) == 0:
         return run.passed
@@ -374,7 +435,7 @@ def outputs_exact(trial, values, latent):
 
 def what_happened(run):
     if run.code == "time-out":
-        return "run timed out after %d s" % RUN_TIMEOUT
+        return "run timed out"
     if run.mismatch:
         packet, pc, diffs = run.mismatch
         fault = "" if run.seen_fault in (None, 0) else ", design faulted with slot %d" % run.seen_fault
@@ -386,17 +447,183 @@ def what_happened(run):
     return "passed"
 
 
-def judge(trial, run, values, readout=False):
-    """Returns (good, outcome, expected, seen) for one trial."""
+# ERROR UNIT READOUT
+
+@dataclass
+class Snapshot:
+    valid: bool
+    kind: int
+    source: int
+    address: int
+    bank: int
+    syndrome: int
+    nmi_status: int
+    pin: bool
+    bus_error: bool
+    counters: dict
+
+
+def snapshot(fields):
+    if fields is None:
+        return None
+    status = int(fields["status"], 16)
+    counters = {int(name[1:], 16): int(value) for name, value in fields.items() if re.match(r"c[0-9a-f]{4}$", name)}
+    return Snapshot(bool(status >> 15 & 1), status >> 8 & 7, status & 15, int(fields["addr"], 16),
+                    int(fields["bank"]), int(fields["synd"], 16), int(fields["nmi_status"], 16),
+                    fields["pin"] == "1", fields["bus_error"] == "1", counters)
+
+
+def own_counters(trial, bank):
+    if trial.array == "itcm":
+        return CNT_ITCM_C, CNT_ITCM_U
+    return CNT_DTCM_C + bank, CNT_DTCM_U + bank
+
+
+def capture_problems(trial, snap, kind, bank, syndrome):
+    """The capture names the upset word with the given kind."""
+    problems = []
+    if not snap.valid:
+        return ["no capture"]
+    if snap.source == SOURCE_AXI:
+        return []
+    if snap.kind != kind:
+        problems.append("kind %d, %d expected" % (snap.kind, kind))
+    if snap.source != SOURCE[trial.array]:
+        problems.append("source %d" % snap.source)
+    if snap.address != trial.word:
+        problems.append("FE_ADDR %06x" % snap.address)
+    if trial.array == "dtcm" and snap.bank != bank:
+        problems.append("bank %d, %d expected" % (snap.bank, bank))
+    if syndrome is not None and snap.syndrome != syndrome:
+        problems.append("FE_SYND %02x, %02x expected" % (snap.syndrome, syndrome))
+    return problems
+
+
+# The random programs make external accesses that the AXI model may answer with an error, so
+# CNT_AXI and an AXI capture belong to the workload, never to the upset
+def stray_counters(snap, allowed):
+    return ["%04x=%d" % (address, value) for address, value in sorted(snap.counters.items())
+            if value and address not in allowed and address != CNT_AXI]
+
+
+def dtcm_bank(word):
+    pair_bits = (ARRAY["dtcm"].words // 16 * 2).bit_length() - 1
+    return (word >> pair_bits) << 1 | (word & 1)
+
+
+def check_readout(trial, run, fault_slot, fault_pc):
+    """Returns (problems, reported). reported says that the error unit raised the NMI for an
+    uncorrectable word that no packet consumed (kinds 6 and 7)."""
+    if run.readout != "done":
+        return ["readout %s" % run.readout], False
+    end = snapshot(run.snapshots.get("end"))
+    if end is None:
+        return ["no readout"], False
+    problems = []
+    if end.bus_error:
+        problems.append("error response on a register read")
+
+    if trial.array == "reg":
+        problems += ["counter " + text for text in stray_counters(end, (CNT_REG,))]
+        if fault_slot == 10:
+            if end.counters.get(CNT_REG, 0) == 0:
+                problems.append("CNT_REG 0")
+            if not end.valid:
+                problems.append("no capture")
+            elif end.source != SOURCE_AXI:
+                file = run.register.split(" ")[0].split(".")[0]
+                name = run.register.split(" ")[1] if " " in run.register else ""
+                if end.kind != KIND_PARITY:
+                    problems.append("kind %d" % end.kind)
+                if end.source != SOURCE.get(file, -1):
+                    problems.append("source %d for %s" % (end.source, file))
+                if end.address != fault_pc:
+                    problems.append("FE_ADDR %06x, packet %06x" % (end.address, fault_pc))
+                if name in REGISTER_INDEX and end.syndrome & 0x3F != REGISTER_INDEX[name]:
+                    problems.append("FE_SYND %02x, index %02x expected" % (end.syndrome, REGISTER_INDEX[name]))
+        return problems, False
+
+    bank = dtcm_bank(trial.word) if trial.array == "dtcm" else 0
+    corrected, uncorrectable = own_counters(trial, bank)
+    problems += ["counter " + text for text in stray_counters(end, (corrected, uncorrectable))]
+    reported = False
+    if trial.kind == "single":
+        if end.counters.get(uncorrectable, 0):
+            problems.append("uncorrectable count %d" % end.counters[uncorrectable])
+        if run.word_reads == 0:
+            if end.counters.get(corrected, 0):
+                problems.append("corrected count %d for a word never read" % end.counters[corrected])
+            if end.valid and end.source != SOURCE_AXI:
+                problems.append("capture of a word never read")
+        else:
+            if end.counters.get(corrected, 0) == 0:
+                problems.append("%s: corrected count 0 after %d reads at the SRAM" % (UNCOUNTED, run.word_reads))
+            else:
+                problems += capture_problems(trial, end, KIND_CORRECTED, bank, run.syndrome)
+        return problems, False
+
+    if end.counters.get(corrected, 0):
+        problems.append("corrected count %d for a double-bit upset" % end.counters[corrected])
+    if trial.kind == "unread":
+        wait = run.scrub_wait or {}
+        reported = (wait.get("pin") == "1" and end.nmi_status & NMI_UNCORRECTABLE != 0
+                    and end.counters.get(uncorrectable, 0) != 0)
+        if wait.get("pin") != "1":
+            problems.append("no error NMI within %s cycles" % wait.get("cycles", "?"))
+        if end.counters.get(uncorrectable, 0) == 0:
+            problems.append("uncorrectable count 0")
+        if not end.nmi_status & NMI_UNCORRECTABLE:
+            problems.append("NMI_STATUS %04x" % end.nmi_status)
+        problems += capture_problems(trial, end, KIND_SCRUB, bank, run.syndrome)
+        return problems, reported
+
+    if fault_slot == 9:
+        if end.counters.get(uncorrectable, 0) == 0:
+            problems.append("uncorrectable count 0 after slot 9")
+        problems += capture_problems(trial, end, KIND_UNCORRECTABLE, bank, run.syndrome)
+    elif run.word_reads == 0 and (end.valid and end.source != SOURCE_AXI or end.counters.get(uncorrectable, 0)):
+        problems.append("capture or count for a word never read")
+    dma = snapshot(run.snapshots.get("dma"))
+    if dma is not None:
+        before = end.counters.get(uncorrectable, 0)
+        problems += ["counter after the slave read " + text for text in stray_counters(dma, (corrected, uncorrectable))]
+        if (run.dma_read or {}).get("resp") != str(SLVERR):
+            problems.append("slave read answered %s, SLVERR expected" % (run.dma_read or {}).get("resp"))
+        # the core may still read the word after the end, so the count may rise by more than one
+        if dma.counters.get(uncorrectable, 0) <= before and before != 0xFFFF:
+            problems.append("uncorrectable count %d after the slave read, %d before" % (
+                dma.counters.get(uncorrectable, 0), before))
+        if not end.valid:
+            problems += ["after the slave read " + text
+                         for text in capture_problems(trial, dma, KIND_DMA, bank, run.syndrome)]
+        if not dma.nmi_status & NMI_UNCORRECTABLE:
+            problems.append("NMI_STATUS %04x after the slave read" % dma.nmi_status)
+        if (run.dma_read or {}).get("pin") != "1":
+            problems.append("err_nmi_o low after the slave read")
+        reported = ((run.dma_read or {}).get("resp") == str(SLVERR) and (run.dma_read or {}).get("pin") == "1"
+                    and dma.nmi_status & NMI_UNCORRECTABLE != 0
+                    and (dma.counters.get(uncorrectable, 0) > before or before == 0xFFFF))
+    return problems, reported
+
+
+def judge(trial, run, values):
+    """Returns (good, outcome, expected, seen) for one trial, and the disagreements of the
+    error unit readout, which count in a class of their own."""
     if not run.injected:
         reason = run.not_injected or "no UPSET-INJECT line"
-        return False, "not injected", "an upset injected", reason
-    if run.readout.startswith("bad") or (readout and not run.readout.startswith("ok")):
-        return False, "error unit", "capture and counters of the upset", run.readout
+        return (False, "not injected", "an upset injected", reason), []
+    fault = run.fault or {}
+    problems, _ = check_readout(trial, run, int(fault.get("slot", 0)), int(fault.get("pc", "0"), 16))
+    return verdict(trial, run, values), problems
+
+
+def verdict(trial, run, values):
     fault = run.fault or {}
     fault_packet = int(fault["packet"]) if fault.get("packet", "late").isdigit() else None
     fault_slot = int(fault.get("slot", 0))
+    fault_pc = int(fault.get("pc", "0"), 16)
     latent = latent_only(trial, run)
+    _, reported = check_readout(trial, run, fault_slot, fault_pc)
 
     if trial.kind == "single":
         expected = "results bit-exact"
@@ -409,6 +636,12 @@ def judge(trial, run, values, readout=False):
             return True, "latent" if run.word == "upset" else "exact", expected, "bit-exact"
         return False, "not exact", expected, what_happened(run)
 
+    if trial.kind == "unread":
+        expected = "scrubber report: kind 7, CNT_DTCM_U and the error NMI"
+        if reported:
+            return True, "scrubbed", expected, "kind 7 and the NMI after %s cycles" % run.scrub_wait["cycles"]
+        return False, "not reported", expected, what_happened(run)
+
     if trial.kind == "double":
         expected = "slot 9 at the consuming packet, or error unit report"
         if fault_slot == 9 and fault_packet is not None and run.mismatch and run.mismatch[0] == fault_packet:
@@ -419,18 +652,26 @@ def judge(trial, run, values, readout=False):
             return True, "fault after halt", expected, "slot 9 on a packet after the program halted"
         if run.passed and run.word in ("restored", "rewritten"):
             return True, "overwritten", expected, "word rewritten before any packet consumed it"
+        if latent and reported:
+            return True, "reported", expected, "kind 6 and the NMI at the slave read of the latent word"
         if latent:
             return False, "latent", expected, (
                 "no packet faulted and the upset is still in the word, read %d times at the SRAM after "
-                "the upset (fetch ahead or a flushed packet); only the scrubber can report it, and the "
-                "bench cannot enable it" % run.word_reads)
+                "the upset, and the slave read did not report it" % run.word_reads)
         return False, "not detected", expected, what_happened(run)
 
-    expected = "overwritten before read, or slot 10 at the reading packet"
+    expected = "run bit-exact, or slot 10 at the reading packet"
     if run.passed:
         return True, "no effect", expected, "run bit-exact"
     if fault_slot == 10 and fault_packet is not None and run.mismatch and run.mismatch[0] == fault_packet:
         return True, "fault", expected, "slot 10 at packet %d" % fault_packet
+    name = run.register.split(" ")[1] if " " in run.register else ""
+    record = run.seen_record or {}
+    entry_fault = record.get("entry") == "1" and all(
+        record.get(field) == value for field, value in ENTRY_FAULT_STATE.items())
+    if name in ENTRY_FAULT_REGISTERS and run.mismatch and entry_fault and fault_slot in (0, 14):
+        return True, "entry fault", expected, "slot 14 entry at packet %d after an upset of %s" % (
+            run.mismatch[0], name)
     return False, "silent", expected, what_happened(run)
 
 
@@ -438,22 +679,20 @@ def run_trial(args, bench_args, trial):
     folder = os.path.join(args.out, "trials")
     log = os.path.join(folder, "%05d.log" % trial.number)
     command = [args.tb] + trial.workload.plusargs + bench_args + trial.plusargs()
-    if args.readout:
-        command.append("+upset_readout=1")
     dump = None
     kernel = trial.workload.kernel
     if kernel:
         dump = os.path.join(folder, "%05d.dump" % trial.number)
         command.append("+dtcm_dump=%s,%x,%d" % (dump, kernel.out, kernel.out_words))
-    code, lines = run_bench(command, log)
+    code, lines = run_bench(command, log, UNREAD_TIMEOUT if trial.kind == "unread" else RUN_TIMEOUT)
     run = parse_run(code, lines)
     values = read_dump(dump, kernel.out_words) if kernel else None
-    good, outcome, expected, seen = judge(trial, run, values, args.readout)
-    if good:
+    (good, outcome, expected, seen), unit = judge(trial, run, values)
+    if good and not unit:
         os.remove(log)
     if dump and os.path.exists(dump):
         os.remove(dump)
-    return trial, good, outcome, expected, seen
+    return trial, good, outcome, expected, seen, unit
 
 
 # DIRECTED CASE
@@ -548,15 +787,24 @@ def campaign(args, bench_args, say):
     except (CampaignError, hiias.AsmError, ValueError) as exc:
         say("campaign not run: %s" % exc)
         return passed, failed + 1, 1
-    if args.unread:
-        say("NOT RUN %d %s: %s" % (args.unread, CLASS_TITLES["unread"], UNREAD_REASON))
     say("seed %d: %d trials on %d processes" % (args.seed, len(trials), args.jobs))
 
+    # The many single-bit trials run last, so that a campaign cut short still has every other
+    # class whole in its trial list
+    order = sorted(trials, key=lambda trial: (RUN_ORDER.index(trial.kind), trial.number))
     results = {kind: {} for kind in CLASSES}
     misses = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        done = pool.map(lambda t: run_trial(args, bench_args, t), trials)
-        for count, (trial, good, outcome, expected, seen) in enumerate(done, 1):
+    unit_misses = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+            open(os.path.join(args.out, "trials.txt"), "w", encoding="utf-8") as listing:
+        done = pool.map(lambda t: run_trial(args, bench_args, t), order)
+        for count, (trial, good, outcome, expected, seen, unit) in enumerate(done, 1):
+            listing.write("%05d %s %s %s: %s\n" % (trial.number, trial.kind, "good" if good else "MISS",
+                                                  outcome, seen))
+            if unit:
+                listing.write("%05d error-unit MISS %s\n" % (trial.number, "; ".join(unit)))
+                unit_misses.append((trial, unit))
+            listing.flush()
             if count % 500 == 0:
                 print("%d of %d trials run, %d missed" % (count, len(trials), len(misses)), flush=True)
             key = (outcome, trial.selection)
@@ -571,6 +819,9 @@ def campaign(args, bench_args, say):
     for trial, outcome, expected, seen in misses:
         say("MISS %05d %s %s: %s; expected %s, seen %s" % (
             trial.number, trial.kind, trial.text(), outcome, expected, seen))
+    unit_misses.sort(key=lambda miss: miss[0].number)
+    for trial, unit in unit_misses:
+        say("MISS %05d error-unit %s %s: %s" % (trial.number, trial.kind, trial.text(), "; ".join(unit)))
 
     say()
     for kind in CLASSES:
@@ -592,12 +843,12 @@ def campaign(args, bench_args, say):
         elif good != total:
             say("%s: target 100 %% detected, %d missed" % (CLASS_TITLES[kind], total - good))
             exit_code = 1
-    if args.unread:
-        say("%s: %d not run, counted as failed" % (CLASS_TITLES["unread"], args.unread))
-        failed += args.unread
+    uncounted = sum(1 for _, unit in unit_misses if all(text.startswith(UNCOUNTED) for text in unit))
+    say("error unit readout: %d of %d trials agree with the upset (%d disagree, of which %d only in "
+        "%s)" % (len(trials) - len(unit_misses), len(trials), len(unit_misses), uncounted, UNCOUNTED))
+    if unit_misses:
+        failed += len(unit_misses)
         exit_code = 1
-    if not args.readout:
-        say(READOUT_REASON)
     return passed, failed, exit_code
 
 
@@ -612,8 +863,6 @@ def main(argv=None):
     parser.add_argument("--unread", type=int, default=0, help="double-bit TCM upsets in words never read")
     parser.add_argument("--register", type=int, default=0, help="register upsets")
     parser.add_argument("--directed", action="store_true", help="run the mac2 coefficient case")
-    parser.add_argument("--readout", action="store_true",
-                        help="check the error unit through the DMA host (bench built with UPSET_DMA_HOST)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="runs in parallel")
     args, bench_args = parser.parse_known_args(argv)
     bad = [arg for arg in bench_args if not arg.startswith("+")]

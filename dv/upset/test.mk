@@ -1,7 +1,7 @@
 # Soft-error upsets in the TCM models and register files during kernel and random runs.
-# make upset runs the full campaign outside CI. The CI tests run fixed-seed subsets, one per
-# class: TCM single-bit upsets with the mac2 coefficient case, TCM double-bit upsets and
-# register upsets. Reports and the logs of missed upsets go to $(BUILD)/upset*/.
+# make upset runs the full campaign outside CI. The CI tests run fixed-seed subsets: every
+# class with the mac2 coefficient case, then TCM double-bit upsets and register upsets alone.
+# Reports and the logs of missed upsets go to $(BUILD)/upset*/.
 UPSET_DIR := $(BUILD)/upset
 UPSET_SEED ?= 1
 UPSET_JOBS ?= $(shell nproc)
@@ -33,10 +33,10 @@ test-$(1):
 	  $(MAKE) --no-print-directory tb || bench=not-built; \
 	  $(UPSET_CAMPAIGN) --tb $$$$bench --out $(BUILD)/$(1)/run $(2) $(TEST_RUN_ARGS); \
 	} >$(BUILD)/$(1)/test.log 2>&1 || code=$$$$?; \
-	grep -E '^(mac2-coefficient|MISS|single-bit|double-bit|register)' $(BUILD)/$(1)/test.log || true; \
+	grep -E '^(mac2-coefficient|MISS|single-bit|double-bit|register|error unit|campaign not run)' $(BUILD)/$(1)/test.log || true; \
 	dv/test_result.sh record $(1) $$$$code $(BUILD)/$(1)/test.log $(BUILD)/$(1)/status
 endef
 
-$(eval $(call upset_test,upset,--directed --single 200))
+$(eval $(call upset_test,upset,--directed --single 200 --double 30 --register 30 --unread 2))
 $(eval $(call upset_test,upset-double,--double 100))
 $(eval $(call upset_test,upset-reg,--register 50))
