@@ -37,6 +37,12 @@ VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --quiet
 VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
   --x-assign unique --x-initial unique
 
+# COVERAGE
+# Line and branch points, covergroups and cover properties, without toggle points. A
+# coverage build keeps some combinational loops whole, which only costs speed.
+VERILATOR_COVERAGE ?= verilator_coverage
+VERILATOR_COVER_OPTIONS = --coverage-line --coverage-user -Wno-UNOPTFLAT
+
 # The PDK's functional SRAM models, for simulation and lint of the macro build
 SRAM_SIM_MODELS = tools/pdk_models.vlt -DHII_SRAM_MACRO -DFUNCTIONAL \
   -v $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
