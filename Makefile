@@ -27,7 +27,7 @@ ELAB_CORNERS := \
 
 # RAM shapes of those corners, DEPTHxWIDTH, elaborated on the macros
 RAM_SHAPES := 512x22 1024x22 2048x22 4096x22 2048x39 8192x39 16384x39 512x39 1024x39 \
-  128x38 256x38 512x38
+  128x38 256x38 512x38 128x40 512x36
 
 .PHONY: all lint elab test clean check-tools
 .PHONY: lint-verible lint-verilator lint-slang lint-chip elab-top elab-ram
@@ -115,37 +115,101 @@ endif
 # The test builds and runs in build/NAME/ as make test-NAME. It passes when it
 # exits 0 and its last "N passed, N failed" line has passes and no failures.
 # A failing test named in dv/known_issues.txt is reported as KNOWN.
+# make test runs the tests TEST_JOBS at a time, logs their output in build/test.log and
+# reports them in a fixed order. make coverage-NAME runs a unit test on a coverage build.
 TESTS :=
+UNIT_TESTS :=
 SEED ?= 1
 TEST_TIMEOUT ?= 900
+TEST_JOBS ?= $(shell nproc)
 TEST_RUN_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
+COV_DIR := $(BUILD)/coverage
+COV_DATA := $(COV_DIR)/data
+COV_FILE = +verilator+coverage+file+$(COV_DATA)/
+
+# Every Verilator build compiles through the object cache of dv/mutants/mutate.py, which
+# reuses an object whose sources are unchanged. Each generated file compiles on its own, so
+# that a mutant's copy of the tree recompiles only the files that its change touches. The
+# objects in the build folders are links into the cache, so compile into them only by make.
+OBJECT_CACHE ?= $(abspath $(BUILD))/objects
+export OBJECT_CACHE
+export OBJCACHE := python3 $(CURDIR)/dv/mutants/mutate.py cc
+SIM_SPLIT := --output-groups 0
+
+# A bench whose run is short next to its build compiles its generated code without
+# optimization, when it registers with QUICK_BUILD among its Verilator options.
+UNIT_BUILD_OPTIONS := $(SIM_SPLIT)
+QUICK_BUILD := -MAKEFLAGS OPT_FAST=-O0
+
+# $(call unit_run,NAME,TOP_MODULE,VERILATOR_OPTIONS,RUN_ARGUMENTS,FOLDER,RESULT_NAME)
+# builds and runs one unit bench in FOLDER and records its result. A failed build leaves
+# no binary behind for a later run.
+define unit_run
+	@mkdir -p $(5)
+	@rm -f $(5)/status $(5)/obj/V$(2)
+	@echo "$(6): building and running, log in $(5)/test.log"
+	@code=0; \
+	{ $(VERILATOR_SIM) $(UNIT_BUILD_OPTIONS) $(3) -F $$(TEST_DIR)/files.f --top-module $(2) \
+	    -Mdir $(5)/obj && \
+	  timeout $(TEST_TIMEOUT) $(5)/obj/V$(2) $(TEST_RUN_ARGS) $(4); \
+	} >$(5)/test.log 2>&1 || code=$$$$?; \
+	dv/test_result.sh record $(1) $$$$code $(5)/test.log $(5)/status
+endef
 
 define unit_test
 TESTS += $(1)
-.PHONY: test-$(1)
-test-$(1): TEST_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+UNIT_TESTS += $(1)
+.PHONY: test-$(1) coverage-$(1)
+test-$(1) coverage-$(1): TEST_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 test-$(1):
-	@mkdir -p $(BUILD)/$(1)
-	@rm -f $(BUILD)/$(1)/status
-	@echo "test-$(1): building and running, log in $(BUILD)/$(1)/test.log"
-	@code=0; \
-	{ $(VERILATOR_SIM) $(3) -F $$(TEST_DIR)/files.f --top-module $(2) -Mdir $(BUILD)/$(1)/obj && \
-	  timeout $(TEST_TIMEOUT) $(BUILD)/$(1)/obj/V$(2) $(TEST_RUN_ARGS) $(4); \
-	} >$(BUILD)/$(1)/test.log 2>&1 || code=$$$$?; \
-	dv/test_result.sh record $(1) $$$$code $(BUILD)/$(1)/test.log $(BUILD)/$(1)/status
+$(call unit_run,$(1),$(2),$(3),$(4),$(BUILD)/$(1),test-$(1))
+coverage-$(1):
+	@mkdir -p $(COV_DATA)
+$(call unit_run,$(1),$(2),$(3) $(VERILATOR_COVER_OPTIONS),$(4) $(COV_FILE)unit-$(1).dat,$(COV_DIR)/$(1),coverage-$(1))
 endef
 
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
 
+# The top-level bench is built first, because some tests build it from their recipes. Objects
+# that no build has used for two days leave the cache.
 test:
-	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)) || true
+	@rm -f $(foreach test,$(TESTS),$(BUILD)/$(test)/status)
+	@mkdir -p $(BUILD)
+	@if [[ -d $(OBJECT_CACHE) ]]; then find $(OBJECT_CACHE) -type f -mtime +2 -delete; fi
+	@echo "running $(words $(TESTS)) tests, $(TEST_JOBS) at a time, output in $(BUILD)/test.log"
+	@$(MAKE) --no-print-directory tb-build >$(BUILD)/test.log 2>&1
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target \
+	  $(addprefix test-,$(TESTS)) >>$(BUILD)/test.log 2>&1 || true
 	@dv/test_result.sh summary $(BUILD) $(TESTS)
 
 clean:
 	rm -rf $(BUILD)
 
+# COVERAGE
+# Line, branch and functional coverage of the CI runs: the top-level programs and random
+# programs, the kernels and every unit test, each on a coverage build. The data of every
+# run is merged, annotated and summed up in $(COV_DIR)/report.txt.
+.PHONY: coverage coverage-runs
+COV_RUNS := top kernels $(UNIT_TESTS)
+
+coverage:
+	@rm -rf $(COV_DATA) $(COV_DIR)/annotated $(COV_DIR)/report.txt
+	@rm -f $(foreach run,$(COV_RUNS),$(COV_DIR)/$(run)/status)
+	@mkdir -p $(COV_DATA)
+	@echo "coverage runs: $(COV_RUNS), output in $(COV_DIR)/runs.log"
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target coverage-runs \
+	  >$(COV_DIR)/runs.log 2>&1 || true
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat
+	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat
+	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --status $(COV_DIR) \
+	  --annotated $(COV_DIR)/annotated --out $(COV_DIR)/report.txt $(COV_RUNS)
+	@dv/test_result.sh summary $(COV_DIR) $(COV_RUNS)
+
+coverage-runs: $(addprefix coverage-,$(COV_RUNS))
+
 # MUTANTS
-# One-line deliberate test bugs from dv/mutants/table.csv, each applied to a copy of the tree
+# One-line deliberate test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
+# The copies run TEST_JOBS at a time on the object cache that make test has filled.
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/mutate.py run
+	python3 dv/mutants/mutate.py --out $(BUILD)/mutants run --workers $(TEST_JOBS)

@@ -46,11 +46,14 @@ record() {
     fi
   fi
 
-  if [[ "$verdict" == FAIL && -f "$log" ]]; then
-    tail -n 30 "$log"
-  fi
+  # The printed result is kept beside the status for the summary of a parallel run
+  {
+    if [[ "$verdict" == FAIL && -f "$log" ]]; then
+      tail -n 30 "$log"
+    fi
+    printf 'test-%-24s %-6s %s\n' "$name" "$verdict" "$detail"
+  } | tee "$status_file.txt"
   printf '%s %s\n' "$verdict" "$detail" >"$status_file"
-  printf 'test-%-24s %-6s %s\n' "$name" "$verdict" "$detail"
   [[ "$verdict" != FAIL ]]
 }
 
@@ -58,6 +61,15 @@ summary() {
   local build="$1"
   shift
   local passed=0 failed=0 known=0 name status verdict detail
+
+  # Failure details first, in the order of the summary
+  for name in "$@"; do
+    status="$build/$name/status"
+    if [[ -f "$status" && -f "$status.txt" ]] && grep -q '^FAIL ' "$status"; then
+      cat "$status.txt"
+      echo
+    fi
+  done
 
   echo "TEST SUMMARY"
   for name in "$@"; do

@@ -18,7 +18,7 @@ RUN_TIMEOUT = 600
 TARGET_MACS_PER_CYCLE = 1.9
 MAC_COUNT = {0x17: 1, 0x18: 1, 0x19: 1, 0x36: 2, 0x37: 2, 0x38: 2}
 WRITE = re.compile(r"\[([0-9a-fA-F]{4})\]=([0-9a-fA-F]{4})")
-PASS_LINE = re.compile(r"^PASS .*: (\d+) packets, (\d+) cycles$")
+PASS_LINE = re.compile(r"^PASS .*: (\d+) packets, (\d+) cycles(,|$)")
 RETIRED = re.compile(r"^(\d+): pc=([0-9a-fA-F]+) ")
 
 
@@ -114,7 +114,7 @@ def run_model(bench, kernel, image, out_dir):
     return memory, trace
 
 
-def run_dut(bench, kernel, image, out_dir, plusargs, results):
+def run_dut(bench, kernel, image, out_dir, plusargs, results, coverage=None):
     """Runs the image on the design in lockstep with the model and returns the output words
     from the +dtcm_dump file. The output words seen in the retirement trace must match too.
     The cycle count and the (cycle, pc) of every retired packet go to results."""
@@ -126,6 +126,9 @@ def run_dut(bench, kernel, image, out_dir, plusargs, results):
         os.remove(dump)
     command = [bench, "+prog=" + image, "+trace",
                "+dtcm_dump=%s,%x,%d" % (dump, kernel.out, kernel.out_words)] + plusargs
+    if coverage:
+        command.append("+verilator+coverage+file+%s" % os.path.join(coverage, "kernel-%s.dat" %
+                                                                     kernel.name))
     code, lines = run(command, log)
     if code != 0 or "1 passed, 0 failed" not in lines:
         reason = next((line for line in lines
@@ -147,6 +150,8 @@ def run_dut(bench, kernel, image, out_dir, plusargs, results):
             cycles = int(match.group(2))
     if not retired:
         raise CheckError("no retired packets in the +trace output (log %s)" % log)
+    if cycles is None:
+        raise CheckError("no cycle count in the testbench's PASS line (log %s)" % log)
     results[kernel.name + "_cycles"] = cycles
     results[kernel.name + "_retired"] = retired
     try:
@@ -215,7 +220,7 @@ def check_kernel(kernel_class, args, results):
     if args.model_only:
         return detail
     try:
-        values = run_dut(args.tb, kernel, image, args.out, args.plusargs, results)
+        values = run_dut(args.tb, kernel, image, args.out, args.plusargs, results, args.coverage)
         compare(kernel, values, expected)
     except CheckError as exc:
         raise CheckError("%s; design: %s" % (detail, exc))
@@ -244,12 +249,13 @@ def check_fir_rate(results):
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tb", default="build/tb/obj/Vtb_top", help="top-level testbench binary")
-    parser.add_argument("--iss", default="build/kern/iss_obj/Vtest_iss", help="model-only bench binary")
+    parser.add_argument("--iss", default="build/iss/obj/Vtest_iss", help="model-only bench binary")
     parser.add_argument("--out", default="build/kern", help="folder for images, logs and dumps")
     parser.add_argument("--seed", type=int, default=models.SEED, help="seed of the input data")
     parser.add_argument("--model-only", action="store_true",
                         help="check the kernels on the reference model alone, without the design")
     parser.add_argument("--kernel", action="append", help="run only this kernel (repeatable)")
+    parser.add_argument("--coverage", help="folder for the coverage file of each design run")
     args, args.plusargs = parser.parse_known_args(argv)
     bad = [arg for arg in args.plusargs if not arg.startswith("+")]
     if bad:

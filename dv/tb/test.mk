@@ -5,37 +5,62 @@ TB_DIR := $(BUILD)/tb
 TB_BENCH := $(TB_DIR)/obj/Vtb_top
 TB_SOURCES := dv/model/hii_iss.sv $(wildcard dv/tb/*.sv) \
   dv/tb/files.f dv/tb/lint.vlt
+COV_TB_DIR := $(COV_DIR)/tb
+COV_TB_BENCH := $(COV_TB_DIR)/obj/Vtb_top
 TESTS += top
 
-.PHONY: tb test-top
+.PHONY: tb tb-build coverage-tb-build test-top coverage-top
 
 tb: $(TB_BENCH)
 
 $(TB_BENCH): $(RTL_SOURCES) $(TB_SOURCES)
 	@mkdir -p $(TB_DIR)
-	$(VERILATOR_SIM) -F dv/tb/files.f --top-module tb_top -Mdir $(TB_DIR)/obj
+	$(VERILATOR_SIM) $(SIM_SPLIT) -F dv/tb/files.f --top-module tb_top -Mdir $(TB_DIR)/obj
 
-test-top:
-	@mkdir -p $(TB_DIR) $(BUILD)/top
-	@rm -f $(BUILD)/top/status
-	@echo "test-top: building and running, log in $(TB_DIR)/test-top.log"
-	@code=0; \
-	{ $(MAKE) --no-print-directory tb && \
-	  RANDOM_SEEDS=$(TOP_RANDOM_SEEDS) RANDOM_PACKETS=$(TOP_RANDOM_PACKETS) \
-	    dv/tb/run_top.sh $(TB_BENCH) $(TB_DIR)/cases $(TEST_RUN_ARGS); \
-	} >$(TB_DIR)/test-top.log 2>&1 || code=$$?; \
-	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(TB_DIR)/test-top.log || true; \
-	dv/test_result.sh record top $$code $(TB_DIR)/test-top.log $(BUILD)/top/status
+# The bench is built once for all tests that run it. A failed build leaves no binary, so
+# that no test runs a stale one, and each of those tests fails with the build log.
+tb-build:
+	@mkdir -p $(TB_DIR)
+	@$(MAKE) --no-print-directory $(TB_BENCH) >$(TB_DIR)/build.log 2>&1 || \
+	  { rm -f $(TB_BENCH); echo "testbench build failed, log in $(TB_DIR)/build.log"; }
+
+# Verilator itself skips the coverage build when no input has changed
+coverage-tb-build:
+	@mkdir -p $(COV_TB_DIR)
+	@$(VERILATOR_SIM) $(SIM_SPLIT) $(VERILATOR_COVER_OPTIONS) -F dv/tb/files.f \
+	  --top-module tb_top -Mdir $(COV_TB_DIR)/obj >$(COV_TB_DIR)/build.log 2>&1 || \
+	  { rm -f $(COV_TB_BENCH); echo "testbench build failed, log in $(COV_TB_DIR)/build.log"; }
+
+# $(call top_run,BENCH,BUILD_LOG,OUT_DIR,LOG,STATUS,SEEDS,PACKETS)
+define top_run
+@mkdir -p $(3) $(dir $(5))
+@rm -f $(5)
+@code=0; \
+{ test -x $(1) || { tail -n 30 $(2); echo "no testbench binary"; false; } && \
+  RANDOM_SEEDS=$(6) RANDOM_PACKETS=$(7) dv/tb/run_top.sh $(1) $(3) $(TEST_RUN_ARGS); \
+} >$(4) 2>&1 || code=$$?; \
+grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(4) || true; \
+dv/test_result.sh record top $$code $(4) $(5)
+endef
+
+test-top: tb-build
+	@echo "test-top: running, log in $(TB_DIR)/test-top.log"
+	$(call top_run,$(TB_BENCH),$(TB_DIR)/build.log,$(TB_DIR)/cases,$(TB_DIR)/test-top.log,$(BUILD)/top/status,$(TOP_RANDOM_SEEDS),$(TOP_RANDOM_PACKETS))
+
+coverage-top: export COVERAGE_DIR = $(COV_DATA)
+coverage-top: coverage-tb-build
+	@mkdir -p $(COV_DATA)
+	$(call top_run,$(COV_TB_BENCH),$(COV_TB_DIR)/build.log,$(COV_TB_DIR)/cases,$(COV_TB_DIR)/test-top.log,$(COV_DIR)/top/status,$(TOP_RANDOM_SEEDS),$(TOP_RANDOM_PACKETS))
 
 # Mispredict penalty of every target offset and length, from the retirement trace
 TESTS += penalty
 .PHONY: test-penalty
-test-penalty:
+test-penalty: tb-build
 	@mkdir -p $(BUILD)/penalty
 	@rm -f $(BUILD)/penalty/status
-	@echo "test-penalty: building and running, log in $(BUILD)/penalty/test.log"
+	@echo "test-penalty: running, log in $(BUILD)/penalty/test.log"
 	@code=0; \
-	{ $(MAKE) --no-print-directory tb && \
+	{ test -x $(TB_BENCH) || { tail -n 30 $(TB_DIR)/build.log; echo "no testbench binary"; false; } && \
 	  python3 dv/tb/penalty.py $(TB_BENCH) $(BUILD)/penalty; \
 	} >$(BUILD)/penalty/test.log 2>&1 || code=$$?; \
 	grep -E '^worst' $(BUILD)/penalty/test.log || true; \

@@ -1,1 +1,1 @@
-$(eval $(call unit_test,agu,tb_agu))
+$(eval $(call unit_test,agu,tb_agu,$(QUICK_BUILD)))

@@ -1,1 +1,1 @@
-$(eval $(call unit_test,decode,tb_decode))
+$(eval $(call unit_test,decode,tb_decode,$(QUICK_BUILD)))
