@@ -3,17 +3,20 @@
 import argparse
 import concurrent.futures
 import csv
+import hashlib
 import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
 UNITS = os.path.join(ROOT, "dv", "mutants", "units.txt")
-RESULTS = os.path.join(ROOT, "build", "mutants", "results.csv")
+OUT = os.path.join(ROOT, "build", "mutants")
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on the drawn line; the first that applies is used.
@@ -94,7 +97,7 @@ def write_table(rows):
 
 def shuf(items, count, seed):
     """Pick count items with shuf, fed from a seeded byte stream so the draw can be repeated."""
-    source = os.path.join(ROOT, "build", "mutants", "random.bin")
+    source = os.path.join(OUT, "random.bin")
     os.makedirs(os.path.dirname(source), exist_ok=True)
     with open(source, "wb") as handle:
         handle.write(random.Random(seed).randbytes(1 << 16))
@@ -104,11 +107,13 @@ def shuf(items, count, seed):
     return [items[int(index)] for index in out]
 
 
-def draw(count, seed):
+def draw(count, seed, only):
     rows = read_table()
     taken = {(r["file"], int(r["line"])) for r in rows}
     control, datapath = [], []
     for path, test in load_units():
+        if only and path not in only:
+            continue
         for number, kind, old, new, is_control in candidate_lines(path):
             if (path, number) in taken:
                 continue
@@ -125,28 +130,42 @@ def draw(count, seed):
     print(f"drew {len(picked)} mutants into {os.path.relpath(TABLE, ROOT)}")
 
 
-def apply_copy(row, work):
+def tree_files():
+    """Files of the working tree that git tracks or would track, without the build folder."""
+    names = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+                           cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
+    return sorted({name for name in names
+                   if not name.startswith("build/") and os.path.isfile(os.path.join(ROOT, name))})
+
+
+def mutant_line(row, lines):
+    """Line number of the mutant's statement: its table line, or the one line elsewhere in the
+    file with the same text when edits above it have moved it. None when it is gone."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def apply_copy(row, work, files):
     if os.path.exists(work):
         shutil.rmtree(work)
-    files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True, text=True,
-                           check=True).stdout.split()
     for name in files:
-        if name.startswith("build/"):
-            continue
         target = os.path.join(work, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(os.path.join(ROOT, name), target)
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return False
+    number = mutant_line(row, lines)
+    if number is None:
+        return None
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    return True
+    return number
 
 
 def known_mutants():
@@ -161,54 +180,200 @@ def known_mutants():
     return known
 
 
-def run_one(row, timeout, jobs):
+# OBJECT CACHE
+# The Verilator builds of the tests compile through "mutate.py cc", given to Verilator's
+# makefile as OBJCACHE. An object is reused when the compiler, its arguments, its include
+# folders outside the model folder and the text of the source and of every header it includes
+# from the model folder are the same. So the runtime library compiles once for all benches,
+# and a mutant's copy recompiles only the files that its change touches.
+
+LOCAL_INCLUDE = re.compile(r'^\s*#\s*include\s+"([^"]+)"', re.M)
+VALUE_OPTIONS = {"-o", "-include", "-x", "-MF", "-MT", "-MQ"}
+
+
+def file_stamp(path):
+    status = os.stat(path)
+    return "%s %d %d\n" % (path, status.st_size, status.st_mtime_ns)
+
+
+def compile_key(command):
+    digest = hashlib.sha256()
+    digest.update(file_stamp(os.path.realpath(shutil.which(command[0]) or command[0])).encode())
+    sources = []
+    index = 1
+    while index < len(command):
+        arg = command[index]
+        digest.update(arg.encode() + b"\0")
+        if arg in VALUE_OPTIONS and index + 1 < len(command):
+            digest.update(command[index + 1].encode() + b"\0")
+            if arg == "-include":
+                # the precompiled header X.fast stands for the header X
+                sources += [command[index + 1], os.path.splitext(command[index + 1])[0]]
+            index += 2
+            continue
+        if arg.startswith("-I/") and os.path.isdir(arg[2:]):
+            for name in sorted(os.listdir(arg[2:])):
+                digest.update(file_stamp(os.path.join(arg[2:], name)).encode())
+        if not arg.startswith("-"):
+            sources.append(arg)
+        index += 1
+    seen = set()
+    while sources:
+        name = sources.pop()
+        if name in seen or not os.path.isfile(name):
+            continue
+        seen.add(name)
+        with open(name, "rb") as handle:
+            text = handle.read()
+        digest.update(name.encode() + b"\0" + text)
+        sources.extend(LOCAL_INCLUDE.findall(text.decode("utf-8", "replace")))
+    return digest.hexdigest()
+
+
+def compile_outputs(command):
+    """Object file and dependency file that the compile command writes."""
+    if "-o" in command:
+        output = command[command.index("-o") + 1]
+    else:
+        source = [arg for index, arg in enumerate(command[1:], 1)
+                  if not arg.startswith("-") and command[index - 1] not in VALUE_OPTIONS][-1]
+        output = os.path.splitext(os.path.basename(source))[0] + ".o"
+    return output, os.path.splitext(output)[0] + ".d"
+
+
+def place(source, target):
+    """Link a file between the cache and a build folder, or copy it across file systems."""
+    if os.path.exists(target):
+        os.remove(target)
+    try:
+        os.link(source, target)
+    except OSError:
+        shutil.copyfile(source, target)
+
+
+def cached_compile(command):
+    cache = os.environ.get("OBJECT_CACHE")
+    if not cache:
+        return subprocess.run(command).returncode
+    key = compile_key(command)
+    output, depend = compile_outputs(command)
+    stored = os.path.join(cache, key)
+    if os.path.exists(stored + ".o"):
+        os.utime(stored + ".o")
+        place(stored + ".o", output)
+        if os.path.exists(stored + ".d"):
+            os.utime(stored + ".d")
+            place(stored + ".d", depend)
+        return 0
+    # Outputs are links into the cache, so the compiler must write new files, never old ones
+    for path in (output, depend):
+        if os.path.exists(path):
+            os.remove(path)
+    code = subprocess.run(command).returncode
+    if code == 0:
+        os.makedirs(cache, exist_ok=True)
+        for path, suffix in ((depend, ".d"), (output, ".o")):
+            if os.path.exists(path):
+                temporary = "%s.%d%s" % (stored, os.getpid(), suffix)
+                place(path, temporary)
+                os.replace(temporary, stored + suffix)
+    return code
+
+
+# RUNS
+
+def run_one(row, files, timeout, jobs, objects):
     """Apply one mutant to a copy of the tree and run its test there."""
-    work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
+    start = time.monotonic()
+    try:
+        result = run_mutant(row, files, timeout, jobs, objects)
+    except Exception as exc:  # reported as undecided rather than lost
+        result = dict(row, result="error", note=repr(exc))
+    result["seconds"] = round(time.monotonic() - start)
+    return result
+
+
+def run_mutant(row, files, timeout, jobs, objects):
+    work = os.path.join(OUT, f"m{row['id']}")
     result = dict(row)
-    if not apply_copy(row, work):
+    number = apply_copy(row, work, files)
+    if number is None:
         result["result"] = "line gone"
         return result
+    result["note"] = "" if number == int(row["line"]) else f"now at line {number}"
+    env = dict(os.environ, OBJECT_CACHE=objects, FAIL_FAST="1", RUN_JOBS="1")
+    # the test runs in its own process group, so that a time-out stops all of it
+    proc = subprocess.Popen(["make", "-s", row["test"], f"VERILATOR_JOBS={jobs}"], cwd=work,
+                            stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True, env=env,
+                            start_new_session=True)
+    RUNNING.add(proc.pid)
     try:
-        proc = subprocess.run(["make", "-s", row["test"], f"VERILATOR_JOBS={jobs}"], cwd=work,
-                              capture_output=True, text=True, timeout=timeout)
-        log = proc.stdout + proc.stderr
+        stdout, stderr = proc.communicate(timeout=timeout)
+        log = stdout + stderr
         for folder, _, names in os.walk(os.path.join(work, "build")):
             for name in names:
                 if name.endswith(".log"):
                     with open(os.path.join(folder, name), errors="replace") as handle:
                         log += handle.read()
         if ("Exiting due to" in log or "*** [V" in log or "No rule to make target" in log
-                or "No such file or directory" in proc.stderr):
+                or "No such file or directory" in stderr):
             result["result"] = "no build"
         elif proc.returncode != 0:
             result["result"] = "killed"
         else:
             result["result"] = "survived"
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         result["result"] = "time-out"
+    RUNNING.discard(proc.pid)
     shutil.rmtree(work, ignore_errors=True)
     return result
 
 
-def run(ids, timeout, workers):
+# Tests on the top-level bench, whose mutants take longest and start first
+TOP_BENCH_TESTS = {"test-top", "test-penalty", "test-kernels"}
+RUNNING = set()  # process groups of the tests in flight
+
+
+def stop(signum, frame):
+    """Stop the tests in flight with the run."""
+    for group in list(RUNNING):
+        try:
+            os.killpg(group, signal.SIGKILL)
+        except OSError:
+            pass
+    raise SystemExit(128 + signum)
+
+
+def run(ids, timeout, workers, jobs, objects):
+    """Run the mutants in parallel on the object cache of the test builds, which make test
+    fills. With an empty cache every mutant compiles its whole bench."""
     rows = [r for r in read_table() if not ids or r["id"] in ids]
+    rows.sort(key=lambda r: (r["test"] not in TOP_BENCH_TESTS, int(r["id"])))
     known = known_mutants()
-    jobs = max(1, (os.cpu_count() or 2) // workers)
+    files = tree_files()
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        results = list(pool.map(lambda row: run_one(row, timeout, jobs), rows))
+        results = list(pool.map(lambda row: run_one(row, files, timeout, jobs, objects), rows))
+    results.sort(key=lambda r: int(r["id"]))
     kills = sum(1 for r in results if r["result"] == "killed")
     survivors = sum(1 for r in results if r["result"] == "survived")
     other = len(results) - kills - survivors
     for row in results:
-        print(f"mutant {row['id']} {row['file']}:{row['line']} {row['kind']}: {row['result']}")
-    os.makedirs(os.path.dirname(RESULTS), exist_ok=True)
-    with open(RESULTS, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS + ["result"])
+        note = f" ({row['note']})" if row.get("note") else ""
+        print(f"mutant {row['id']} {row['file']}:{row['line']} {row['kind']}: {row['result']}{note}, "
+              f"{row['seconds']} s")
+    os.makedirs(OUT, exist_ok=True)
+    with open(os.path.join(OUT, "results.csv"), "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS + ["result", "note", "seconds"])
         writer.writeheader()
         writer.writerows(results)
-    listed = sum(1 for r in results if r["result"] != "killed" and r["id"] in known)
+    # a waiver covers a survivor; a mutant that did not run is undecided whatever the list says
+    listed = sum(1 for r in results if r["result"] == "survived" and r["id"] in known)
     for row in results:
-        if row["result"] != "killed" and row["id"] in known:
+        if row["result"] == "survived" and row["id"] in known:
             print(f"mutant {row['id']}: KNOWN, {known[row['id']]}")
     print(f"mutants: {kills} killed, {survivors} survived, {other} not decided, {listed} of them known")
     print(f"{kills} passed, {survivors + other - listed} failed")
@@ -216,20 +381,33 @@ def run(ids, timeout, workers):
 
 
 def main():
+    global OUT
+    if len(sys.argv) > 2 and sys.argv[1] == "cc":
+        return cached_compile(sys.argv[2:])
+    cores = os.cpu_count() or 2
     parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default=OUT, help="folder for the tree copies and results")
     sub = parser.add_subparsers(dest="cmd", required=True)
     d = sub.add_parser("draw")
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--seed", type=int, required=True)
+    d.add_argument("--file", action="append", default=[],
+                   help="draw only from these files of units.txt (a new unit's share)")
     r = sub.add_parser("run")
     r.add_argument("ids", nargs="*")
     r.add_argument("--timeout", type=int, default=900)
-    r.add_argument("--workers", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)))
+    r.add_argument("--workers", type=int, default=cores, help="mutants run at a time")
+    r.add_argument("--jobs", type=int, default=2, help="compile jobs of each mutant's build")
+    r.add_argument("--objects", default=os.environ.get("OBJECT_CACHE", ""),
+                   help="object cache shared with the test builds")
+    sub.add_parser("cc", help="compile through the object cache (OBJCACHE of the builds)")
     args = parser.parse_args()
+    OUT = os.path.abspath(args.out)
     if args.cmd == "draw":
-        draw(args.count, args.seed)
+        draw(args.count, args.seed, args.file)
         return 0
-    return 0 if run(args.ids, args.timeout, args.workers) else 1
+    objects = os.path.abspath(args.objects or os.path.join(OUT, "objects"))
+    return 0 if run(args.ids, args.timeout, args.workers, args.jobs, objects) else 1
 
 
 if __name__ == "__main__":
