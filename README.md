@@ -89,4 +89,7 @@ and `test-upset-reg`. The tools each step uses are listed in `tools/README.rst`.
 | 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000) | `make upset` |
 | double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset, 100 of 100 never read (scrubber) | `make upset` |
 | register upsets detected | all | 976 of 1,000, missed (known issues `upset-reg-*`) | `make upset` |
+| RTL line and branch coverage of the CI runs (Verilator points, rtl/ only; how they are counted is in the report) | 90 % once every unit runs at the top | lines 94.2 % (917 of 973), branches 95.0 % (1,395 of 1,469) | `make coverage` |
+| functional cover bins of the top-level runs | none set | 258 of 328 (78.7 %), every unhit bin listed in the report | `make coverage` |
+| `.ci/run` on a clean clone | at most 10 minutes | 12.5 minutes on 8 shared cores | `bash .ci/run` |
 | core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | met by `hii_core` (0.124 ns) and `hii_dsp_top` (0.069 ns); `hii_agu` alone misses by 0.005 ns under its port budgets, see `syn/README.rst` | `make synth` |
