@@ -763,6 +763,109 @@ package hii_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // EXTERNAL DATA WINDOW
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WriteBufferEntries = 4;
+  localparam int unsigned KeptLevels = 9;  // priority levels 0..7 and the error NMI
+
+  // Load issued from R. The packet's pc and the address identify its replay.
+  typedef struct packed {
+    logic   valid;
+    pc_t    pc;
+    daddr_t addr;  // 0xC000..0xFFFF
+    logic   wide;  // even-aligned pair, bits 31:16 from addr + 1
+    logic   user;
+  } xld_req_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic [31:0] data;
+    logic        err;
+  } xld_rsp_t;
+
+  // Store posted at W into the write buffer
+  typedef struct packed {
+    logic        valid;
+    daddr_t      addr;
+    logic        wide;
+    logic [31:0] data;
+    logic        user;
+  } xst_req_t;
+
+  // ---------------------------------------------------------------------------
+  // INTERRUPTS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned IrqLevels = 8;
+  localparam int unsigned NmiLevel = 8;  // kept-response level of the error NMI
+
+  // Offer of the interrupt controller to the core
+  typedef struct packed {
+    logic       valid;
+    logic       nmi;    // the error NMI, above every level and never masked by INTM
+    logic [7:0] slot;   // vector slot, 16 + line
+    logic [2:0] level;
+  } irq_offer_t;
+
+  // Answers of the core, each in the cycle its packet commits
+  typedef struct packed {
+    logic       ack;    // an interrupt entry committed
+    logic       nmi;    // that entry was the error NMI
+    logic [7:0] slot;
+    logic [2:0] level;
+    logic       reti;   // a reti committed
+  } irq_answer_t;
+
+  // ---------------------------------------------------------------------------
+  // MPU
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MpuRegions = 8;
+
+  typedef enum logic [1:0] {
+    MpuRead  = 2'd0,
+    MpuWrite = 2'd1,
+    MpuExec  = 2'd2
+  } mpu_access_e;
+
+  typedef struct packed {
+    logic        enable;
+    logic        data;    // 1 data space (word addresses), 0 program space (byte addresses)
+    logic        sr;
+    logic        sw;
+    logic        sx;
+    logic        ur;
+    logic        uw;
+    logic        ux;
+    logic [23:0] start;
+    logic [23:0] last;    // inclusive
+  } mpu_region_t;
+
+  typedef mpu_region_t [MpuRegions-1:0] mpu_cfg_t;
+
+  // The highest-numbered enabled region of the space that holds the address decides.
+  // Outside every region, supervisor accesses are allowed and user accesses denied.
+  function automatic logic mpu_allows(mpu_cfg_t cfg, logic [23:0] addr, logic data_space,
+                                      logic user, mpu_access_e access);
+    logic [23:0] key;
+    logic allowed;
+    key = data_space ? {8'h00, addr[15:0]} : addr;
+    allowed = !user;
+    for (int r = 0; r < MpuRegions; r++) begin
+      logic [23:0] start;
+      logic [23:0] last;
+      start = data_space ? {8'h00, cfg[r].start[15:0]} : cfg[r].start;
+      last  = data_space ? {8'h00, cfg[r].last[15:0]} : cfg[r].last;
+      if (cfg[r].enable && cfg[r].data == data_space && key >= start && key <= last) begin
+        unique case (access)
+          MpuRead:  allowed = user ? cfg[r].ur : cfg[r].sr;
+          MpuWrite: allowed = user ? cfg[r].uw : cfg[r].sw;
+          default:  allowed = user ? cfg[r].ux : cfg[r].sx;
+        endcase
+      end
+    end
+    return allowed;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // RETIREMENT TRACE
   // ---------------------------------------------------------------------------
   localparam int unsigned TraceRegWrites = 12;
