@@ -57,6 +57,7 @@ module hii_sys_slave
     input  mmr_rsp_t        mmr_rsp_i
 );
 
+  import hii_axi_pkg::*;
   import hii_sys_slave_pkg::*;
 
   localparam int unsigned TagDepth = 4;  // accesses of one TCM port between request and response

@@ -3,25 +3,26 @@
 
 module hii_sys_slave_addr
   import hii_pkg::*;
+  import hii_axi_pkg::*;
   import hii_sys_slave_pkg::*;
 #(
     parameter int unsigned ITCM_WORDS = 8192,  // 32-bit words
     parameter int unsigned DTCM_WORDS = 32768  // 16-bit words
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // AXI address channel
-    input  hii_sys_slave_pkg::axi_id_t        ax_id_i,
-    input  logic                       [31:0] ax_addr_i,
-    input  logic                       [ 7:0] ax_len_i,
-    input  logic                       [ 2:0] ax_size_i,
-    input  logic                       [ 1:0] ax_burst_i,
-    input  logic                              ax_valid_i,
-    output logic                              ax_ready_o,
+    input  hii_axi_pkg::axi_id_t            ax_id_i,
+    input  logic                     [31:0] ax_addr_i,
+    input  logic                     [ 7:0] ax_len_i,
+    input  logic                     [ 2:0] ax_size_i,
+    input  logic                     [ 1:0] ax_burst_i,
+    input  logic                            ax_valid_i,
+    output logic                            ax_ready_o,
     // beats in order
-    output logic                              beat_valid_o,
-    output hii_sys_slave_pkg::beat_t          beat_o,
-    input  logic                              beat_take_i
+    output logic                            beat_valid_o,
+    output hii_sys_slave_pkg::beat_t        beat_o,
+    input  logic                            beat_take_i
 );
 
   localparam int unsigned ItcmBits = $clog2(ITCM_WORDS * 4);

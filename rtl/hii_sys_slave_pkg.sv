@@ -1,26 +1,13 @@
 // Types shared by the address, read and write channels of the system slave.
 package hii_sys_slave_pkg;
 
-  localparam int unsigned IdWidth = 4;
+  import hii_axi_pkg::axi_id_t;
+
   localparam int unsigned ReadSlots = 4;  // read beats between issue and the R register
   localparam int unsigned WriteBursts = 2;  // write bursts between issue and the B register
   localparam int unsigned TagWidth = $clog2(ReadSlots);
 
-  typedef logic [IdWidth-1:0] axi_id_t;
   typedef logic [TagWidth-1:0] tag_t;
-
-  // AXI burst and response codes
-  typedef enum logic [1:0] {
-    BurstFixed = 2'b00,
-    BurstIncr  = 2'b01,
-    BurstWrap  = 2'b10
-  } axi_burst_e;
-
-  typedef enum logic [1:0] {
-    RespOkay   = 2'b00,
-    RespSlvErr = 2'b10,
-    RespDecErr = 2'b11
-  } axi_resp_e;
 
   // Where a beat goes, or the error it answers without an access
   typedef enum logic [2:0] {

@@ -3,6 +3,7 @@
 
 module hii_sys_slave_rd
   import hii_pkg::*;
+  import hii_axi_pkg::*;
   import hii_sys_slave_pkg::*;
 (
     input  logic                                                           clk_i,
@@ -17,7 +18,7 @@ module hii_sys_slave_rd
     input  hii_pkg::word_t                                                 mmr_rdata_i,
     input  hii_sys_slave_pkg::chan_rsp_t [hii_sys_slave_pkg::TcmPorts-1:0] tcm_rsp_i,
     // AXI read data
-    output hii_sys_slave_pkg::axi_id_t                                     r_id_o,
+    output hii_axi_pkg::axi_id_t                                           r_id_o,
     output logic                         [                           31:0] r_data_o,
     output logic                         [                            1:0] r_resp_o,
     output logic                                                           r_last_o,
@@ -58,11 +59,11 @@ module hii_sys_slave_rd
       BeatMmr:  beat_port = PortMmr;
       BeatSlvErr: begin
         beat_access = 1'b0;
-        beat_resp   = RespSlvErr;
+        beat_resp   = RespSlverr;
       end
       default: begin
         beat_access = 1'b0;
-        beat_resp   = RespDecErr;
+        beat_resp   = RespDecerr;
       end
     endcase
   end
@@ -179,7 +180,7 @@ module hii_sys_slave_rd
     for (int unsigned port = 0; port < TcmPorts; port++) begin
       if (tcm_rsp_i[port].valid) begin
         data_q[tcm_rsp_i[port].tag] <= tcm_rsp_i[port].rdata;
-        resp_q[tcm_rsp_i[port].tag] <= tcm_rsp_i[port].error ? RespSlvErr : RespOkay;
+        resp_q[tcm_rsp_i[port].tag] <= tcm_rsp_i[port].error ? RespSlverr : RespOkay;
       end
     end
     if (req_mmr_take) begin
@@ -232,7 +233,7 @@ module hii_sys_slave_rd
 `ifndef SYNTHESIS
   logic [Slots-1:0] fill_hits;  // slots filled by a response in this cycle
   logic [TcmPorts-1:0] fills;
-  logic [IdWidth+34:0] r_payload;  // id, data, response and last
+  logic [AxiIdWidth+34:0] r_payload;  // id, data, response and last
 
   assign r_payload = {r_id_o, r_data_o, r_resp_o, r_last_o};
 
@@ -266,7 +267,7 @@ module hii_sys_slave_rd
   `HII_COVER(RBackpressure_C, r_valid_o && !r_ready_i && filled_q[head_q], clk_i, rst_ni)
   `HII_COVER(SlotsFull_C, &used_q, clk_i, rst_ni)
   `HII_COVER(RegisterWait_C, req_o.valid && req_o.port == PortMmr && !req_ready_i, clk_i, rst_ni)
-  `HII_COVER(ReadSlvErr_C, r_valid_o && r_ready_i && r_resp_o == RespSlvErr, clk_i, rst_ni)
-  `HII_COVER(ReadDecErr_C, r_valid_o && r_ready_i && r_resp_o == RespDecErr, clk_i, rst_ni)
+  `HII_COVER(ReadSlvErr_C, r_valid_o && r_ready_i && r_resp_o == RespSlverr, clk_i, rst_ni)
+  `HII_COVER(ReadDecErr_C, r_valid_o && r_ready_i && r_resp_o == RespDecerr, clk_i, rst_ni)
 
 endmodule

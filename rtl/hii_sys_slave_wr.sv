@@ -3,6 +3,7 @@
 
 module hii_sys_slave_wr
   import hii_pkg::*;
+  import hii_axi_pkg::*;
   import hii_sys_slave_pkg::*;
 (
     input  logic                                                           clk_i,
@@ -21,7 +22,7 @@ module hii_sys_slave_wr
     input  logic                                                           req_ready_i,
     input  hii_sys_slave_pkg::chan_rsp_t [hii_sys_slave_pkg::TcmPorts-1:0] tcm_rsp_i,
     // AXI write response
-    output hii_sys_slave_pkg::axi_id_t                                     b_id_o,
+    output hii_axi_pkg::axi_id_t                                           b_id_o,
     output logic                         [                            1:0] b_resp_o,
     output logic                                                           b_valid_o,
     input  logic                                                           b_ready_i
@@ -117,13 +118,13 @@ module hii_sys_slave_wr
       BeatDtcm, BeatMmr: begin
         beat_port = beat_i.kind == BeatDtcm ? PortDtcm : PortMmr;
         if (beat_split != 2'b00) begin
-          beat_resp = RespSlvErr;
+          beat_resp = RespSlverr;
         end else begin
           beat_access = beat_halves != 2'b00;
         end
       end
-      BeatSlvErr: beat_resp = RespSlvErr;
-      default:    beat_resp = RespDecErr;
+      BeatSlvErr: beat_resp = RespSlverr;
+      default:    beat_resp = RespDecerr;
     endcase
   end
 
@@ -234,7 +235,7 @@ module hii_sys_slave_wr
             trk_count_d[burst_t'(tcm_rsp_i[port].tag)] - 1'b1;
         if (tcm_rsp_i[port].error) begin
           trk_resp_d[burst_t'(tcm_rsp_i[port].tag)] =
-              worse(trk_resp_d[burst_t'(tcm_rsp_i[port].tag)], RespSlvErr);
+              worse(trk_resp_d[burst_t'(tcm_rsp_i[port].tag)], RespSlverr);
         end
       end
     end
@@ -323,8 +324,8 @@ module hii_sys_slave_wr
   `HII_COVER(BBackpressure_C, b_valid_o && !b_ready_i && trk_done, clk_i, rst_ni)
   `HII_COVER(TwoBursts_C, &trk_busy_q, clk_i, rst_ni)
   `HII_COVER(SplitHalf_C, beat_take_o && beat_split != 2'b00, clk_i, rst_ni)
-  `HII_COVER(WriteSlvErr_C, b_valid_o && b_ready_i && b_resp_o == RespSlvErr, clk_i, rst_ni)
-  `HII_COVER(WriteDecErr_C, b_valid_o && b_ready_i && b_resp_o == RespDecErr, clk_i, rst_ni)
+  `HII_COVER(WriteSlvErr_C, b_valid_o && b_ready_i && b_resp_o == RespSlverr, clk_i, rst_ni)
+  `HII_COVER(WriteDecErr_C, b_valid_o && b_ready_i && b_resp_o == RespDecerr, clk_i, rst_ni)
   `HII_COVER(MergeError_C, tcm_rsp_i[PortItcm].valid && tcm_rsp_i[PortItcm].error, clk_i, rst_ni)
 
 endmodule
