@@ -11,13 +11,13 @@ TESTS += adc
 $(BUILD)/tb/obj/Vtb_top: $(wildcard dv/dma/*.sv)
 
 # A testbench that did not build is passed as missing, so that no stale binary runs
-test-adc:
+test-adc: tb-build
 	@mkdir -p $(ADC_DIR)
 	@rm -f $(ADC_DIR)/status
-	@echo "test-adc: building and running, log in $(ADC_DIR)/test.log"
+	@echo "test-adc: running, log in $(ADC_DIR)/test.log"
 	@code=0; \
 	{ bench=$(TB_BENCH); \
-	  $(MAKE) --no-print-directory tb || bench=not-built; \
+	  test -x $$bench || bench=not-built; \
 	  python3 dv/dma/adc_stream.py --tb $$bench --out $(ADC_DIR) --seeds $(ADC_SEEDS) \
 	    --blocks $(ADC_BLOCKS) $(TEST_RUN_ARGS); \
 	} >$(ADC_DIR)/test.log 2>&1 || code=$$?; \

@@ -14,9 +14,9 @@ TESTS += upset upset-double upset-reg
 
 .PHONY: upset test-upset test-upset-double test-upset-reg
 
-upset:
+upset: tb-build
 	@mkdir -p $(UPSET_DIR)
-	bench=$(TB_BENCH); $(MAKE) --no-print-directory tb || bench=not-built; \
+	bench=$(TB_BENCH); test -x $$bench || bench=not-built; \
 	$(UPSET_CAMPAIGN) --tb $$bench --out $(UPSET_DIR) --directed --single $(UPSET_SINGLE) \
 	  --double $(UPSET_DOUBLE) --unread $(UPSET_UNREAD) --register $(UPSET_REGISTER) \
 	  $(TEST_RUN_ARGS) 2>&1 | tee $(UPSET_DIR)/campaign.log
@@ -24,13 +24,13 @@ upset:
 # $(call upset_test,NAME,CAMPAIGN_OPTIONS) runs one subset as test-NAME in $(BUILD)/NAME/
 define upset_test
 .PHONY: test-$(1)
-test-$(1):
+test-$(1): tb-build
 	@mkdir -p $(BUILD)/$(1)
 	@rm -f $(BUILD)/$(1)/status
-	@echo "test-$(1): building and running, log in $(BUILD)/$(1)/test.log"
+	@echo "test-$(1): running, log in $(BUILD)/$(1)/test.log"
 	@code=0; \
 	{ bench=$(TB_BENCH); \
-	  $(MAKE) --no-print-directory tb || bench=not-built; \
+	  test -x $$$$bench || bench=not-built; \
 	  $(UPSET_CAMPAIGN) --tb $$$$bench --out $(BUILD)/$(1)/run $(2) $(TEST_RUN_ARGS); \
 	} >$(BUILD)/$(1)/test.log 2>&1 || code=$$$$?; \
 	grep -E '^(mac2-coefficient|MISS|single-bit|double-bit|register|error unit|campaign not run)' $(BUILD)/$(1)/test.log || true; \
