@@ -1,0 +1,224 @@
+// Crossing of debug commands from TCK to clk_i and of their results back.
+`include "hii_assert.svh"
+
+module hii_dbg_cdc
+  import hii_dbg_pkg::*;
+(
+    // TCK side
+    input  logic                    tck_i,
+    input  logic                    tck_rst_ni,
+    input  logic                    update_i,
+    input  dbg_cmd_t                cmd_i,
+    output logic     [CmdWidth-1:0] capture_o,
+    // clk_i side
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    output logic                    cmd_valid_o,
+    output dbg_cmd_t                cmd_o,
+    input  logic                    cmd_done_i,
+    input  dbg_rsp_t                rsp_i
+);
+
+  // Crossing signals. Each is a flop in its own domain and enters the other through
+  // hii_sync, except cmd_q and rsp_q, which are held stable while their handshake is up.
+  logic     req_q;  // TCK: command waiting in cmd_q
+  dbg_cmd_t cmd_q;  // TCK: held while req_q
+  logic     ack_q;  // clk_i: result waiting in rsp_q
+  dbg_rsp_t rsp_q;  // clk_i: held while ack_q
+  logic     reset_flag_q;  // clk_i: set by rst_ni until the TCK side has seen it
+  logic     reset_ack_q;  // TCK: reset_flag_q seen, no request up
+
+  // ---------------------------------------------------------------------------
+  // TCK SIDE
+  // ---------------------------------------------------------------------------
+  logic     ack_tck;
+  logic     reset_flag_tck;
+  logic     tck_idle;
+  logic     start;
+  logic     req_d;
+  dbg_status_e status_d, status_q;
+  logic [CmdDataWidth-1:0] data_d, data_q;
+
+  hii_sync u_ack_sync (
+      .clk_i (tck_i),
+      .rst_ni(tck_rst_ni),
+      .d_i   (ack_q),
+      .q_o   (ack_tck)
+  );
+
+  hii_sync u_reset_flag_sync (
+      .clk_i (tck_i),
+      .rst_ni(tck_rst_ni),
+      .d_i   (reset_flag_q),
+      .q_o   (reset_flag_tck)
+  );
+
+  // A command arriving while another is in flight is dropped, and a nop changes nothing
+  assign tck_idle = !req_q && !ack_tck;
+  assign start    = update_i && cmd_i.op != OpNop && tck_idle;
+
+  always_comb begin
+    req_d    = req_q;
+    status_d = status_q;
+    data_d   = data_q;
+    if (req_q && ack_tck) begin
+      req_d    = 1'b0;
+      status_d = rsp_q.status;
+      data_d   = rsp_q.data;
+    end else if (req_q && reset_flag_tck) begin
+      req_d    = 1'b0;
+      status_d = StatusReset;
+      data_d   = '0;
+    end else if (start && reset_flag_tck) begin
+      status_d = StatusReset;
+      data_d   = '0;
+    end else if (start) begin
+      req_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge tck_i or negedge tck_rst_ni) begin
+    if (!tck_rst_ni) begin
+      req_q       <= 1'b0;
+      reset_ack_q <= 1'b0;
+      status_q    <= StatusDone;
+      data_q      <= '0;
+    end else begin
+      req_q       <= req_d;
+      reset_ack_q <= reset_flag_tck && !req_q;
+      status_q    <= status_d;
+      data_q      <= data_d;
+    end
+  end
+
+  // Held data, reset neither by trst_ni nor rst_ni: the clk_i side may still read it
+  always_ff @(posedge tck_i) begin
+    if (start) begin
+      cmd_q <= cmd_i;
+    end
+  end
+
+  always_comb begin
+    capture_o = {status_q, (CmdAddrWidth)'(0), data_q};
+    if (!tck_idle) begin
+      capture_o = {StatusBusy, (CmdAddrWidth)'(0), data_q};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CLK_I SIDE
+  // ---------------------------------------------------------------------------
+  // A request that trst_ni drops while its command runs is abandoned: the access
+  // finishes and its result is discarded. After trst_ni the TAP needs dozens of TCK
+  // cycles before it can raise a new request, far longer than the dropped one takes to
+  // leave the synchronizer, so cmd_q never changes while a stale request is seen.
+  typedef enum logic [1:0] {
+    ClkIdle,
+    ClkBusy,
+    ClkAck
+  } clk_state_e;
+
+  logic req_clk;
+  logic reset_ack_clk;
+  clk_state_e clk_state_d, clk_state_q;
+  logic ack_d;
+  logic reset_flag_d;
+  logic abandon_d, abandon_q;
+  logic capture_cmd;
+
+  hii_sync u_req_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (req_q),
+      .q_o   (req_clk)
+  );
+
+  hii_sync u_reset_ack_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (reset_ack_q),
+      .q_o   (reset_ack_clk)
+  );
+
+  always_comb begin
+    clk_state_d  = clk_state_q;
+    ack_d        = ack_q;
+    reset_flag_d = reset_flag_q;
+    abandon_d    = abandon_q;
+    capture_cmd  = 1'b0;
+    unique case (clk_state_q)
+      ClkIdle: begin
+        abandon_d = 1'b0;
+        if (reset_flag_q) begin
+          // The request raised before the reset is answered by the TCK side
+          if (reset_ack_clk && !req_clk) begin
+            reset_flag_d = 1'b0;
+          end
+        end else if (req_clk) begin
+          capture_cmd = 1'b1;
+          clk_state_d = ClkBusy;
+        end
+      end
+      ClkBusy: begin
+        abandon_d = abandon_q || !req_clk;
+        if (cmd_done_i) begin
+          if (abandon_q || !req_clk) begin
+            clk_state_d = ClkIdle;
+          end else begin
+            ack_d       = 1'b1;
+            clk_state_d = ClkAck;
+          end
+        end
+      end
+      ClkAck: begin
+        if (!req_clk) begin
+          ack_d       = 1'b0;
+          clk_state_d = ClkIdle;
+        end
+      end
+      default: clk_state_d = ClkIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_state_q  <= ClkIdle;
+      ack_q        <= 1'b0;
+      reset_flag_q <= 1'b1;
+      abandon_q    <= 1'b0;
+    end else begin
+      clk_state_q  <= clk_state_d;
+      ack_q        <= ack_d;
+      reset_flag_q <= reset_flag_d;
+      abandon_q    <= abandon_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (capture_cmd) begin
+      cmd_o <= cmd_q;
+    end
+    if (clk_state_q == ClkBusy && cmd_done_i) begin
+      rsp_q <= rsp_i;
+    end
+  end
+
+  assign cmd_valid_o = clk_state_q == ClkBusy;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HII_ASSERT(CmdHeldWhileReq_A, req_q && $past(req_q) |-> $stable(cmd_q), tck_i, tck_rst_ni)
+  `HII_ASSERT(ReqWaitsForAckLow_A, $rose(req_q) |-> !$past(ack_tck), tck_i, tck_rst_ni)
+  `HII_ASSERT(NoReqDuringResetAck_A, reset_ack_q |-> !req_q, tck_i, tck_rst_ni)
+  `HII_ASSERT(RspHeldWhileAck_A, ack_q && $past(ack_q) |-> $stable(rsp_q), clk_i, rst_ni)
+  `HII_ASSERT(AckOnlyForReq_A, $rose(ack_q) |-> $past(req_clk), clk_i, rst_ni)
+  `HII_ASSERT(DoneOnlyWhenValid_A, cmd_done_i |-> cmd_valid_o, clk_i, rst_ni)
+  `HII_ASSERT(CmdHeldWhileValid_A, cmd_valid_o && $past(cmd_valid_o) |-> $stable(cmd_o), clk_i,
+              rst_ni)
+  `HII_ASSERT(IdleWhileFlagged_A, reset_flag_q |-> clk_state_q == ClkIdle, clk_i, rst_ni)
+  `HII_ASSERT_KNOWN(ReqKnown_A, {cmd_valid_o, ack_q, reset_flag_q}, clk_i, rst_ni)
+  `HII_COVER(Abandoned_C, clk_state_q == ClkBusy && cmd_done_i && abandon_q, clk_i, rst_ni)
+  `HII_COVER(ResetAnswered_C, req_q && !ack_tck && reset_flag_tck, tck_i, tck_rst_ni)
+
+endmodule
