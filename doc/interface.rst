@@ -399,31 +399,75 @@ its ready signals low while the clk_i domain is in reset.
 JTAG
 ----
 
-The TAP follows IEEE 1149.1 with a 5-bit instruction register.
+The TAP follows IEEE 1149.1 with a 5-bit instruction register, which Test-Logic-Reset and
+trst_ni set to IDCODE. Capture-IR loads 0b00001. TDO changes on the falling edge of TCK, and
+``tdo_oe_o`` is high only in Shift-IR and Shift-DR. Every code not listed selects BYPASS.
 
 ============ ======== =====================================================================
 Instruction  Code     Data register
 ============ ======== =====================================================================
 IDCODE       0x01     32-bit identification (reset instruction)
 DEBUG        0x08     41-bit debug command register
-BYPASS       0x1F     1 bit
+BYPASS       0x1F     1 bit, captures 0
 ============ ======== =====================================================================
+
+The IDCODE is 0x10D5_F001: version 1, part number 0x0D5F and a manufacturer field of zero
+(JEDEC bank 0, ID 0). No manufacturer owns that code, so the field identifies no company.
 
 The debug command register is {op[2:0], addr[21:0], data[15:0]} with op 0 nop, 1 halt,
 2 resume, 3 step, 4 read register (addr = index), 5 write register, 6 read memory, 7 write
-memory. For memory, addr bit 21 selects the program space (byte address in bits 20:0, 16-bit
-access) over the data space (word address in bits 15:0). Capture-DR loads {status[2:0], 22'b0,
-data[15:0]} of the previous command with status 0 done, 1 busy, 2 error, 3 core in reset, 4
-not halted. Update-DR starts the command, which crosses to clk_i through a four-phase
-handshake. Register access needs the core halted. Memory access works at any time. Breakpoints
-and watchpoints are set by register commands at indices 0x3A to 0x3F (BP0 to BP3 program
-addresses, WP0 and WP1 data addresses with a mask in the following word). Only the debug port
-reaches indices 0x39 to 0x3F, and an instruction that names them is illegal.
+memory. Capture-DR loads {status[2:0], 22'b0, data[15:0]} of the previous command with status
+0 done, 1 busy, 2 error, 3 core in reset, 4 not halted. The data field holds the value read by
+a read that answered 0 and is zero after every other command. Update-DR starts the command,
+which crosses to clk_i through a four-phase handshake, and the status reads busy until its
+result has crossed back. A nop starts nothing, so the host polls with nops, and a command
+shifted in while the previous one is busy is ignored.
+
+Memory access works at any time. For memory, addr bit 21 selects the program space (byte
+address in bits 20:0, 16-bit access) over the data space (word address in bits 15:0, bits 20:16
+zero). Debug reaches the memories ahead of DMA and the register window as the AXI slave does.
+
+=============================== ==============================================================
+Memory command address          Access
+=============================== ==============================================================
+data 0x0000 to DTCM - 1         DTCM word
+data 0x8100 to 0x83FF           unit register, supervisor access
+program, even, below ITCM       the 16-bit half of the ITCM word at that byte address
+                                (bytes in little-endian order)
+anything else                   error, no access
+=============================== ==============================================================
+
+The external program space, the external data window and the core registers (0x8000 to 0x80FF)
+are not reached by memory commands, and the core registers are read and written by register
+commands. A DTCM read answers error when either word of its even and odd pair is
+uncorrectable, as a narrow slave read does, and the error is counted as kind 6. An ITCM write
+is a read, merge, encode and write in the ITCM, and over an uncorrectable word it writes
+nothing and answers error.
+
+Register access needs the core halted, and a register command while the core runs answers 4
+and does nothing. Bits 5:0 of addr are the index and bits 7:6 the part: 0 bits 15:0, 1 bits
+31:16, 2 bits 39:32. Part 3 answers error. A register the core refuses answers error. Only the
+debug port reaches indices 0x39 to 0x3F, and an instruction that names them is illegal.
+
+========= ======== ====================================================================
+Index     Name     Fields
+========= ======== ====================================================================
+0x39      DBG_CTRL bit 0 halt-on-reset, bits 4:1 BP0 to BP3 enable, bits 6:5 WP0 and WP1
+                   enable
+0x3A + n  BPn      bits 23:0 program byte address
+0x3E + n  WPn      bits 15:0 data word address, bits 31:16 mask (a set bit leaves that
+                   address bit out of the compare)
+========= ======== ====================================================================
+
+Bits that these registers do not hold read as zero and ignore writes. The registers are reset
+by trst_ni only and keep their values through rst_ni, so halt-on-reset acts at the next reset.
 
 Run control: halt stops the core before the next packet leaves D, with the pipeline drained.
 Step runs exactly one packet. A breakpoint halts before the packet at its address executes. A
 watchpoint halts at the packet that accesses a matching word, before it commits. Halt-on-reset
-(a sticky bit set by a register command at index 0x39) halts before the first packet.
+(a sticky bit set by a register command at index 0x39) halts before the first packet. Halt,
+resume and step answer 0 when the core takes the request and error when it refuses it. The
+debug counters (0x8280) and the watchdog stop while ``halted_o`` is high.
 
 Resets
 ------
@@ -436,9 +480,19 @@ rst_ni             whole clk_i domain: core state, queues, buffers, controllers,
                    tag in a sweep after reset before its first fetch. While rst_ni is
                    low or its synchronized release is pending, the AXI slave holds its
                    ready signals low, the master drives no valid, and a debug command
-                   completes with status "core in reset".
-trst_ni            the TAP and the TCK side of the crossing only. A reset in the middle
-                   of a handshake leaves the core side idle with no half-done access.
+                   completes with status "core in reset". The debug registers at
+                   indices 0x39 to 0x3F are kept.
+rst_ni during a    the command completes with status "core in reset" unless the clk_i
+debug command      side had already sent its result back. A write that a memory had
+                   accepted is kept, and nothing else is done. Commands answer
+                   "core in reset" at once from the assertion of rst_ni until the clk_i
+                   side has reported its reset to the TCK side, about four TCK cycles
+                   after the release with both clocks running.
+trst_ni            the TAP, the TCK side of the crossing and the debug registers at
+                   indices 0x39 to 0x3F, so it must be asserted at power-up.
+trst_ni during a   the TCK side is idle at once. A command whose request has reached
+debug command      the clk_i side runs to its end and its result is dropped, and one
+                   whose request has not is never run, so no access is half done.
 ================== =====================================================================
 
 Both resets are asserted asynchronously and released through a synchronizer. The first fetch
@@ -464,13 +518,19 @@ DMA or debug against the core on a bank         the core wins. A request that ha
                                                 cycle
 DMA against fetch on the ITCM                   fetch wins, with the same starvation bound
 alternate-path fill against sequential fetch    the fill goes first
-debug against DMA                               debug first
+debug against DMA                               debug first. A DMA request that loses holds and is
+                                                taken after the debug access. Debug makes one
+                                                access per command
 slave read and write bursts on one word         the order is free. The read returns the old or
                                                 the new word, never a mix
 slave read and write channels on one memory or  they alternate, and a waiting request keeps the
 the register bus                                port until it is taken
-core and slave on the register bus, same cycle  the core goes first and the slave's access
-                                                waits a cycle
+core, debug and slave on the register bus,      the core goes first, then debug, then the slave.
+same cycle                                      An access that waits holds its request
+debug command and release of rst_ni             the order is free. A command whose Update-DR
+                                                meets the report of the reset completes either
+                                                with "core in reset" and no access or with its
+                                                normal result
 core load after an older store to one word      the load waits until the store is written
 external load after an older posted store       the load waits for the store's write response
 DMA write into ITCM words already queued        the queued bytes stay old until a redirect outside

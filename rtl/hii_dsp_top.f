@@ -1,5 +1,6 @@
 +incdir+.
 hii_pkg.sv
+hii_dbg_pkg.sv
 hii_axi_pkg.sv
 -F prim.f
 hii_arith_pkg.sv
@@ -38,4 +39,8 @@ hii_sys_slave.sv
 hii_err_unit.sv
 hii_icache.sv
 hii_axi_master.sv
+hii_jtag_tap.sv
+hii_dbg_cdc.sv
+hii_dbg_arb.sv
+hii_dbg.sv
 hii_dsp_top.sv

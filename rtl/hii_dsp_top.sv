@@ -144,6 +144,7 @@ module hii_dsp_top
   mmr_rsp_t    mmr_rsp;
   logic        irq_ack;
   logic        nmi_req;
+  logic        core_halted;
   logic        nmi_ack;
   err_event_t  core_err;
 
@@ -204,6 +205,12 @@ module hii_dsp_top
   tcm_req_t   dmem_ext_req;
   logic       dmem_ext_ready;
   tcm_rsp_t   dmem_ext_rsp;
+  tcm_req_t   itcm_dma_req;
+  logic       itcm_dma_ready;
+  tcm_rsp_t   itcm_dma_rsp;
+  tcm_req_t   dmem_dma_req;
+  logic       dmem_dma_ready;
+  tcm_rsp_t   dmem_dma_rsp;
   err_event_t dmem_err;
   mmr_req_t   dmem_mmr_req;
   mmr_rsp_t   dmem_mmr_rsp;
@@ -338,29 +345,48 @@ module hii_dsp_top
   // ---------------------------------------------------------------------------
   // REGISTER BUS
   // ---------------------------------------------------------------------------
-  // The core's register accesses cannot wait, so the slave takes the bus only in
-  // cycles the core leaves free.
+  // The core's register accesses cannot wait, so debug and then the slave take the bus
+  // only in cycles the core leaves free.
   mmr_req_t slave_mmr_req;
   logic     slave_mmr_gnt;
+  mmr_req_t dbg_mmr_req;
+  logic     dbg_mmr_gnt;
   mmr_req_t unit_mmr_req;
   logic     unit_mmr_err;
   logic     unit_mmr_cache;
+  logic     unit_mmr_dbg;
   mmr_req_t err_mmr_req;
   mmr_rsp_t err_mmr_rsp;
+  mmr_req_t cnt_mmr_req;
+  mmr_rsp_t cnt_mmr_rsp;
 
-  assign slave_mmr_gnt = slave_mmr_req.valid && !core_mmr_req.valid;
-  assign unit_mmr_req = core_mmr_req.valid ? core_mmr_req : slave_mmr_req;
+  assign dbg_mmr_gnt   = dbg_mmr_req.valid && !core_mmr_req.valid;
+  assign slave_mmr_gnt = slave_mmr_req.valid && !core_mmr_req.valid && !dbg_mmr_req.valid;
+
+  always_comb begin
+    if (core_mmr_req.valid) begin
+      unit_mmr_req = core_mmr_req;
+    end else if (dbg_mmr_req.valid) begin
+      unit_mmr_req = dbg_mmr_req;
+    end else begin
+      unit_mmr_req = slave_mmr_req;
+    end
+  end
+
   assign unit_mmr_err  = unit_mmr_req.addr >= MmrErrBase &&
       unit_mmr_req.addr < MmrErrBase + daddr_t'(MmrBlockWords);
   assign unit_mmr_cache = unit_mmr_req.addr[15:4] == MmrCacheBase[15:4];
+  assign unit_mmr_dbg = unit_mmr_req.addr >= MmrDbgBase && unit_mmr_req.addr < MmrXmemBase;
 
   always_comb begin
     err_mmr_req         = unit_mmr_req;
     err_mmr_req.valid   = unit_mmr_req.valid && unit_mmr_err;
     cache_mmr_req       = unit_mmr_req;
     cache_mmr_req.valid = unit_mmr_req.valid && unit_mmr_cache;
+    cnt_mmr_req         = unit_mmr_req;
+    cnt_mmr_req.valid   = unit_mmr_req.valid && unit_mmr_dbg;
     dmem_mmr_req        = unit_mmr_req;
-    dmem_mmr_req.valid  = unit_mmr_req.valid && !unit_mmr_err && !unit_mmr_cache;
+    dmem_mmr_req.valid  = unit_mmr_req.valid && !unit_mmr_err && !unit_mmr_cache && !unit_mmr_dbg;
   end
 
   always_comb begin
@@ -368,6 +394,8 @@ module hii_dsp_top
       mmr_rsp = err_mmr_rsp;
     end else if (unit_mmr_cache) begin
       mmr_rsp = cache_mmr_rsp;
+    end else if (unit_mmr_dbg) begin
+      mmr_rsp = cnt_mmr_rsp;
     end else begin
       mmr_rsp = dmem_mmr_rsp;
     end
@@ -415,12 +443,12 @@ module hii_dsp_top
       .s_axi_rlast_o  (s_axi_rlast_o),
       .s_axi_rvalid_o (s_axi_rvalid_o),
       .s_axi_rready_i (s_axi_rready_i),
-      .itcm_req_o     (itcm_ext_req),
-      .itcm_ready_i   (itcm_ext_ready),
-      .itcm_rsp_i     (itcm_ext_rsp),
-      .dtcm_req_o     (dmem_ext_req),
-      .dtcm_ready_i   (dmem_ext_ready),
-      .dtcm_rsp_i     (dmem_ext_rsp),
+      .itcm_req_o     (itcm_dma_req),
+      .itcm_ready_i   (itcm_dma_ready),
+      .itcm_rsp_i     (itcm_dma_rsp),
+      .dtcm_req_o     (dmem_dma_req),
+      .dtcm_ready_i   (dmem_dma_ready),
+      .dtcm_rsp_i     (dmem_dma_rsp),
       .mmr_req_o      (slave_mmr_req),
       .mmr_gnt_i      (slave_mmr_gnt),
       .mmr_rsp_i      (mmr_rsp)
@@ -448,7 +476,7 @@ module hii_dsp_top
       .event_i    (err_events),
       .mmr_req_i  (err_mmr_req),
       .mmr_rsp_o  (err_mmr_rsp),
-      .halt_i     (1'b0),
+      .halt_i     (core_halted),
       .nmi_req_o  (nmi_req),
       .nmi_ack_i  (nmi_ack),
       .err_nmi_o  (err_nmi_o),
@@ -456,23 +484,147 @@ module hii_dsp_top
   );
 
   // ---------------------------------------------------------------------------
-  // PORTS OF UNITS NOT BUILT YET
+  // DEBUG
   // ---------------------------------------------------------------------------
-  // JTAG: driven by hii_jtag_tap
-  assign tdo_o    = 1'b0;
-  assign tdo_oe_o = 1'b0;
+  logic                                                     tck_rst_n;
+  logic                                                     dbg_rst_n;
+  logic                                                     dbg_update;
+  hii_dbg_pkg::dbg_cmd_t                                    dbg_tck_cmd;
+  logic                      [   hii_dbg_pkg::CmdWidth-1:0] dbg_capture;
+  logic                                                     dbg_cmd_valid;
+  hii_dbg_pkg::dbg_cmd_t                                    dbg_cmd;
+  logic                                                     dbg_cmd_done;
+  hii_dbg_pkg::dbg_rsp_t                                    dbg_rsp;
+  tcm_req_t                                                 dbg_itcm_req;
+  logic                                                     dbg_itcm_ready;
+  tcm_rsp_t                                                 dbg_itcm_rsp;
+  tcm_req_t                                                 dbg_dmem_req;
+  logic                                                     dbg_dmem_ready;
+  tcm_rsp_t                                                 dbg_dmem_rsp;
+  logic                                                     core_d_hold;
+  hii_dbg_pkg::dbg_run_req_t                                dbg_run_req;
+  hii_dbg_pkg::dbg_run_rsp_t                                dbg_run_rsp;
+  hii_dbg_pkg::dbg_reg_req_t                                dbg_reg_req;
+  hii_dbg_pkg::dbg_reg_rsp_t                                dbg_reg_rsp;
+  hii_dbg_pkg::dbg_bp_t      [hii_dbg_pkg::Breakpoints-1:0] dbg_bp;
+  hii_dbg_pkg::dbg_wp_t      [hii_dbg_pkg::Watchpoints-1:0] dbg_wp;
+  logic                                                     dbg_halt_on_reset;
 
-  // status: halted by hii_dbg
-  assign halted_o = 1'b0;
+  hii_rst_sync u_tck_rst_sync (
+      .clk_i (tck_i),
+      .rst_ni(trst_ni),
+      .rst_no(tck_rst_n)
+  );
+
+  hii_rst_sync u_dbg_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(trst_ni),
+      .rst_no(dbg_rst_n)
+  );
+
+  hii_jtag_tap u_jtag_tap (
+      .tck_i        (tck_i),
+      .trst_ni      (tck_rst_n),
+      .tms_i        (tms_i),
+      .tdi_i        (tdi_i),
+      .tdo_o        (tdo_o),
+      .tdo_oe_o     (tdo_oe_o),
+      .dbg_capture_i(dbg_capture),
+      .dbg_update_o (dbg_update),
+      .dbg_cmd_o    (dbg_tck_cmd)
+  );
+
+  hii_dbg_cdc u_dbg_cdc (
+      .tck_i      (tck_i),
+      .tck_rst_ni (tck_rst_n),
+      .update_i   (dbg_update),
+      .cmd_i      (dbg_tck_cmd),
+      .capture_o  (dbg_capture),
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cmd_valid_o(dbg_cmd_valid),
+      .cmd_o      (dbg_cmd),
+      .cmd_done_i (dbg_cmd_done),
+      .rsp_i      (dbg_rsp)
+  );
+
+  hii_dbg #(
+      .ITCM_WORDS(ItcmWords),
+      .DTCM_WORDS(DtcmWords)
+  ) u_dbg (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .dbg_rst_ni     (dbg_rst_n),
+      .cmd_valid_i    (dbg_cmd_valid),
+      .cmd_i          (dbg_cmd),
+      .cmd_done_o     (dbg_cmd_done),
+      .rsp_o          (dbg_rsp),
+      .itcm_req_o     (dbg_itcm_req),
+      .itcm_ready_i   (dbg_itcm_ready),
+      .itcm_rsp_i     (dbg_itcm_rsp),
+      .dtcm_req_o     (dbg_dmem_req),
+      .dtcm_ready_i   (dbg_dmem_ready),
+      .dtcm_rsp_i     (dbg_dmem_rsp),
+      .mmr_req_o      (dbg_mmr_req),
+      .mmr_gnt_i      (dbg_mmr_gnt),
+      .mmr_rsp_i      (mmr_rsp),
+      .cnt_req_i      (cnt_mmr_req),
+      .cnt_rsp_o      (cnt_mmr_rsp),
+      .d_hold_i       (core_d_hold),
+      .run_req_o      (dbg_run_req),
+      .run_rsp_i      (dbg_run_rsp),
+      .halted_i       (core_halted),
+      .reg_req_o      (dbg_reg_req),
+      .reg_rsp_i      (dbg_reg_rsp),
+      .bp_o           (dbg_bp),
+      .wp_o           (dbg_wp),
+      .halt_on_reset_o(dbg_halt_on_reset)
+  );
+
+  hii_dbg_arb u_itcm_dbg_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .dbg_req_i  (dbg_itcm_req),
+      .dbg_ready_o(dbg_itcm_ready),
+      .dbg_rsp_o  (dbg_itcm_rsp),
+      .dma_req_i  (itcm_dma_req),
+      .dma_ready_o(itcm_dma_ready),
+      .dma_rsp_o  (itcm_dma_rsp),
+      .mem_req_o  (itcm_ext_req),
+      .mem_ready_i(itcm_ext_ready),
+      .mem_rsp_i  (itcm_ext_rsp)
+  );
+
+  hii_dbg_arb u_dmem_dbg_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .dbg_req_i  (dbg_dmem_req),
+      .dbg_ready_o(dbg_dmem_ready),
+      .dbg_rsp_o  (dbg_dmem_rsp),
+      .dma_req_i  (dmem_dma_req),
+      .dma_ready_o(dmem_dma_ready),
+      .dma_rsp_o  (dmem_dma_rsp),
+      .mem_req_o  (dmem_ext_req),
+      .mem_ready_i(dmem_ext_ready),
+      .mem_rsp_i  (dmem_ext_rsp)
+  );
+
+  // The core's run control is not built yet: it never halts and refuses every request
+  assign core_halted = 1'b0;
+  assign core_d_hold = 1'b0;
+  assign dbg_run_rsp = '{valid: 1'b1, error: 1'b1};
+  assign dbg_reg_rsp = '{valid: 1'b1, rdata: '0, error: 1'b1};
+  assign halted_o    = core_halted;
 
   // ---------------------------------------------------------------------------
   // UNUSED
   // ---------------------------------------------------------------------------
   logic unused_inputs;
 
-  assign unused_inputs = ^{test_en_i, irq_i, tck_i, tms_i, tdi_i, trst_ni, irq_ack,
+  assign unused_inputs = ^{test_en_i, irq_i, irq_ack,
                            unused_load_ready, unused_load_rsp,
-                           unused_store_ready, unused_store_rsp};
+                           unused_store_ready, unused_store_rsp,
+                           dbg_run_req, dbg_reg_req, dbg_bp, dbg_wp, dbg_halt_on_reset};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
