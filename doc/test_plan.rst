@@ -48,6 +48,15 @@ instruction cache                    test-icache,          hits, misses, line-cr
                                                            reset in a refill
 AXI master                           test-axi              three sources, IDs, errors, posted     runs
                                                            store errors, backpressure
+JTAG TAP                             test-jtag             every state transition, IR capture,    runs
+                                                           IDCODE after both resets, BYPASS, TDO
+                                                           on the falling edge, output enable
+debug path                           test-dbg,             memory commands through TAP, crossing  runs
+                                     test-dbg-mem          and debug unit at TCK periods that are
+                                                           no multiple of the core clock's, status
+                                                           codes, trst_ni and rst_ni alone in a
+                                                           command, counters, debug-first
+                                                           arbitration on the real ITCM and DTCM
 instruction-set model                test-iss              hand-worked cases from the spec        runs
 assembler                            test-asm              every opcode and field class           runs
 ==================================== ===================== ====================================== ========
