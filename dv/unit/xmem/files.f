@@ -1,0 +1,7 @@
++incdir+../../../rtl
+../../../rtl/hii_pkg.sv
+../../../rtl/hii_axi_pkg.sv
+../../../rtl/hii_axi_master.sv
+../../../rtl/hii_xmem.sv
+../../tb/axi_mem_model.sv
+tb_xmem.sv

@@ -1,0 +1,1 @@
+$(eval $(call unit_test,xmem,tb_xmem))
