@@ -80,7 +80,8 @@ DTCM to 0x7FFF          data access fault (slot 12)
 0x8000 to 0x83FF        memory-mapped registers
 0x8400 to 0xBFFF        data access fault (slot 12)
 0xC000 to 0xFFFF        external window: AXI byte address is
-                        0x4000_0000 + 2 x (XPAGE x 0x4000 + offset)
+                        0x4000_0000 + 2 x (XPAGE x 0x4000 + offset), where offset is the
+                        word address - 0xC000 (a pair on its even word)
 ======================= ==================================================================
 
 The DTCM bank of a word address is its high address bits joined with bit 0. With W words per
@@ -240,7 +241,8 @@ Address      Name        Reset   Fields
 0x8281       CYC_HI      0x0000  latched cycle counter bits 31:16
 0x8282       STALL_LO    0x0000  cycles with a hold at D, bits 15:0 (latching as above)
 0x8283       STALL_HI    0x0000  bits 31:16
-0x8300       XPAGE       0x0000  page of the external data window
+0x8300       XPAGE       0x0000  page of the external data window, read when a load is
+                                 issued or a store is posted
 0x8310       ICCTRL      0x0000  bit 0 lock way 0, bit 1 cache enable
 0x8320       SCRUB_CTRL  0x0000  bit 0 DTCM scrub enable, bit 1 ITCM scrub enable
 0x8321       SCRUB_RATE  0x0100  cycles between DTCM scrub steps (the ITCM steps every 256)
@@ -316,21 +318,38 @@ supervisor access and bit 2 for an instruction fetch.
 
 - The write buffer holds four posted stores and issues them in order. Each waits for its write
   response before the next is issued.
+- A packet posts its external stores when it commits, up to two in one cycle, port E first.
+  Each store takes its AXI address from XPAGE in that cycle, so a store posted together with an
+  XPAGE write uses the previous page. A packet whose stores do not all fit waits in W and
+  commits nothing until they do.
 - An external load is issued only when no older packet remains in X or W and every posted
   store has received its write response. A device therefore sees a store before a younger
-  load, and a load is never issued ahead of an older packet that can still fault.
+  load, and a load is never issued ahead of an older packet that can still fault. The
+  external reads of one packet are issued one at a time, port B first, then C and D, and an
+  error response ends them.
 - A packet waiting in R for a load response can be flushed by an interrupt entry. The response
   is kept in a buffer entry of the interrupt nesting level that flushed it, and it is given only
   to the same packet when it is replayed after the matching ``reti``. Every other load goes to
-  the bus, so a device is never read twice and never answers the wrong load.
+  the bus, so a device is not read again for the load in flight and never answers the wrong
+  load.
+- A load whose packet address, word address and width match a kept entry is answered from
+  that entry without a bus access and frees it. When entries of several levels match, the
+  highest level answers. A new keep at a level replaces the entry there. Only the read in
+  flight is kept, so a packet with two external reads that is flushed after its first answer
+  reads that word again when it is replayed.
 - An error response on a load faults the packet (slot 8). An error response on a refill leaves
   the line invalid and tags the bytes, so only a packet that consumes them faults (slot 7).
   An error response on a posted store counts in CNT_AXI and raises the error NMI.
 
 Each source has one transaction on the bus at a time, and refill and load addresses alternate
-when both wait. SLVERR and DECERR are errors and EXOKAY counts as OKAY. FE_ADDR of a store bus
-error is bits 24:1 of its AXI address. A refill's AxPROT bit 0 follows the mode of the fetch
-that missed.
+when both wait. SLVERR and DECERR are errors and EXOKAY counts as OKAY. A load error is
+reported to the error unit (kind 4) when its answer reaches the packet, also from a kept
+entry. FE_ADDR of a load or store bus error is bits 24:1 of its AXI address. When a load
+error and a store error arrive in one cycle, the store's event is taken first and the load's
+in the next cycle. A refill's AxPROT bit 0 follows the mode of the fetch that missed.
+
+Buffered stores and kept responses are lost with rst_ni, as every other clk_i state is. A
+store whose write was already on the bus when reset came can still reach the device.
 
 Instruction cache
 -----------------

@@ -42,6 +42,14 @@ module hii_core
     // registers of the other units
     output mmr_req_t          mmr_req_o,
     input  mmr_rsp_t          mmr_rsp_i,
+    // external data unit
+    output xld_req_t          xld_req_o,
+    input  xld_rsp_t          xld_rsp_i,
+    output logic              xld_keep_o,        // the packet waiting in R is flushed
+    output kept_level_t       xld_keep_level_o,
+    output xst_pair_t         xst_req_o,         // posted at W, port E first
+    input  xst_free_t         xst_free_i,
+    input  logic              xmem_idle_i,       // nothing buffered or awaiting a response
     // interrupt request
     input  logic              irq_valid_i,
     input  logic        [7:0] irq_slot_i,
@@ -104,6 +112,12 @@ module hii_core
     stores_meet &= first.valid && second.valid && in_dtcm(first.addr) && in_dtcm(second.addr);
   endfunction
 
+  // Stores of a packet into the external window
+  function automatic xst_free_t ext_stores(input packet_t pkt);
+    return xst_free_t'(pkt.wr_e.valid && in_ext(pkt.wr_e.addr)) +
+        xst_free_t'(pkt.wr_f.valid && in_ext(pkt.wr_f.addr));
+  endfunction
+
   // Store into the core window at ssp or vbr
   function automatic logic guarded_store(input memop_t op);
     return op.valid && op.addr >= MmrCoreBase && op.addr < MmrCoreBase + 16'h0080 &&
@@ -122,6 +136,7 @@ module hii_core
 
   stage_vec_t hold;
   stage_vec_t flush;
+  logic wait_flush;  // an entry flushes a packet waiting for the external data unit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,17 +355,13 @@ module hii_core
       .rd_par_bad_o(agu_rd_par_bad)
   );
 
-  // external loads are not served yet and fault, stores there are dropped
   always_comb begin
-    logic ext_load;
     pkt_in[StAc1] = ad_pkt;
     side_in[StAc1] = side_q[StAd];
     side_in[StAc1].mmr = ad_mmr;
     if (pkt_q[StAd].fault == FaultNone && ad_pkt.fault == FaultParity) begin
       side_in[StAc1].par_reg = ad_par_reg;
     end
-    ext_load = ad_pkt.rd_b.valid && in_ext(ad_pkt.rd_b.addr) || ad_pkt.rd_c.valid &&
-        in_ext(ad_pkt.rd_c.addr) || ad_pkt.rd_d.valid && in_ext(ad_pkt.rd_d.addr);
     if (ad_pkt.fault == FaultNone) begin
       // an entry frame must lie wholly in the DTCM, or the entry falls back to slot 14
       if (side_q[StAd].entry inside {EntryFault, EntryIrq} && !(in_dtcm(
@@ -361,8 +372,6 @@ module hii_core
         pkt_in[StAc1].fault = FaultDataAccess;
       end else if (ad_pkt.user && (guarded_store(ad_pkt.wr_e) || guarded_store(ad_pkt.wr_f))) begin
         pkt_in[StAc1].fault = FaultPrivilege;
-      end else if (ext_load) begin
-        pkt_in[StAc1].fault = FaultLoadBus;
       end
     end
   end
@@ -398,7 +407,7 @@ module hii_core
   assign dm_ac1_advance_o = !hold[StAc1] && !flush[StAc1];
   assign dm_ac2_advance_o = !hold[StAc2] && !flush[StAc2];
   assign dm_r_advance_o = !hold[StR] && !flush[StR];
-  assign dm_flush_o = w_flush || r_mispredict;
+  assign dm_flush_o = w_flush || r_mispredict || wait_flush;
 
   always_comb begin
     pkt_in[StAc2]  = pkt_q[StAc1];
@@ -418,7 +427,11 @@ module hii_core
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [31:0] operand(input memop_t op, input dm_rdata_t rdata,
-                                          input logic [31:0] window_data);
+                                          input logic [31:0] window_data,
+                                          input logic [31:0] ext_data);
+    if (in_ext(op.addr)) begin
+      return ext_data;
+    end
     return in_mmr(op.addr) ? window_data : rdata.data;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -429,21 +442,105 @@ module hii_core
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  logic r_uncorrectable;
+
+  assign r_uncorrectable = uncorrectable(
+      r_pkt_out.rd_b, dm_rdata_b_i
+  ) || uncorrectable(
+      r_pkt_out.rd_c, dm_rdata_c_i
+  ) || uncorrectable(
+      r_pkt_out.rd_d, dm_rdata_d_i
+  );
+
+  // EXTERNAL LOADS
+  // The packet issues its external reads in b, c, d order once no older packet is in X or W
+  // and the write buffer is idle. The hold comes from the flops of what is still to load, so
+  // the last answer costs one cycle in R.
+  localparam int unsigned ReadPorts = 3;
+
+  logic   [ReadPorts-1:0]       r_ext_need;
+  logic   [ReadPorts-1:0]       r_ext_done_q;
+  logic   [ReadPorts-1:0]       r_ext_pending;
+  logic   [ReadPorts-1:0]       r_ext_next;
+  logic   [ReadPorts-1:0][31:0] r_ext_data_q;
+  logic                         r_ext_err_q;
+  logic                         r_ext_abort_q;
+  logic                         r_ext_wait;
+  logic                         r_ext_clean;
+  memop_t [ReadPorts-1:0]       r_reads;
+  daddr_t                       r_ext_addr;
+  logic                         r_ext_wide;
+
+  always_comb begin
+    r_reads = {pkt_q[StR].rd_d, pkt_q[StR].rd_c, pkt_q[StR].rd_b};
+    for (int unsigned port = 0; port < ReadPorts; port++) begin
+      r_ext_need[port] = pkt_q[StR].valid && pkt_q[StR].fault == FaultNone &&
+          r_reads[port].valid && in_ext(r_reads[port].addr);
+    end
+    r_ext_pending = r_ext_need & ~r_ext_done_q;
+    r_ext_next = r_ext_pending & (~r_ext_pending + ReadPorts'(1));
+    r_ext_addr = '0;
+    r_ext_wide = 1'b0;
+    for (int unsigned port = 0; port < ReadPorts; port++) begin
+      if (r_ext_next[port]) begin
+        r_ext_addr = r_reads[port].addr;
+        r_ext_wide = r_reads[port].wide;
+      end
+    end
+  end
+
+  assign r_ext_wait  = |r_ext_pending;
+  assign r_ext_clean = r_pkt_out.fault == FaultNone && !r_uncorrectable;
+
+  always_comb begin
+    xld_req_o = '0;
+    xld_req_o.valid = r_ext_wait && r_ext_clean && !pkt_q[StX].valid && !pkt_q[StW].valid &&
+        xmem_idle_i;
+    xld_req_o.pc = pkt_q[StR].pc;
+    xld_req_o.addr = r_ext_addr;
+    xld_req_o.wide = r_ext_wide;
+    xld_req_o.user = pkt_q[StR].user;
+  end
+
+  // A faulted packet stops loading, and an error answer ends the packet's loads. The stop
+  // is kept as a fault, because a DMA write can replace the uncorrectable word meanwhile.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ext_done_q  <= '0;
+      r_ext_err_q   <= 1'b0;
+      r_ext_abort_q <= 1'b0;
+    end else if (!hold[StR] || flush[StR]) begin
+      r_ext_done_q  <= '0;
+      r_ext_err_q   <= 1'b0;
+      r_ext_abort_q <= 1'b0;
+    end else if (r_ext_wait && !r_ext_clean) begin
+      r_ext_done_q  <= r_ext_need;
+      r_ext_abort_q <= 1'b1;
+    end else if (xld_rsp_i.valid) begin
+      r_ext_done_q <= xld_rsp_i.err ? r_ext_need : r_ext_done_q | r_ext_next;
+      r_ext_err_q  <= xld_rsp_i.err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < ReadPorts; port++) begin
+      if (xld_rsp_i.valid && r_ext_next[port]) begin
+        r_ext_data_q[port] <= xld_rsp_i.data;
+      end
+    end
+  end
+
   always_comb begin
     packet_t pkt;
     pkt = r_pkt_out;
     side_in[StX] = r_side_out;
-    side_in[StX].opnd_b = operand(pkt.rd_b, dm_rdata_b_i, side_q[StR].mmr_data);
-    side_in[StX].opnd_c = operand(pkt.rd_c, dm_rdata_c_i, side_q[StR].mmr_data);
-    side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i, side_q[StR].mmr_data);
-    if (pkt.fault == FaultNone && (uncorrectable(
-            pkt.rd_b, dm_rdata_b_i
-        ) || uncorrectable(
-            pkt.rd_c, dm_rdata_c_i
-        ) || uncorrectable(
-            pkt.rd_d, dm_rdata_d_i
-        ))) begin
+    side_in[StX].opnd_b = operand(pkt.rd_b, dm_rdata_b_i, side_q[StR].mmr_data, r_ext_data_q[0]);
+    side_in[StX].opnd_c = operand(pkt.rd_c, dm_rdata_c_i, side_q[StR].mmr_data, r_ext_data_q[1]);
+    side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i, side_q[StR].mmr_data, r_ext_data_q[2]);
+    if (pkt.fault == FaultNone && (r_uncorrectable || r_ext_abort_q)) begin
       pkt.fault = FaultEcc;
+    end else if (pkt.fault == FaultNone && r_ext_err_q) begin
+      pkt.fault = FaultLoadBus;
     end
     pkt_in[StX] = pkt;
   end
@@ -525,20 +622,53 @@ module hii_core
   logic x_split;
   logic w_split_q;
   logic w_split;
+  logic w_space_q;  // W waits for write-buffer space
 
   assign x_split = stores_meet(pkt_q[StX].wr_e, pkt_q[StX].wr_f);
   assign w_split = w_split_q && w_store;
 
+  // A split waiting for write-buffer space takes its two cycles after the wait
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_split_q <= 1'b0;
     end else begin
-      w_split_q <= x_advance && x_split;
+      w_split_q <= x_advance && x_split || w_split_q && w_space_q && !flush[StW];
+    end
+  end
+
+  // WRITE-BUFFER SPACE
+  // The X packet's external stores are counted against the free entries less what W may
+  // post in the same cycle, so the W hold starts from a flop. While W waits, the count is
+  // taken again every cycle. A packet that cannot post all its stores writes nothing.
+  logic      w_space_d;
+  xst_free_t x_ext_stores;
+  xst_free_t w_ext_stores;
+
+  assign x_ext_stores = ext_stores(pkt_q[StX]);
+  assign w_ext_stores = pkt_q[StW].valid ? ext_stores(pkt_q[StW]) : '0;
+
+  always_comb begin
+    w_space_d = 1'b0;
+    if (flush[StW]) begin
+      w_space_d = 1'b0;
+    end else if (x_advance) begin
+      w_space_d = x_ext_stores + w_ext_stores > xst_free_i;
+    end else if (hold[StW]) begin
+      w_space_d = w_ext_stores > xst_free_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_space_q <= 1'b0;
+    end else begin
+      w_space_q <= w_space_d;
     end
   end
 
   assign w_leave = pkt_q[StW].valid && !hold[StW];
-  assign w_store = pkt_q[StW].valid && w_fault == FaultNone && pkt_q[StW].flow.kind != FlowTrap;
+  assign w_store = pkt_q[StW].valid && w_fault == FaultNone && pkt_q[StW].flow.kind != FlowTrap &&
+      !w_space_q;
   assign w_fault = pkt_q[StW].fault != FaultNone ? pkt_q[StW].fault :
                    parity_fault ? FaultParity : FaultNone;
 
@@ -585,6 +715,7 @@ module hii_core
       .w_bus_o(w_bus),
       .dm_wr_e_o(dm_wr_e_o),
       .dm_wr_f_o(dm_wr_f_o),
+      .xst_req_o(xst_req_o),
       .trace_o(trace_o)
   );
 
@@ -621,6 +752,20 @@ module hii_core
     stage_mmr[StAd] = ad_mmr;
   end
 
+  // ENTRY FLUSH OF A WAITING PACKET
+  // An interrupt entry may flush a packet that waits in R for a load or in W for buffer
+  // space, with the level that keeps the load's answer.
+  logic        entry_wait_flush;
+  kept_level_t entry_wait_level;
+
+  // entry_wait_flush and entry_wait_level are driven by the pfu's entry injection
+  assign entry_wait_flush = 1'b0;
+  assign entry_wait_level = '0;
+
+  assign wait_flush = entry_wait_flush && (r_ext_wait || pkt_q[StW].valid && w_space_q);
+  assign xld_keep_o = wait_flush && r_ext_wait;
+  assign xld_keep_level_o = entry_wait_level;
+
   hii_hazard u_hazard (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -631,6 +776,9 @@ module hii_core
       .mmr_i         (stage_mmr),
       .dm_ac1_hold_i (dm_ac1_hold_i),
       .dm_w_hold_i   (w_split),
+      .r_ext_wait_i  (r_ext_wait),
+      .w_space_wait_i(w_space_q),
+      .wait_flush_i  (wait_flush),
       .w_flush_i     (w_flush),
       .r_mispredict_i(r_mispredict),
       .w_commit_i    (w_commit),
@@ -662,6 +810,11 @@ module hii_core
       NoReadFromFaulted_A,
       !(dm_rd_b_o.valid || dm_rd_c_o.valid || dm_rd_d_o.valid) || pkt_q[StAc1].fault == FaultNone,
       clk_i, rst_ni)
+  `HII_ASSERT(ExtLoadNotFlushed_A, xld_req_o.valid && !xld_keep_o |-> !flush[StR], clk_i, rst_ni)
+  `HII_ASSERT(ExtStoresFit_A, 32'(xst_req_o[0].valid) + 32'(xst_req_o[1].valid) <= 32'(xst_free_i),
+              clk_i, rst_ni)
+  `HII_ASSERT(ExtStoresClean_A, xst_req_o[0].valid || xst_req_o[1].valid |-> w_commit, clk_i,
+              rst_ni)
   `HII_ASSERT_KNOWN(TraceValidKnown_A, trace_o.valid, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(ErrEventValidKnown_A, err_event_o.valid, clk_i, rst_ni)
 

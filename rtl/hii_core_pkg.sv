@@ -21,6 +21,13 @@ package hii_core_pkg;
   typedef logic [NumStages-1:0] stage_vec_t;
 
   // ---------------------------------------------------------------------------
+  // EXTERNAL DATA UNIT
+  // ---------------------------------------------------------------------------
+  typedef logic [$clog2(KeptLevels)-1:0] kept_level_t;  // level that keeps a flushed load
+  typedef logic [$clog2(WriteBufferEntries + 1)-1:0] xst_free_t;  // free write-buffer entries
+  typedef xst_req_t [1:0] xst_pair_t;  // stores of write ports E and F
+
+  // ---------------------------------------------------------------------------
   // FLOW STATE
   // ---------------------------------------------------------------------------
   // One block-repeat level

@@ -54,6 +54,7 @@ module hii_core_regs
     output reg_write_t [TraceRegWrites-1:0] w_bus_o,
     output dm_write_t dm_wr_e_o,
     output dm_write_t dm_wr_f_o,
+    output xst_pair_t xst_req_o,  // stores into the external window, E first
     output trace_t trace_o
 );
 
@@ -496,6 +497,23 @@ module hii_core_regs
   // depend on the hold.
   assign dm_wr_e_o = dtcm_write(w_pkt_i.wr_e, st_data_e_i, w_store_i);
   assign dm_wr_f_o = dtcm_write(w_pkt_i.wr_f, st_data_f_i, w_store_i);
+
+  // Posted stores leave at commit, after the W hold has made room for them
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic xst_req_t window_store(input memop_t op, input logic [31:0] data,
+                                            input logic user, input logic commit);
+    xst_req_t store;
+    store.valid = commit && op.valid && op.addr >= ExtDataBase;
+    store.addr  = op.addr;
+    store.wide  = op.wide;
+    store.data  = data;
+    store.user  = user;
+    return store;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign xst_req_o[0] = window_store(w_pkt_i.wr_e, st_data_e_i, w_pkt_i.user, w_commit_i);
+  assign xst_req_o[1] = window_store(w_pkt_i.wr_f, st_data_f_i, w_pkt_i.user, w_commit_i);
 
   // ---------------------------------------------------------------------------
   // RETIREMENT TRACE

@@ -43,4 +43,5 @@ hii_jtag_tap.sv
 hii_dbg_cdc.sv
 hii_dbg_arb.sv
 hii_dbg.sv
+hii_xmem.sv
 hii_dsp_top.sv

@@ -4,6 +4,7 @@
 module hii_dsp_top
   import hii_pkg::*;
   import hii_axi_pkg::*;
+  import hii_core_pkg::*;
 #(
     parameter int unsigned ITCM_KB    = 32,
     parameter int unsigned DTCM_KB    = 64,
@@ -147,6 +148,13 @@ module hii_dsp_top
   logic        core_halted;
   logic        nmi_ack;
   err_event_t  core_err;
+  xld_req_t    xld_req;
+  xld_rsp_t    xld_rsp;
+  logic        xld_keep;
+  kept_level_t xld_keep_level;
+  xst_pair_t   xst_req;
+  xst_free_t   xst_free;
+  logic        xmem_idle;
 
   hii_core #(
       .ITCM_WORDS(ItcmWords),
@@ -182,6 +190,13 @@ module hii_dsp_top
       .dm_w_hold_i     (dm_w_hold),
       .mmr_req_o       (core_mmr_req),
       .mmr_rsp_i       (mmr_rsp),
+      .xld_req_o       (xld_req),
+      .xld_rsp_i       (xld_rsp),
+      .xld_keep_o      (xld_keep),
+      .xld_keep_level_o(xld_keep_level),
+      .xst_req_o       (xst_req),
+      .xst_free_i      (xst_free),
+      .xmem_idle_i     (xmem_idle),
       // until the interrupt controller is built, only the error NMI is offered
       .irq_valid_i     (nmi_req),
       .irq_slot_i      (8'(FaultNmi)),
@@ -269,11 +284,16 @@ module hii_dsp_top
   logic            refill_ready;
   axi_refill_rsp_t refill_rsp;
   err_event_t      cache_err;
+  err_event_t      store_err;
   err_event_t      axi_err;
-  logic            unused_load_ready;
-  axi_load_rsp_t   unused_load_rsp;
-  logic            unused_store_ready;
-  axi_store_rsp_t  unused_store_rsp;
+  axi_load_req_t   load_req;
+  logic            load_ready;
+  axi_load_rsp_t   load_rsp;
+  axi_store_req_t  store_req;
+  logic            store_ready;
+  axi_store_rsp_t  store_rsp;
+  mmr_req_t        xmem_mmr_req;
+  mmr_rsp_t        xmem_mmr_rsp;
 
   hii_icache #(
       .ICACHE_KB(ICACHE_KB)
@@ -293,20 +313,19 @@ module hii_dsp_top
       .err_event_o   (cache_err)
   );
 
-  // external loads and posted stores stay idle until the external data unit exists
   hii_axi_master u_axi_master (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .refill_req_i   (refill_req),
       .refill_ready_o (refill_ready),
       .refill_rsp_o   (refill_rsp),
-      .load_req_i     ('0),
-      .load_ready_o   (unused_load_ready),
-      .load_rsp_o     (unused_load_rsp),
-      .store_req_i    ('0),
-      .store_ready_o  (unused_store_ready),
-      .store_rsp_o    (unused_store_rsp),
-      .err_event_o    (axi_err),
+      .load_req_i     (load_req),
+      .load_ready_o   (load_ready),
+      .load_rsp_o     (load_rsp),
+      .store_req_i    (store_req),
+      .store_ready_o  (store_ready),
+      .store_rsp_o    (store_rsp),
+      .err_event_o    (store_err),
       .m_axi_awid_o   (m_axi_awid_o),
       .m_axi_awaddr_o (m_axi_awaddr_o),
       .m_axi_awlen_o  (m_axi_awlen_o),
@@ -343,6 +362,32 @@ module hii_dsp_top
   );
 
   // ---------------------------------------------------------------------------
+  // EXTERNAL DATA UNIT
+  // ---------------------------------------------------------------------------
+  // The unit merges its load errors with the master's store errors into the AXI source.
+  hii_xmem u_xmem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .mmr_req_i      (xmem_mmr_req),
+      .mmr_rsp_o      (xmem_mmr_rsp),
+      .st_req_i       (xst_req),
+      .st_free_o      (xst_free),
+      .idle_o         (xmem_idle),
+      .ld_req_i       (xld_req),
+      .ld_rsp_o       (xld_rsp),
+      .ld_keep_i      (xld_keep),
+      .ld_keep_level_i(xld_keep_level),
+      .load_req_o     (load_req),
+      .load_ready_i   (load_ready),
+      .load_rsp_i     (load_rsp),
+      .store_req_o    (store_req),
+      .store_ready_i  (store_ready),
+      .store_rsp_i    (store_rsp),
+      .store_err_i    (store_err),
+      .err_event_o    (axi_err)
+  );
+
+  // ---------------------------------------------------------------------------
   // REGISTER BUS
   // ---------------------------------------------------------------------------
   // The core's register accesses cannot wait, so debug and then the slave take the bus
@@ -355,6 +400,7 @@ module hii_dsp_top
   logic     unit_mmr_err;
   logic     unit_mmr_cache;
   logic     unit_mmr_dbg;
+  logic     unit_mmr_xmem;
   mmr_req_t err_mmr_req;
   mmr_rsp_t err_mmr_rsp;
   mmr_req_t cnt_mmr_req;
@@ -377,16 +423,20 @@ module hii_dsp_top
       unit_mmr_req.addr < MmrErrBase + daddr_t'(MmrBlockWords);
   assign unit_mmr_cache = unit_mmr_req.addr[15:4] == MmrCacheBase[15:4];
   assign unit_mmr_dbg = unit_mmr_req.addr >= MmrDbgBase && unit_mmr_req.addr < MmrXmemBase;
+  assign unit_mmr_xmem = unit_mmr_req.addr[15:4] == MmrXmemBase[15:4];
 
   always_comb begin
-    err_mmr_req         = unit_mmr_req;
-    err_mmr_req.valid   = unit_mmr_req.valid && unit_mmr_err;
-    cache_mmr_req       = unit_mmr_req;
+    err_mmr_req = unit_mmr_req;
+    err_mmr_req.valid = unit_mmr_req.valid && unit_mmr_err;
+    cache_mmr_req = unit_mmr_req;
     cache_mmr_req.valid = unit_mmr_req.valid && unit_mmr_cache;
-    cnt_mmr_req         = unit_mmr_req;
-    cnt_mmr_req.valid   = unit_mmr_req.valid && unit_mmr_dbg;
-    dmem_mmr_req        = unit_mmr_req;
-    dmem_mmr_req.valid  = unit_mmr_req.valid && !unit_mmr_err && !unit_mmr_cache && !unit_mmr_dbg;
+    cnt_mmr_req = unit_mmr_req;
+    cnt_mmr_req.valid = unit_mmr_req.valid && unit_mmr_dbg;
+    xmem_mmr_req = unit_mmr_req;
+    xmem_mmr_req.valid = unit_mmr_req.valid && unit_mmr_xmem;
+    dmem_mmr_req = unit_mmr_req;
+    dmem_mmr_req.valid  = unit_mmr_req.valid && !unit_mmr_err && !unit_mmr_cache &&
+        !unit_mmr_dbg && !unit_mmr_xmem;
   end
 
   always_comb begin
@@ -396,6 +446,8 @@ module hii_dsp_top
       mmr_rsp = cache_mmr_rsp;
     end else if (unit_mmr_dbg) begin
       mmr_rsp = cnt_mmr_rsp;
+    end else if (unit_mmr_xmem) begin
+      mmr_rsp = xmem_mmr_rsp;
     end else begin
       mmr_rsp = dmem_mmr_rsp;
     end
@@ -622,8 +674,6 @@ module hii_dsp_top
   logic unused_inputs;
 
   assign unused_inputs = ^{test_en_i, irq_i, irq_ack,
-                           unused_load_ready, unused_load_rsp,
-                           unused_store_ready, unused_store_rsp,
                            dbg_run_req, dbg_reg_req, dbg_bp, dbg_wp, dbg_halt_on_reset};
 
   // ---------------------------------------------------------------------------

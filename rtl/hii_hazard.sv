@@ -17,6 +17,10 @@ module hii_hazard
     // stalls from the data memory
     input  logic                       dm_ac1_hold_i,
     input  logic                       dm_w_hold_i,
+    // external data unit
+    input  logic                       r_ext_wait_i,    // R has external reads to finish
+    input  logic                       w_space_wait_i,  // W waits for write-buffer space
+    input  logic                       wait_flush_i,    // an entry flushes the waiting packet
     // restarts
     input  logic                       w_flush_i,       // exception, entry or refetch at W
     input  logic                       r_mispredict_i,
@@ -116,8 +120,8 @@ module hii_hazard
     hold_src = '0;
     hold_src[StD] = d_valid_i && (d_raw || d_serial || d_alt_block_i);
     hold_src[StAc1] = valid[StAc1] && (dm_ac1_hold_i || ac1_raw || ac1_serial_wait);
-    hold_src[StR] = valid[StR] && r_cond_wait;
-    hold_src[StW] = valid[StW] && dm_w_hold_i;
+    hold_src[StR] = valid[StR] && (r_cond_wait || r_ext_wait_i);
+    hold_src[StW] = valid[StW] && (dm_w_hold_i || w_space_wait_i);
   end
 
   // A hold freezes its stage and every stage behind it
@@ -127,10 +131,17 @@ module hii_hazard
     assign hold_o[stage] = hold_src[stage] || hold_o[stage+1];
   end
 
+  // An entry flush takes the waiting packet itself and everything behind it
   always_comb begin
     flush_o = '0;
     if (w_flush_i) begin
       flush_o = stage_vec_t'((1 << StW) - 1);
+    end else if (wait_flush_i) begin
+      if (valid[StW] && w_space_wait_i) begin
+        flush_o = stage_vec_t'((1 << (StW + 1)) - 1);
+      end else begin
+        flush_o = stage_vec_t'((1 << (StR + 1)) - 1);
+      end
     end else if (r_mispredict_i) begin
       flush_o = stage_vec_t'((1 << StR) - 1);
     end
@@ -165,6 +176,8 @@ module hii_hazard
               rst_ni)
   `HII_ASSERT(NoFlushOnHeldW_A, !(w_flush_i && hold_o[StW]), clk_i, rst_ni)
   `HII_ASSERT(MispredictNotHeld_A, !(r_mispredict_i && hold_o[StR]), clk_i, rst_ni)
+  `HII_ASSERT(WaitFlushOnWait_A, wait_flush_i |-> r_ext_wait_i || valid[StW] && w_space_wait_i,
+              clk_i, rst_ni)
   `HII_ASSERT_KNOWN(HoldKnown_A, hold_o, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(FlushKnown_A, flush_o, clk_i, rst_ni)
 
