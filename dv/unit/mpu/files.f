@@ -1,0 +1,6 @@
+tb_lint.vlt
++incdir+../../../rtl
+../../../rtl/hii_pkg.sv
+../../../rtl/hii_mpu.sv
+../../../rtl/hii_mpu_check.sv
+tb_mpu.sv

@@ -1,0 +1,1 @@
+$(eval $(call unit_test,mpu,tb_mpu))
