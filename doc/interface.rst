@@ -95,8 +95,9 @@ Memory-mapped registers
 -----------------------
 
 Every register is 16 bits wide. Addresses not listed read as zero and ignore writes. The whole
-window is reachable by the core in supervisor mode, by the AXI slave and by debug. In user mode
-an access faults through the MPU unless a region allows it.
+window is reachable by the AXI slave and by debug. The core's accesses are checked by the MPU
+like any data access, so supervisor mode reaches the window unless a region denies it, and in
+user mode an access faults unless a region allows it.
 
 Core registers
 ~~~~~~~~~~~~~~
@@ -142,11 +143,57 @@ Address      Name         Reset   Fields
                                   bit 4 SW, bit 3 SX, bit 2 UR, bit 1 UW, bit 0 UX
 ============ ============ ======= ===========================================================
 
-Program regions compare 24-bit byte addresses and data regions 16-bit word addresses (bits
-23:16 ignored). The highest-numbered enabled region that contains the address decides.
-Outside every region, supervisor accesses are allowed and user accesses are denied. Fetch is
-checked in F2 under the mode carried with the fetch, data in AD under the packet's mode. The
-registers are writable in supervisor mode only and every write serializes.
+Bits 13:6 of MPU_ATTR read as zero and ignore writes. Program regions compare 24-bit byte
+addresses and data regions 16-bit word addresses (bits 23:16 ignored). The highest-numbered
+enabled region that contains the address decides. Outside every region, supervisor accesses
+are allowed and user accesses are denied. A region whose end is below its start contains no
+address.
+
+The regions do not apply to the MPU registers (0x8180 to 0x81FF), so that no map can lock out
+its own change. Supervisor mode always reaches them. A user-mode read faults with slot 5 and a
+user-mode write with slot 6, also inside a region that gives user mode the rest of the window.
+The AXI slave and debug reach them with supervisor rights.
+
+Fetch is checked in F2, under the mode carried with the fetch, once per aligned 4-byte fetch
+word at the address of its lowest byte. A denied word enters the queue with the MPU error on
+its four bytes, and only a packet that uses one of them faults (slot 4, at W). Program regions
+should therefore start at a multiple of 4 and end at one less than a multiple of 4, because a
+word that straddles an edge takes the decision of its lowest byte.
+
+Data is checked in AC1 on the addresses computed in AD, under the packet's mode. Every
+operand read on port B, C or D is checked as a read and every store on port E or F as a write.
+A read-modify-write operand is checked both ways. A 32-bit operand is allowed only when both of
+its words are. A denied read faults the packet with slot 5 and a denied write with slot 6, and
+slot 5 is taken when a packet has both. The fault is precise at W like any other data fault,
+so the packet commits nothing and its pointer updates are undone. Entry pseudo-packets are
+checked as supervisor writes, and an entry whose frame push is denied goes to slot 14 as
+described in the instruction set.
+
+A denied read has no effect outside the core:
+
+- a register-window read is not made, so a read with a side effect (CYC_LO, STALL_LO) does not
+  take place,
+- an external load is not issued,
+- a DTCM read still reads its banks, because the check is kept off the bank request path, and
+  its data is dropped. The packet reaches R, so an error in a word it read is reported as for
+  any core read. A corrected word is counted, captured and written back (kind 0), and an
+  uncorrectable word is counted and captured as kind 1, while the packet faults with slot 5,
+  not 9.
+
+Faults found before AC1 outrank the MPU. These are the fetch faults, illegal instructions and
+pairs, privilege faults (including a user-mode window store to ssp or vbr), register parity
+faults of the address stage, a data address outside every data region (slot 12) and an entry
+frame outside the DTCM. The MPU in turn outranks every fault found later, which are a parity
+fault of a register-window read or of a register read in X, an uncorrectable word (slot 9) and
+a load bus error (slot 8).
+
+An MPU write is a register-window store, and it serializes. Every data access of a younger
+packet is checked under the new map. Fetch words that reach F2 after the write commits are
+checked under the new map too, but the queue and its retained loop bodies keep the words
+fetched before, and a redirect whose target is still queued uses them. Software therefore runs
+``isync`` after changing a program region and before it relies on the change, including before
+a ``reti`` into user code. Until the ``isync``, a packet may have been checked under either
+map.
 
 Error unit (0x8200)
 ~~~~~~~~~~~~~~~~~~~
@@ -555,4 +602,7 @@ external load after an older posted store       the load waits for the store's w
 DMA write into ITCM words already queued        the queued bytes stay old until a redirect outside
                                                 the queue or ``isync``; software runs ``isync``
                                                 after loading code
+MPU write and fetch words already queued        the queued words keep the check of the old map
+                                                until ``isync``; software runs ``isync`` after
+                                                changing a program region
 =============================================== ===================================================

@@ -50,6 +50,7 @@ module hii_core
     output xst_pair_t         xst_req_o,         // posted at W, port E first
     input  xst_free_t         xst_free_i,
     input  logic              xmem_idle_i,       // nothing buffered or awaiting a response
+    input  mpu_cfg_t          mpu_cfg_i,
     // interrupt request
     input  logic              irq_valid_i,
     input  logic        [7:0] irq_slot_i,
@@ -175,6 +176,7 @@ module hii_core
   logic        [1:0] alt_done;
   pc_t               mpu_addr;
   logic              mpu_user;
+  logic              mpu_fetch_ok;
 
   hii_fetch #(
       .ItcmBytes (4 * ITCM_WORDS),
@@ -192,7 +194,7 @@ module hii_core
       .fetch_alt_o   (fetch_alt),
       .mpu_addr_o    (mpu_addr),
       .mpu_user_o    (mpu_user),
-      .mpu_fetch_ok_i(1'b1),           // MPU not built yet
+      .mpu_fetch_ok_i(mpu_fetch_ok),
       .redirect_i    (redirect),
       .alt_fill_i    (alt_fill),
       .alt_free_o    (alt_free),
@@ -387,6 +389,24 @@ module hii_core
   logic            ac1_live;
   logic     [31:0] mmr_rdata;
   logic            mmr_error;
+  logic            ac1_mpu_read_ok;
+  logic            ac1_mpu_write_ok;
+  logic            ac1_mpu_ok;
+
+  // The DTCM reads of a packet that the MPU denies still go out, so that the MPU stays off
+  // the bank request path, and their data is dropped. Register-window reads wait for it.
+  hii_mpu_check u_mpu_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (mpu_cfg_i),
+      .fetch_addr_i(mpu_addr),
+      .fetch_user_i(mpu_user),
+      .fetch_ok_o  (mpu_fetch_ok),
+      .pkt_i       (pkt_q[StAc1]),
+      .read_ok_o   (ac1_mpu_read_ok),
+      .write_ok_o  (ac1_mpu_write_ok),
+      .ok_o        (ac1_mpu_ok)
+  );
 
   assign ac1_live = pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone && ac1_read_ok;
 
@@ -412,9 +432,15 @@ module hii_core
   always_comb begin
     pkt_in[StAc2]  = pkt_q[StAc1];
     side_in[StAc2] = side_q[StAc1];
-    if (pkt_q[StAc1].fault == FaultNone && ac1_parity_fault) begin
-      pkt_in[StAc2].fault = FaultParity;
-      side_in[StAc2].par_reg = ac1_parity_reg;
+    if (pkt_q[StAc1].fault == FaultNone) begin
+      if (!ac1_mpu_read_ok) begin
+        pkt_in[StAc2].fault = FaultMpuRead;
+      end else if (!ac1_mpu_write_ok) begin
+        pkt_in[StAc2].fault = FaultMpuWrite;
+      end else if (ac1_parity_fault) begin
+        pkt_in[StAc2].fault = FaultParity;
+        side_in[StAc2].par_reg = ac1_parity_reg;
+      end
     end
     side_in[StAc2].mmr_data = mmr_rdata;
     side_in[StAc2].mmr_error = mmr_error;
@@ -696,7 +722,8 @@ module hii_core
       .st_ext_e_o(st_ext_e),
       .st_ext_f_o(st_ext_f),
       .ac1_pkt_i(pkt_q[StAc1]),
-      .ac1_advance_i(dm_ac1_advance_o && pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone),
+      .ac1_advance_i(dm_ac1_advance_o && pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone &&
+                     ac1_mpu_ok),
       .mmr_rdata_o(mmr_rdata),
       .mmr_error_o(mmr_error),
       .mmr_req_o(mmr_req_o),
@@ -795,11 +822,19 @@ module hii_core
   // ---------------------------------------------------------------------------
   logic unused_signals;
 
-  assign unused_signals = ^{fetch_alt, alt_done, mpu_addr, mpu_user, dm_w_hold_i};
+  assign unused_signals = ^{fetch_alt, alt_done, dm_w_hold_i};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  logic w_mpu_fault;
+  logic mmr_read;
+  logic mmr_write;
+
+  assign w_mpu_fault = pkt_q[StW].valid && pkt_q[StW].fault inside {FaultMpuRead, FaultMpuWrite};
+  assign mmr_read = mmr_req_o.valid && !mmr_req_o.write;
+  assign mmr_write = mmr_req_o.valid && mmr_req_o.write;
+
   `HII_ASSERT(TraceOnePerCycle_A, !trace_o.valid || $past(w_leave), clk_i, rst_ni)
   `HII_ASSERT(SplitMatchesMemory_A, w_split == dm_w_hold_i, clk_i, rst_ni)
   `HII_ASSERT(SplitOneCycle_A, w_split |=> !w_split, clk_i, rst_ni)
@@ -815,6 +850,10 @@ module hii_core
               clk_i, rst_ni)
   `HII_ASSERT(ExtStoresClean_A, xst_req_o[0].valid || xst_req_o[1].valid |-> w_commit, clk_i,
               rst_ni)
+  `HII_ASSERT(MpuDeniedNoWindowRead_A, !mmr_read || ac1_mpu_ok, clk_i, rst_ni)
+  `HII_ASSERT(MpuFaultNoStore_A,
+              !w_mpu_fault || !(dm_wr_e_o.valid || dm_wr_f_o.valid || mmr_write), clk_i, rst_ni)
+  `HII_ASSERT(WindowWriteCommits_A, !mmr_write || w_commit, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(TraceValidKnown_A, trace_o.valid, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(ErrEventValidKnown_A, err_event_o.valid, clk_i, rst_ni)
 

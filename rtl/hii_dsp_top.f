@@ -30,6 +30,7 @@ hii_hazard.sv
 hii_pfu_dispatch.sv
 hii_pfu.sv
 hii_core_regs.sv
+hii_mpu_check.sv
 hii_core.sv
 hii_sys_slave_pkg.sv
 hii_sys_slave_addr.sv
@@ -37,6 +38,7 @@ hii_sys_slave_rd.sv
 hii_sys_slave_wr.sv
 hii_sys_slave.sv
 hii_err_unit.sv
+hii_mpu.sv
 hii_icache.sv
 hii_axi_master.sv
 hii_jtag_tap.sv

@@ -155,6 +155,7 @@ module hii_dsp_top
   xst_pair_t   xst_req;
   xst_free_t   xst_free;
   logic        xmem_idle;
+  mpu_cfg_t    mpu_cfg;
 
   hii_core #(
       .ITCM_WORDS(ItcmWords),
@@ -197,6 +198,7 @@ module hii_dsp_top
       .xst_req_o       (xst_req),
       .xst_free_i      (xst_free),
       .xmem_idle_i     (xmem_idle),
+      .mpu_cfg_i       (mpu_cfg),
       // until the interrupt controller is built, only the error NMI is offered
       .irq_valid_i     (nmi_req),
       .irq_slot_i      (8'(FaultNmi)),
@@ -401,10 +403,13 @@ module hii_dsp_top
   logic     unit_mmr_cache;
   logic     unit_mmr_dbg;
   logic     unit_mmr_xmem;
+  logic     unit_mmr_mpu;
   mmr_req_t err_mmr_req;
   mmr_rsp_t err_mmr_rsp;
   mmr_req_t cnt_mmr_req;
   mmr_rsp_t cnt_mmr_rsp;
+  mmr_req_t mpu_mmr_req;
+  mmr_rsp_t mpu_mmr_rsp;
 
   assign dbg_mmr_gnt   = dbg_mmr_req.valid && !core_mmr_req.valid;
   assign slave_mmr_gnt = slave_mmr_req.valid && !core_mmr_req.valid && !dbg_mmr_req.valid;
@@ -419,38 +424,40 @@ module hii_dsp_top
     end
   end
 
-  assign unit_mmr_err  = unit_mmr_req.addr >= MmrErrBase &&
+  // UNIT DECODE
+  // Everything else in the window is answered by the DTCM's register block.
+  assign unit_mmr_mpu = unit_mmr_req.addr[15:7] == MmrMpuBase[15:7];
+  assign unit_mmr_err = unit_mmr_req.addr >= MmrErrBase &&
       unit_mmr_req.addr < MmrErrBase + daddr_t'(MmrBlockWords);
-  assign unit_mmr_cache = unit_mmr_req.addr[15:4] == MmrCacheBase[15:4];
   assign unit_mmr_dbg = unit_mmr_req.addr >= MmrDbgBase && unit_mmr_req.addr < MmrXmemBase;
   assign unit_mmr_xmem = unit_mmr_req.addr[15:4] == MmrXmemBase[15:4];
+  assign unit_mmr_cache = unit_mmr_req.addr[15:4] == MmrCacheBase[15:4];
 
   always_comb begin
+    mpu_mmr_req = unit_mmr_req;
+    mpu_mmr_req.valid = unit_mmr_req.valid && unit_mmr_mpu;
     err_mmr_req = unit_mmr_req;
     err_mmr_req.valid = unit_mmr_req.valid && unit_mmr_err;
-    cache_mmr_req = unit_mmr_req;
-    cache_mmr_req.valid = unit_mmr_req.valid && unit_mmr_cache;
     cnt_mmr_req = unit_mmr_req;
     cnt_mmr_req.valid = unit_mmr_req.valid && unit_mmr_dbg;
     xmem_mmr_req = unit_mmr_req;
     xmem_mmr_req.valid = unit_mmr_req.valid && unit_mmr_xmem;
+    cache_mmr_req = unit_mmr_req;
+    cache_mmr_req.valid = unit_mmr_req.valid && unit_mmr_cache;
     dmem_mmr_req = unit_mmr_req;
-    dmem_mmr_req.valid  = unit_mmr_req.valid && !unit_mmr_err && !unit_mmr_cache &&
-        !unit_mmr_dbg && !unit_mmr_xmem;
+    dmem_mmr_req.valid  = unit_mmr_req.valid &&
+        !(unit_mmr_mpu || unit_mmr_err || unit_mmr_dbg || unit_mmr_xmem || unit_mmr_cache);
   end
 
   always_comb begin
-    if (unit_mmr_err) begin
-      mmr_rsp = err_mmr_rsp;
-    end else if (unit_mmr_cache) begin
-      mmr_rsp = cache_mmr_rsp;
-    end else if (unit_mmr_dbg) begin
-      mmr_rsp = cnt_mmr_rsp;
-    end else if (unit_mmr_xmem) begin
-      mmr_rsp = xmem_mmr_rsp;
-    end else begin
-      mmr_rsp = dmem_mmr_rsp;
-    end
+    unique case (1'b1)
+      unit_mmr_mpu:   mmr_rsp = mpu_mmr_rsp;
+      unit_mmr_err:   mmr_rsp = err_mmr_rsp;
+      unit_mmr_dbg:   mmr_rsp = cnt_mmr_rsp;
+      unit_mmr_xmem:  mmr_rsp = xmem_mmr_rsp;
+      unit_mmr_cache: mmr_rsp = cache_mmr_rsp;
+      default:        mmr_rsp = dmem_mmr_rsp;
+    endcase
   end
 
   // ---------------------------------------------------------------------------
@@ -533,6 +540,17 @@ module hii_dsp_top
       .nmi_ack_i  (nmi_ack),
       .err_nmi_o  (err_nmi_o),
       .reset_req_o(reset_req_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MPU
+  // ---------------------------------------------------------------------------
+  hii_mpu u_mpu (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .mmr_req_i(mpu_mmr_req),
+      .mmr_rsp_o(mpu_mmr_rsp),
+      .cfg_o    (mpu_cfg)
   );
 
   // ---------------------------------------------------------------------------
