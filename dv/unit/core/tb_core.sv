@@ -263,6 +263,7 @@ module tb_core;
       .xst_req_o       (),
       .xst_free_i      (hii_core_pkg::xst_free_t'(WriteBufferEntries)),
       .xmem_idle_i     (1'b1),
+      .mpu_cfg_i       ('0),
       .irq_valid_i     (irq_valid),
       .irq_slot_i      (irq_slot),
       .irq_level_i     (irq_level),
