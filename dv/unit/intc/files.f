@@ -1,0 +1,3 @@
+-F ../../../rtl/hii_dsp_top.f
+tb_intc.sv
+tb_irq_top.sv

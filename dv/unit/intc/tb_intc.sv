@@ -1,0 +1,406 @@
+// Interrupt controller test against a cycle model of the interface rules, with a core model.
+module tb_intc #(
+    parameter int unsigned IRQ_LINES = 32
+);
+
+  import hii_pkg::*;
+
+  localparam int unsigned Cycles = 40000;
+  localparam int unsigned SlotFirstLine = 16;
+  localparam int unsigned RunBits = 8;
+  localparam int OffPend = 'h40;
+  localparam int OffRun = 'h44;
+  localparam int OffCtrl = 'h45;
+  localparam int BlockWords = 128;
+
+  typedef logic [IRQ_LINES-1:0] lines_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  lines_t      irq = '0;
+  logic        nmi_req = 1'b0;
+  mmr_req_t    mmr_req = '0;
+  mmr_rsp_t    mmr_rsp;
+  irq_offer_t  offer;
+  irq_answer_t answer = '0;
+  logic        wake;
+
+  always #5 clk = ~clk;
+
+  hii_intc #(
+      .IRQ_LINES(IRQ_LINES)
+  ) u_dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .irq_i    (irq),
+      .nmi_req_i(nmi_req),
+      .mmr_req_i(mmr_req),
+      .mmr_rsp_o(mmr_rsp),
+      .offer_o  (offer),
+      .answer_i (answer),
+      .wake_o   (wake)
+  );
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE
+  // ---------------------------------------------------------------------------
+  // Each line passes two synchronizer flops, then its pending bit, then the
+  // offer register. An edge line is set by a rising edge of the synchronized
+  // line and cleared by its acknowledge or a write of 1, the edge winning in one
+  // cycle. A level line is pending while its synchronized input is high.
+  lines_t m_meta, m_sync, m_prev, m_pend;
+  logic m_en[IRQ_LINES];
+  logic m_edge[IRQ_LINES];
+  int unsigned m_prio[IRQ_LINES];
+  logic [RunBits-1:0] m_run;
+  logic m_nmi_active;
+  irq_offer_t m_offer;
+  logic m_wake;
+
+  function automatic int top_level(input logic [RunBits-1:0] run);
+    int level;
+    level = -1;
+    for (int index = 0; index < RunBits; index++) begin
+      if (run[index]) level = index;
+    end
+    return level;
+  endfunction
+
+  // Highest priority pending enabled line above the running levels, lowest
+  // line first at equal priority
+  function automatic irq_offer_t best_line();
+    irq_offer_t best;
+    int threshold;
+    best = '0;
+    threshold = top_level(m_run);
+    for (int line = 0; line < IRQ_LINES; line++) begin
+      if (m_pend[line] && m_en[line] && int'(m_prio[line]) > threshold &&
+          (!best.valid || m_prio[line] > best.level)) begin
+        best.valid = 1'b1;
+        best.slot  = 8'(SlotFirstLine + line);
+        best.level = 3'(m_prio[line]);
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic word_t model_read(input int offset);
+    word_t value;
+    value = '0;
+    if (offset < IRQ_LINES) begin
+      value[0]   = m_en[offset];
+      value[1]   = m_edge[offset];
+      value[6:4] = 3'(m_prio[offset]);
+    end else if (offset >= OffPend && offset < OffPend + 4) begin
+      for (int bit_index = 0; bit_index < 16; bit_index++) begin
+        if (16 * (offset - OffPend) + bit_index < IRQ_LINES) begin
+          value[bit_index] = m_pend[16*(offset-OffPend)+bit_index];
+        end
+      end
+    end else if (offset == OffRun) begin
+      value = {7'h00, m_nmi_active, m_run};
+    end
+    return value;
+  endfunction
+
+  task automatic model_reset();
+    m_meta = '0;
+    m_sync = '0;
+    m_prev = '0;
+    m_pend = '0;
+    for (int line = 0; line < IRQ_LINES; line++) begin
+      m_en[line]   = 1'b0;
+      m_edge[line] = 1'b0;
+      m_prio[line] = 0;
+    end
+    m_run = '0;
+    m_nmi_active = 1'b0;
+    m_offer = '0;
+    m_wake = 1'b0;
+  endtask
+
+  // One clock edge with the inputs driven in the cycle before it
+  task automatic model_step();
+    lines_t rise;
+    lines_t clear;
+    lines_t next_pend;
+    int offset;
+    irq_offer_t next_offer;
+    logic write;
+    write = mmr_req.valid && mmr_req.write;
+    offset = int'(mmr_req.addr) - int'(MmrIntcBase);
+    rise = m_sync & ~m_prev;
+    clear = '0;
+    if (write && offset >= OffPend && offset < OffPend + 4) begin
+      for (int bit_index = 0; bit_index < 16; bit_index++) begin
+        if (16 * (offset - OffPend) + bit_index < IRQ_LINES && mmr_req.wdata[bit_index]) begin
+          clear[16*(offset-OffPend)+bit_index] = 1'b1;
+        end
+      end
+    end
+    if (answer.ack && !answer.nmi) begin
+      clear[int'(answer.slot)-SlotFirstLine] = 1'b1;
+    end
+    for (int line = 0; line < IRQ_LINES; line++) begin
+      next_pend[line] = m_edge[line] ? (m_pend[line] && !clear[line]) || rise[line] : m_sync[line];
+    end
+
+    // offer and wake from the state before the edge
+    next_offer = '0;
+    if (!(answer.ack || answer.reti || write)) begin
+      if (nmi_req && !m_nmi_active) begin
+        next_offer.valid = 1'b1;
+        next_offer.nmi   = 1'b1;
+        next_offer.slot  = 8'(FaultNmi);
+        next_offer.level = 3'd7;
+      end else begin
+        next_offer = best_line();
+      end
+    end
+    m_wake = nmi_req;
+    for (int line = 0; line < IRQ_LINES; line++) begin
+      if (m_pend[line] && m_en[line]) m_wake = 1'b1;
+    end
+    m_offer = next_offer;
+
+    // running levels
+    if (answer.ack && answer.nmi) begin
+      m_nmi_active = 1'b1;
+    end else if (answer.ack) begin
+      m_run[answer.level] = 1'b1;
+    end else if (answer.reti) begin
+      if (m_nmi_active) begin
+        m_nmi_active = 1'b0;
+      end else if (top_level(m_run) >= 0) begin
+        m_run[top_level(m_run)] = 1'b0;
+      end
+    end
+
+    // configuration
+    if (write && offset < IRQ_LINES) begin
+      m_en[offset]   = mmr_req.wdata[0];
+      m_edge[offset] = mmr_req.wdata[1];
+      m_prio[offset] = int'(mmr_req.wdata[6:4]);
+    end
+
+    m_pend = next_pend;
+    m_prev = m_sync;
+    m_sync = m_meta;
+    m_meta = irq;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CORE AND SOURCE MODELS
+  // ---------------------------------------------------------------------------
+  // The core takes an offer, commits its entry a few cycles later and returns
+  // from the innermost entry now and then. The error unit withdraws its
+  // request in the cycle after the acknowledge.
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned cycle = 0;
+  int unsigned flight = 0;  // cycles until the taken entry commits
+  irq_offer_t taken;
+  int unsigned depth = 0;
+  int unsigned nmi_event_rate = 2;  // per thousand cycles
+  int unsigned take_rate = 50;  // percent
+  int unsigned reti_rate = 5;  // percent
+  int unsigned line_rate = 20;  // per thousand cycles and line
+  int unsigned acks = 0;
+  int unsigned nmi_acks = 0;
+  int unsigned retis = 0;
+  int unsigned clear_races = 0;
+  int unsigned ack_races = 0;
+  int unsigned nested = 0;
+  int unsigned nmi_over_line = 0;
+  int unsigned dropped = 0;
+  int unsigned reads = 0;
+
+  task automatic check(input logic ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic configure_random();
+    int unsigned line;
+    line = $urandom_range(IRQ_LINES - 1);
+    mmr_req.valid = 1'b1;
+    mmr_req.write = 1'b1;
+    mmr_req.addr = MmrIntcBase + daddr_t'(line);
+    mmr_req.wdata = '0;
+    mmr_req.wdata[0] = $urandom_range(99) < 85;
+    mmr_req.wdata[1] = 1'($urandom_range(1));
+    mmr_req.wdata[6:4] = 3'($urandom_range(7));
+    mmr_req.wdata[15:7] = 9'($urandom);  // reserved bits
+  endtask
+
+  task automatic drive_cycle();
+    lines_t rise_next;
+    irq_offer_t best;
+    int unsigned taken_line;
+    mmr_req = '0;
+    answer = '0;
+
+    // lines: edge lines pulse, level lines stay a while
+    for (int line = 0; line < IRQ_LINES; line++) begin
+      if ($urandom_range(999) < line_rate) irq[line] = ~irq[line];
+    end
+
+    // error NMI source
+    if ($urandom_range(999) < nmi_event_rate) nmi_req = 1'b1;
+
+    // core: commit, return or take. An edge line's entry commits early when a
+    // new edge of the line arrives, to meet the two in one cycle.
+    rise_next = m_sync & ~m_prev;
+    if (flight != 0) begin
+      taken_line = taken.nmi ? 0 : int'(taken.slot) - SlotFirstLine;
+      if (!taken.nmi && m_edge[taken_line] && rise_next[taken_line]) flight = 1;
+      flight--;
+      if (flight == 0) begin
+        answer.ack = 1'b1;
+        answer.nmi = taken.nmi;
+        answer.slot = taken.slot;
+        answer.level = taken.level;
+        if (taken.nmi) begin
+          nmi_acks++;
+        end else begin
+          acks++;
+          if (!m_pend[taken_line]) dropped++;
+          if (m_run != '0) nested++;
+          if (m_edge[taken_line] && rise_next[taken_line]) ack_races++;
+        end
+        depth++;
+      end
+    end else if (offer.valid && $urandom_range(99) < take_rate) begin
+      taken  = offer;
+      flight = 1 + $urandom_range(5);
+      if (offer.nmi) begin
+        best = best_line();
+        if (best.valid) nmi_over_line++;
+      end
+    end else if (depth != 0 && $urandom_range(99) < reti_rate) begin
+      answer.reti = 1'b1;
+      depth--;
+      retis++;
+    end
+
+    // register bus
+    if ((rise_next & m_pend) != '0 && $urandom_range(1) == 0) begin
+      // write-1-clear in the cycle of a new edge
+      for (int line = 0; line < IRQ_LINES; line++) begin
+        if (rise_next[line] && m_edge[line]) begin
+          mmr_req.valid = 1'b1;
+          mmr_req.write = 1'b1;
+          mmr_req.addr = MmrIntcBase + daddr_t'(OffPend + line / 16);
+          mmr_req.wdata = 16'hFFFF;
+          clear_races++;
+          break;
+        end
+      end
+    end else if ($urandom_range(99) < 3) begin
+      configure_random();
+    end else if ($urandom_range(99) < 3) begin
+      mmr_req.valid = 1'b1;
+      mmr_req.write = 1'b1;
+      mmr_req.addr = MmrIntcBase + daddr_t'(OffPend + $urandom_range(3));
+      mmr_req.wdata = 16'($urandom);
+    end else if ($urandom_range(99) < 2) begin
+      // IRUN, ICTRL and empty addresses ignore writes
+      mmr_req.valid = 1'b1;
+      mmr_req.write = 1'b1;
+      mmr_req.addr = MmrIntcBase + daddr_t'(OffRun + $urandom_range(BlockWords - OffRun - 1));
+      mmr_req.wdata = 16'($urandom);
+    end else if ($urandom_range(99) < 30) begin
+      mmr_req.valid = 1'b1;
+      mmr_req.write = 1'b0;
+      mmr_req.addr  = MmrIntcBase + daddr_t'($urandom_range(BlockWords - 1));
+      mmr_req.user  = 1'($urandom_range(1));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RUN
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned phase;
+    model_reset();
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // every line enabled once, so that no line is left untested
+    for (int line = 0; line < IRQ_LINES; line++) begin
+      @(negedge clk);
+      mmr_req = '0;
+      mmr_req.valid = 1'b1;
+      mmr_req.write = 1'b1;
+      mmr_req.addr = MmrIntcBase + daddr_t'(line);
+      mmr_req.wdata = 16'(1 | ((line % 2) << 1) | ((line % 8) << 4));
+      @(posedge clk);
+      model_step();
+    end
+
+    for (cycle = 0; cycle < Cycles; cycle++) begin
+      // phases change the load: quiet lines, busy lines, frequent NMIs
+      phase = cycle / 5000;
+      line_rate = phase % 3 == 0 ? 5 : phase % 3 == 1 ? 30 : 2;
+      nmi_event_rate = phase % 4 == 3 ? 20 : 2;
+      take_rate = phase % 2 == 0 ? 60 : 15;
+      @(negedge clk);
+      check(offer == m_offer, $sformatf(
+            "offer %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
+            offer.valid,
+            offer.nmi,
+            offer.slot,
+            offer.level,
+            m_offer.valid,
+            m_offer.nmi,
+            m_offer.slot,
+            m_offer.level
+            ));
+      check(wake == m_wake, $sformatf("wake %0d, expected %0d", wake, m_wake));
+      drive_cycle();
+      #1;
+      if (mmr_req.valid && !mmr_req.write) begin
+        reads++;
+        check(mmr_rsp.rdata == model_read(int'(mmr_req.addr) - int'(MmrIntcBase)) &&
+                  !mmr_rsp.error, $sformatf(
+              "read %04h: %04h, expected %04h",
+              mmr_req.addr,
+              mmr_rsp.rdata,
+              model_read(
+                  int'(mmr_req.addr) - int'(MmrIntcBase)
+              )
+              ));
+      end else begin
+        check(mmr_rsp == '0, "response without a read");
+      end
+      @(posedge clk);
+      // the error unit withdraws its request after the acknowledge
+      if (answer.ack && answer.nmi) nmi_req <= 1'b0;
+      model_step();
+    end
+
+    // every case was reached
+    $display("acks %0d, NMI acks %0d, retis %0d, nested %0d, NMI over a line %0d", acks,
+             nmi_acks, retis, nested, nmi_over_line);
+    $display("write-1-clear races %0d, acknowledge races %0d, dropped lines %0d, reads %0d",
+             clear_races, ack_races, dropped, reads);
+    check(acks > 100, "too few acknowledges");
+    check(nmi_acks > 5, "too few NMI acknowledges");
+    check(nested > 10, "no nesting");
+    check(nmi_over_line > 0, "NMI never offered over a line");
+    check(clear_races > 0, "no write-1-clear race");
+    check(ack_races > 0, "no acknowledge race");
+    check(dropped > 0, "no line dropped before its acknowledge");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_intc failed");
+    $finish;
+  end
+
+endmodule

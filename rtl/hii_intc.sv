@@ -1,0 +1,330 @@
+// Interrupt controller: line sampling, pending bits, priority offer and the running levels.
+`include "hii_assert.svh"
+
+module hii_intc
+  import hii_pkg::*;
+#(
+    parameter int unsigned IRQ_LINES = 32
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic        [IRQ_LINES-1:0] irq_i,      // asynchronous lines
+    input  logic                        nmi_req_i,  // error NMI request of the error unit
+    input  mmr_req_t                    mmr_req_i,  // decoded for 0x8100..0x817F
+    output mmr_rsp_t                    mmr_rsp_o,
+    output irq_offer_t                  offer_o,
+    input  irq_answer_t                 answer_i,
+    output logic                        wake_o      // a line or the NMI wants the core awake
+);
+
+  localparam int unsigned LineWidth = 6;  // up to 64 lines
+  localparam int unsigned IndexWidth = $clog2(IRQ_LINES);
+  localparam int unsigned PendWords = 4;  // IPEND registers, 16 lines each
+  localparam int unsigned SlotFirstLine = 16;
+  localparam int unsigned OffsetWidth = 7;
+
+  // register offsets in the block
+  localparam logic [OffsetWidth-1:0] OffPend = 7'h40;
+  localparam logic [OffsetWidth-1:0] OffRun = 7'h44;  // ICTRL at 0x45 reads as zero
+
+  // ICFG fields
+  localparam int unsigned CfgEnable = 0;
+  localparam int unsigned CfgEdge = 1;
+  localparam int unsigned CfgPrioLsb = 4;
+
+  typedef logic [2:0] prio_t;
+  typedef logic [IRQ_LINES-1:0] lines_t;
+
+  // ---------------------------------------------------------------------------
+  // LINE SAMPLING
+  // ---------------------------------------------------------------------------
+  lines_t line_sync;
+  lines_t line_prev_q;
+  lines_t line_rise;
+
+  hii_sync #(
+      .WIDTH(IRQ_LINES)
+  ) u_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (irq_i),
+      .q_o   (line_sync)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_prev_q <= '0;
+    end else begin
+      line_prev_q <= line_sync;
+    end
+  end
+
+  assign line_rise = line_sync & ~line_prev_q;
+
+  // ---------------------------------------------------------------------------
+  // REGISTER ACCESS
+  // ---------------------------------------------------------------------------
+  logic [OffsetWidth-1:0] offset;
+  logic                   reg_write;
+  logic                   reg_read;
+  logic                   cfg_write;
+  logic [  PendWords-1:0] pend_write;
+
+  assign offset = mmr_req_i.addr[OffsetWidth-1:0];
+  assign reg_write = mmr_req_i.valid && mmr_req_i.write;
+  assign reg_read = mmr_req_i.valid && !mmr_req_i.write;
+  assign cfg_write = reg_write && !offset[OffsetWidth-1];
+
+  for (genvar word = 0; word < PendWords; word++) begin : gen_pend_write
+    assign pend_write[word] = reg_write && offset == OffPend + OffsetWidth'(word);
+  end
+
+  // ---------------------------------------------------------------------------
+  // LINE CONFIGURATION
+  // ---------------------------------------------------------------------------
+  lines_t                 enable_q;
+  lines_t                 edge_q;
+  prio_t  [IRQ_LINES-1:0] prio_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= '0;
+      edge_q   <= '0;
+      prio_q   <= '0;
+    end else if (cfg_write && 32'(offset) < IRQ_LINES) begin
+      enable_q[offset[IndexWidth-1:0]] <= mmr_req_i.wdata[CfgEnable];
+      edge_q[offset[IndexWidth-1:0]]   <= mmr_req_i.wdata[CfgEdge];
+      prio_q[offset[IndexWidth-1:0]]   <= mmr_req_i.wdata[CfgPrioLsb+:3];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PENDING BITS
+  // ---------------------------------------------------------------------------
+  // A rising edge in the cycle of a write-1-clear or of the line's acknowledge
+  // sets the bit again, so that the new edge is entered once more.
+  lines_t pend_q;
+  lines_t pend_d;
+  lines_t pend_clear;
+  lines_t ack_line;
+  logic   line_ack;
+
+  assign line_ack = answer_i.ack && !answer_i.nmi;
+
+  always_comb begin
+    pend_clear = '0;
+    ack_line   = '0;
+    for (int unsigned line = 0; line < IRQ_LINES; line++) begin
+      pend_clear[line] = pend_write[line/16] && mmr_req_i.wdata[line%16];
+      ack_line[line]   = line_ack && 32'(answer_i.slot) == SlotFirstLine + line;
+    end
+    pend_d = (edge_q & ((pend_q & ~pend_clear & ~ack_line) | line_rise)) | (~edge_q & line_sync);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= '0;
+    end else begin
+      pend_q <= pend_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RUNNING LEVELS
+  // ---------------------------------------------------------------------------
+  // IRUN holds one bit per level entered and not yet returned from. The NMI has
+  // its own flag above every level, and a reti ends the NMI first.
+  logic [IrqLevels-1:0] run_q;
+  logic [IrqLevels-1:0] run_d;
+  logic [IrqLevels-1:0] run_top;  // highest set bit of run_q
+  logic                 nmi_active_q;
+  logic                 nmi_active_d;
+
+  always_comb begin
+    run_top = '0;
+    for (int unsigned level = 0; level < IrqLevels; level++) begin
+      if (run_q[level]) begin
+        run_top = '0;
+        run_top[level] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    run_d = run_q;
+    nmi_active_d = nmi_active_q;
+    if (answer_i.ack && answer_i.nmi) begin
+      nmi_active_d = 1'b1;
+    end else if (answer_i.ack) begin
+      run_d[answer_i.level] = 1'b1;
+    end else if (answer_i.reti) begin
+      if (nmi_active_q) begin
+        nmi_active_d = 1'b0;
+      end else begin
+        run_d = run_q & ~run_top;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+      nmi_active_q <= 1'b0;
+    end else begin
+      run_q <= run_d;
+      nmi_active_q <= nmi_active_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PRIORITY SEARCH
+  // ---------------------------------------------------------------------------
+  // Lines are grouped by priority first, then the lowest line of the best
+  // group is found. Both steps fit the cycle for 64 lines.
+  lines_t                 ready;
+  lines_t [IrqLevels-1:0] by_level;
+  logic   [IrqLevels-1:0] level_hit;
+  logic   [IrqLevels-1:0] level_open;  // above every running level
+  prio_t                  best_level;
+  logic                   best_valid;
+  lines_t                 best_lines;
+  logic   [LineWidth-1:0] best_line;
+
+  assign ready = pend_q & enable_q;
+
+  always_comb begin
+    for (int unsigned level = 0; level < IrqLevels; level++) begin
+      for (int unsigned line = 0; line < IRQ_LINES; line++) begin
+        by_level[level][line] = ready[line] && prio_q[line] == prio_t'(level);
+      end
+      level_open[level] = !(|(run_q >> level));
+      level_hit[level]  = |by_level[level] && level_open[level];
+    end
+  end
+
+  always_comb begin
+    best_valid = 1'b0;
+    best_level = '0;
+    for (int unsigned level = 0; level < IrqLevels; level++) begin
+      if (level_hit[level]) begin
+        best_valid = 1'b1;
+        best_level = prio_t'(level);
+      end
+    end
+    best_lines = by_level[best_level];
+    best_line  = '0;
+    for (int line = IRQ_LINES - 1; line >= 0; line--) begin
+      if (best_lines[line]) begin
+        best_line = LineWidth'(line);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OFFER AND WAKE
+  // ---------------------------------------------------------------------------
+  // The offer is one cycle behind the state it is computed from. It is
+  // withdrawn for the cycle after an answer or a register write, so that an
+  // acknowledged, cleared or disabled line is never offered from stale state.
+  irq_offer_t offer_q;
+  irq_offer_t offer_d;
+  logic       offer_hold;
+  logic       wake_q;
+
+  assign offer_hold = answer_i.ack || answer_i.reti || reg_write;
+
+  always_comb begin
+    offer_d = '0;
+    if (offer_hold) begin
+      offer_d = '0;
+    end else if (nmi_req_i && !nmi_active_q) begin
+      offer_d.valid = 1'b1;
+      offer_d.nmi   = 1'b1;
+      offer_d.slot  = 8'(FaultNmi);
+      offer_d.level = prio_t'(IrqLevels - 1);
+    end else if (best_valid) begin
+      offer_d.valid = 1'b1;
+      offer_d.slot  = 8'(SlotFirstLine) + 8'(best_line);
+      offer_d.level = best_level;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_q <= '0;
+      wake_q  <= 1'b0;
+    end else begin
+      offer_q <= offer_d;
+      wake_q  <= |ready || nmi_req_i;
+    end
+  end
+
+  assign offer_o = offer_q;
+  assign wake_o  = wake_q;
+
+  // ---------------------------------------------------------------------------
+  // REGISTER READ
+  // ---------------------------------------------------------------------------
+  logic  [PendWords*16-1:0] pend_words;
+  word_t                    rdata;
+
+  assign pend_words = (PendWords * 16)'(pend_q);
+
+  always_comb begin
+    rdata = '0;
+    if (!offset[OffsetWidth-1]) begin
+      if (32'(offset) < IRQ_LINES) begin
+        rdata[CfgEnable] = enable_q[offset[IndexWidth-1:0]];
+        rdata[CfgEdge] = edge_q[offset[IndexWidth-1:0]];
+        rdata[CfgPrioLsb+:3] = prio_q[offset[IndexWidth-1:0]];
+      end
+    end else if (offset[OffsetWidth-2:2] == OffPend[OffsetWidth-2:2]) begin
+      rdata = pend_words[16*offset[1:0]+:16];
+    end else if (offset == OffRun) begin
+      rdata = {7'h00, nmi_active_q, run_q};
+    end
+  end
+
+  always_comb begin
+    mmr_rsp_o = '0;
+    if (reg_read) begin
+      mmr_rsp_o.rdata = rdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // UNUSED
+  // ---------------------------------------------------------------------------
+  logic unused_req;
+
+  assign unused_req = ^{mmr_req_i.addr[DataAddrWidth-1:OffsetWidth], mmr_req_i.user,
+                        mmr_req_i.wdata[WordWidth-1:7], mmr_req_i.wdata[3:2]};
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HII_ASSERT_INIT(LinesRange_A, IRQ_LINES >= 8 && IRQ_LINES <= 64)
+  logic offer_line_ok;
+  logic ack_line_ok;
+
+  assign offer_line_ok = 32'(offer_q.slot) >= SlotFirstLine &&
+      32'(offer_q.slot) < SlotFirstLine + IRQ_LINES;
+  assign ack_line_ok = 32'(answer_i.slot) >= SlotFirstLine &&
+      32'(answer_i.slot) < SlotFirstLine + IRQ_LINES;
+
+  `HII_ASSERT(OfferedLineExists_A, offer_q.valid && !offer_q.nmi |-> offer_line_ok, clk_i, rst_ni)
+  `HII_ASSERT(OfferAboveRunning_A, offer_q.valid && !offer_q.nmi |-> !(|(run_q >> offer_q.level)),
+              clk_i, rst_ni)
+  `HII_ASSERT(NmiOfferedAlone_A, offer_q.nmi |-> offer_q.valid && !nmi_active_q, clk_i, rst_ni)
+  `HII_ASSERT(AckNotReti_A, answer_i.ack |-> !answer_i.reti, clk_i, rst_ni)
+  `HII_ASSERT(AckLineInRange_A, line_ack |-> ack_line_ok, clk_i, rst_ni)
+  `HII_ASSERT(AckLevelFree_A, line_ack |-> !run_q[answer_i.level], clk_i, rst_ni)
+  `HII_ASSERT(NmiAckOnRequest_A, answer_i.ack && answer_i.nmi |-> nmi_req_i, clk_i, rst_ni)
+  `HII_ASSERT(OfferWakes_A, offer_q.valid |-> wake_q, clk_i, rst_ni)
+  `HII_ASSERT_KNOWN(OfferKnown_A, offer_q.valid, clk_i, rst_ni)
+  `HII_ASSERT_KNOWN(WakeKnown_A, wake_q, clk_i, rst_ni)
+  `HII_COVER(EdgeOnClear_C, |(line_rise & edge_q & (pend_clear | ack_line)), clk_i, rst_ni)
+  `HII_COVER(NestedLevels_C, $countones(run_q) >= 2, clk_i, rst_ni)
+  `HII_COVER(NmiOverLine_C, offer_q.nmi && best_valid, clk_i, rst_ni)
+
+endmodule
