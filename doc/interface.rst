@@ -119,16 +119,42 @@ Address      Name      Reset   Fields
                                highest), for line n
 0x8140 + j   IPEND[j]  0x0000  pending bits of lines 16j to 16j + 15; write 1 clears an edge
                                line's pending bit
-0x8144       IRUN      0x0000  bits 7:0 active priority levels (stack as a bit set), read only
+0x8144       IRUN      0x0000  bits 7:0 active priority levels (stack as a bit set), bit 8 the
+                               error NMI is active, read only
 0x8145       ICTRL     0x0000  bit 0 acknowledge mode: 0 at entry commit (fixed), reserved
 ============ ========= ======= ===============================================================
 
-Lines are synchronized, then sampled as level or edge. An edge line's pending bit is set by a
-rising edge and cleared when its entry commits. A level line is pending while its input is high.
+ICFG and IPEND registers of lines at or above IRQ_LINES read as zero. Writes to IRUN and ICTRL
+are ignored.
+
+Each line passes a two-flop synchronizer into a pending register, and the offer to the core is
+computed from the pending register into a register of its own. A line change that meets the
+setup time before rising edge k is in the pending bit after edge k + 2 and in the offer after
+edge k + 3. An edge line's pending bit is set by a rising edge of the synchronized line and
+cleared when its entry commits or when 1 is written to its IPEND bit. A level line's pending bit
+is its synchronized input, and writes and acknowledges leave it alone. A line changed from level
+to edge keeps its pending bit.
+
 The controller offers the highest-priority pending enabled line whose priority is above the
-highest active level, the lower-numbered line first at equal priority. The error NMI is above
-every line and cannot be masked. The running priority is raised when an entry is injected,
-restored if that entry is flushed, made final when it commits and lowered by ``reti``.
+highest IRUN bit, the lower-numbered line first at equal priority. The error NMI request of the
+error unit is offered above every line, unless the NMI is already active, and INTM does not mask
+it. The offer carries the vector slot (16 + line, or 1 for the NMI) and the priority.
+
+When an entry commits, the core acknowledges it with its slot and priority. For a line this
+clears an edge line's pending bit and sets the IRUN bit of the priority, and for the NMI it sets
+the NMI active bit. Every committed ``reti`` clears the NMI active bit if it is set and otherwise
+the highest IRUN bit. This includes a ``reti`` that ends an exception handler, so an exception
+taken inside an interrupt handler lowers the running level when its handler returns.
+While an entry is between injection and commit, the core itself blocks lines of its level and
+below (and every further NMI), so that IRUN needs to change only at commit.
+
+The offer is empty in the cycle after an acknowledge, a ``reti`` or any write to the block, and
+is then computed from the new state, so a line is never offered from the state before its own
+acknowledge, a clear or a configuration change.
+
+The controller also drives a wake signal for ``idle``. It is high, registered like the offer,
+while any enabled line is pending or the error NMI is requested, whatever the priorities, IRUN
+and INTM.
 
 MPU (0x8180)
 ~~~~~~~~~~~~
@@ -311,18 +337,48 @@ restored before the entry. No write of the faulting packet or a younger one beco
 Interrupt entry
 ~~~~~~~~~~~~~~~
 
-An interrupt is entered when its line is offered by the controller, st1.INTM is clear and no
-entry of the same or a higher level is in flight. The entry pseudo-packet is injected at D. It
-also flushes the packets in AD and AC1, which have no visible effect yet, and undoes their
-pointer and repeat-state changes as a mispredict does, so that a serializing access waiting in
-AC1 does not delay the handler. reta then points at the oldest flushed packet. A packet waiting
-in R on an external load or in W for write-buffer space is flushed too. The controller
-acknowledges the line when the entry commits, so an entry flushed by an older fault is taken
-again later.
+The core takes an offered interrupt when all of these hold in one cycle:
 
-Latency from a line to the handler's first packet in D, with the handler in the ITCM: 2 cycles
-of synchronizer, 2 of pending and priority, 1 of injection and F0, 1 of F1, 1 of F2, and one
-more fetch word for a first packet that spans two, about 9 cycles against the limit of 14.
+- the offer is the NMI, or st1.INTM is clear in the state that the packets left in the pipeline
+  produce;
+- no entry is waiting for injection and no entry pseudo-packet is in AD or AC1;
+- no NMI entry is in flight, and for a line, no entry of the same or a higher level is in flight;
+- no redirect from D is in flight, and no exception or mispredict restarts the pipeline.
+
+In the cycle it is taken, the packets in AD and AC1 are flushed, which have no visible effect yet,
+and their pointer and repeat-state changes are undone as a mispredict does. A packet in AC1 whose
+DTCM read has been requested stays and commits, because its read is under way. A serializing
+access waiting in AC1 and a packet held by a load-after-store wait have requested nothing and
+are flushed. The entry keeps the slot and level of that cycle's offer, even if the line drops
+later, and its return address is the oldest flushed packet, or the packet that D would have
+dispatched next, after loop-back decisions. In the next cycle the entry pseudo-packet is
+injected at D. It waits there only for a hold of a stage ahead of it and for older packets in
+AC2 to W that it depends on: a serializing packet other than a register-window read (which made
+its access in AC1), and a writer of reta, cfct or ssp. A packet in D is not dispatched and does
+not delay the entry. A packet waiting in R on an external load or in W for write-buffer space is
+flushed too. The controller acknowledges the entry when it commits, so an entry flushed by an
+older fault or mispredict is taken again later. An interrupt taken while ``idle`` is in AD or
+AC1 returns to the ``idle``. One taken while ``idle`` is in AC2 to W is entered after it, with
+the packet after ``idle`` as return address, and the core does not sleep.
+
+Latency from a line to the dispatch of the handler's first packet from D, with the handler in
+the ITCM and nothing for the entry to wait for: 2 cycles of synchronizer, 1 of pending, 1 of
+priority, 1 to take, 1 of injection, then F0, F1, F2 and the queue, 10 cycles against the limit
+of 14. A first packet that spans two fetch words adds one, and each cycle that the entry waits
+in D adds one.
+
+Idle and clock gating
+~~~~~~~~~~~~~~~~~~~~~
+
+After ``idle`` commits, D dispatches nothing until the controller's wake signal is high. Once
+no fetch, DTCM or register-bus request of the core is open and its last trace record is out,
+the core raises core_idle_o and a clock gate at the top stops the core's clock. Every other unit
+(slave, error unit, interrupt controller, memories, cache, AXI master) stays on clk_i. The gate
+is enabled by the wake signal, which comes from a flop on clk_i, so the first core edge after
+the wake sees it. test_en_i keeps the gate open. If an interrupt is offered and may be taken it
+is entered with the packet after ``idle`` as return address, otherwise execution continues
+after ``idle``. A wake by a line whose priority is not above IRUN, or with INTM set, continues
+after ``idle`` too.
 
 Retirement trace
 ----------------
@@ -605,4 +661,12 @@ DMA write into ITCM words already queued        the queued bytes stay old until 
 MPU write and fetch words already queued        the queued words keep the check of the old map
                                                 until ``isync``; software runs ``isync`` after
                                                 changing a program region
+write of 1 to an IPEND bit and a rising edge    the edge wins and the pending bit stays set
+of the line, same cycle
+entry acknowledge and a rising edge of the      the edge wins, the bit stays set and the line is
+same edge line, same cycle                      offered again once its priority is above IRUN
+controller register write, acknowledge or       the offer is empty in the next cycle and is then
+``reti``, and an offer                          computed from the new state
+core and slave write to the controller, same    the core goes first, as on the whole register bus
+cycle
 =============================================== ===================================================

@@ -524,8 +524,11 @@ Slot Cause
 Supervisor-only instructions are ``reti``, ``idle``, ``isync``, ``ei``, ``di`` and any write to
 ssp or vbr. In user mode they fault with slot 3.
 
-``idle`` commits and stops the pipeline until an interrupt enabled in the controller is pending.
-If st1.INTM is clear the interrupt is entered, otherwise execution continues after ``idle``.
+``idle`` commits and stops the pipeline until an interrupt enabled in the controller is pending
+or the error NMI is requested. If the interrupt can be entered (st1.INTM clear and its priority
+above the running level, or the NMI) it is entered with the packet after ``idle`` as return
+address, otherwise execution continues after ``idle``. An interrupt entered before ``idle``
+commits returns to the ``idle``, which then sleeps again.
 
 ``isync`` waits until every older packet has committed, discards the instruction queue, both
 alternate buffers and the whole instruction cache including the locked way, and refetches from

@@ -6,7 +6,8 @@ module hii_agu
   import hii_arith_pkg::au_compute;
   import hii_core_pkg::first_reg;
 #(
-    parameter int unsigned DTCM_WORDS = 32768
+    parameter int unsigned DTCM_WORDS    = 32768,
+    parameter int unsigned REPLAY_STAGES = 3       // W, X, R, then younger stages kept
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -22,8 +23,8 @@ module hii_agu
     input  reg_write_t [TraceRegWrites-1:0]               w_bus_i,
     input  logic                                          w_commit_i,
     input  logic                                          flush_i,
-    input  logic                                          mispredict_i,
-    input  ad_write_t  [               2:0][AdWrites-1:0] replay_i,
+    input  logic                                          mispredict_i,  // or an interrupt take
+    input  ad_write_t  [ REPLAY_STAGES-1:0][AdWrites-1:0] replay_i,
     input  reg_idx_e                                      rd_idx_i,
     output acc_t                                          rd_val_o,
     output logic                                          rd_par_bad_o
@@ -497,7 +498,7 @@ module hii_agu
         spec_d[index] = com_d[index];
         spec_par_d[index] = com_par_d[index];
       end
-      for (int unsigned stage = 0; stage < 3; stage++) begin
+      for (int unsigned stage = 0; stage < REPLAY_STAGES; stage++) begin
         for (int unsigned slot = 0; slot < AdWrites; slot++) begin
           if (replay_i[stage][slot].valid && replay_i[stage][slot].ptr < PtrAbs) begin
             spec_d[replay_i[stage][slot].ptr] = replay_i[stage][slot].value;

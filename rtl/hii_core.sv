@@ -9,59 +9,56 @@ module hii_core
     parameter int unsigned DTCM_WORDS = 32768,
     parameter int unsigned DTCM_BANKS = 16
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              fetch_en_i,
-    input  pc_t               boot_addr_i,
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        fetch_en_i,
+    input  pc_t         boot_addr_i,
     // ITCM fetch port
-    output ifetch_req_t       itcm_req_o,
-    input  logic              itcm_gnt_i,
-    input  ifetch_rsp_t       itcm_rsp_i,
+    output ifetch_req_t itcm_req_o,
+    input  logic        itcm_gnt_i,
+    input  ifetch_rsp_t itcm_rsp_i,
     // instruction cache port
-    output ifetch_req_t       icache_req_o,
-    output logic              icache_user_o,
-    output logic              icache_inval_o,    // isync: invalidate every line
-    input  logic              icache_gnt_i,
-    input  ifetch_rsp_t       icache_rsp_i,
+    output ifetch_req_t icache_req_o,
+    output logic        icache_user_o,
+    output logic        icache_inval_o,    // isync: invalidate every line
+    input  logic        icache_gnt_i,
+    input  ifetch_rsp_t icache_rsp_i,
     // DTCM core side
-    output dm_read_t          dm_rd_b_o,
-    output dm_read_t          dm_rd_c_o,
-    output dm_read_t          dm_rd_d_o,
-    output logic              dm_ac1_valid_o,
-    output logic              dm_ac1_advance_o,
-    output logic              dm_ac2_advance_o,
-    output logic              dm_r_advance_o,
-    output logic              dm_flush_o,
-    input  logic              dm_ac1_hold_i,
-    input  dm_rdata_t         dm_rdata_b_i,
-    input  dm_rdata_t         dm_rdata_c_i,
-    input  dm_rdata_t         dm_rdata_d_i,
-    output dm_write_t         dm_wr_e_o,
-    output dm_write_t         dm_wr_f_o,
-    input  logic              dm_w_hold_i,
+    output dm_read_t    dm_rd_b_o,
+    output dm_read_t    dm_rd_c_o,
+    output dm_read_t    dm_rd_d_o,
+    output logic        dm_ac1_valid_o,
+    output logic        dm_ac1_advance_o,
+    output logic        dm_ac2_advance_o,
+    output logic        dm_r_advance_o,
+    output logic        dm_flush_o,
+    input  logic        dm_ac1_hold_i,
+    input  dm_rdata_t   dm_rdata_b_i,
+    input  dm_rdata_t   dm_rdata_c_i,
+    input  dm_rdata_t   dm_rdata_d_i,
+    output dm_write_t   dm_wr_e_o,
+    output dm_write_t   dm_wr_f_o,
+    input  logic        dm_w_hold_i,
     // registers of the other units
-    output mmr_req_t          mmr_req_o,
-    input  mmr_rsp_t          mmr_rsp_i,
+    output mmr_req_t    mmr_req_o,
+    input  mmr_rsp_t    mmr_rsp_i,
     // external data unit
-    output xld_req_t          xld_req_o,
-    input  xld_rsp_t          xld_rsp_i,
-    output logic              xld_keep_o,        // the packet waiting in R is flushed
-    output kept_level_t       xld_keep_level_o,
-    output xst_pair_t         xst_req_o,         // posted at W, port E first
-    input  xst_free_t         xst_free_i,
-    input  logic              xmem_idle_i,       // nothing buffered or awaiting a response
-    input  mpu_cfg_t          mpu_cfg_i,
-    // interrupt request
-    input  logic              irq_valid_i,
-    input  logic        [7:0] irq_slot_i,
-    input  logic        [2:0] irq_level_i,
-    input  logic              irq_nmi_i,         // the offered entry is the error NMI
-    output logic              irq_ack_o,
-    output logic              nmi_ack_o,
-    output logic              core_idle_o,
+    output xld_req_t    xld_req_o,
+    input  xld_rsp_t    xld_rsp_i,
+    output logic        xld_keep_o,        // the packet waiting in R is flushed
+    output kept_level_t xld_keep_level_o,
+    output xst_pair_t   xst_req_o,         // posted at W, port E first
+    input  xst_free_t   xst_free_i,
+    input  logic        xmem_idle_i,       // nothing buffered or awaiting a response
+    input  mpu_cfg_t    mpu_cfg_i,
+    // interrupts and sleep
+    input  irq_offer_t  irq_offer_i,
+    output irq_answer_t irq_answer_o,
+    input  logic        irq_wake_i,
+    output logic        core_idle_o,       // asleep with nothing outstanding
     // register parity events
-    output err_event_t        err_event_o,
-    output trace_t            trace_o
+    output err_event_t  err_event_o,
+    output trace_t      trace_o
 );
 
   // ---------------------------------------------------------------------------
@@ -226,6 +223,7 @@ module hii_core
   );
 
   logic              d_valid;
+  logic              d_entry;
   reg_use_t          d_regs;
   logic              d_alt_block;
   logic              d_dispatch;
@@ -248,6 +246,9 @@ module hii_core
   word_t       [3:0] t_r;
   word_t             st0_r;
   reg_mask_t         r_par_bad;
+  logic              preempt;
+  logic              ac1_keep;
+  logic              pfu_idle;
 
   hii_pfu u_pfu (
       .clk_i          (clk_i),
@@ -260,6 +261,7 @@ module hii_core
       .dec_btb_wrong_i(dec_btb_wrong),
       .user_o         (user),
       .d_valid_o      (d_valid),
+      .d_entry_o      (d_entry),
       .d_regs_o       (d_regs),
       .d_alt_block_o  (d_alt_block),
       .alt_free_i     (alt_free),
@@ -294,13 +296,12 @@ module hii_core
       .vbr_o          (vbr),
       .vbr_par_bad_o  (vbr_par_bad),
       .st1_o          (st1),
-      .irq_valid_i    (irq_valid_i),
-      .irq_slot_i     (irq_slot_i),
-      .irq_level_i    (irq_level_i),
-      .irq_nmi_i      (irq_nmi_i),
-      .irq_ack_o      (irq_ack_o),
-      .nmi_ack_o      (nmi_ack_o),
-      .core_idle_o    (core_idle_o)
+      .irq_offer_i    (irq_offer_i),
+      .irq_wake_i     (irq_wake_i),
+      .irq_answer_o   (irq_answer_o),
+      .ac1_keep_i     (ac1_keep),
+      .preempt_o      (preempt),
+      .idle_o         (pfu_idle)
   );
 
   always_comb begin
@@ -312,6 +313,8 @@ module hii_core
   // ---------------------------------------------------------------------------
   // AD
   // ---------------------------------------------------------------------------
+  localparam int unsigned ReplayStages = 5;  // W, X, R, AC2, AC1
+
   packet_t                                       ad_pkt;
   logic                                          ad_mmr;
   logic                                          ad_advance;
@@ -320,21 +323,25 @@ module hii_core
   logic       [               1:0]               t_par_bad;
   reg_idx_e                                      ad_par_reg;
   reg_write_t [TraceRegWrites-1:0]               w_bus;
-  ad_write_t  [               2:0][AdWrites-1:0] replay;
+  ad_write_t  [  ReplayStages-1:0][AdWrites-1:0] replay;
   reg_idx_e                                      agu_rd_idx;
   acc_t                                          agu_rd_val;
   logic                                          agu_rd_par_bad;
 
   assign ad_advance = pkt_q[StAd].valid && !hold[StAd] && !flush[StAd];
 
+  // An interrupt take also keeps AC2 and a reading AC1, which a mispredict flushes
   always_comb begin
     replay[0] = pkt_q[StW].valid ? pkt_q[StW].ad_wr : '0;
     replay[1] = pkt_q[StX].valid ? pkt_q[StX].ad_wr : '0;
     replay[2] = pkt_q[StR].valid ? r_pkt_out.ad_wr : '0;
+    replay[3] = pkt_q[StAc2].valid && !flush[StAc2] ? pkt_q[StAc2].ad_wr : '0;
+    replay[4] = pkt_q[StAc1].valid && !flush[StAc1] ? pkt_q[StAc1].ad_wr : '0;
   end
 
   hii_agu #(
-      .DTCM_WORDS(DTCM_WORDS)
+      .DTCM_WORDS   (DTCM_WORDS),
+      .REPLAY_STAGES(ReplayStages)
   ) u_agu (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -350,7 +357,7 @@ module hii_core
       .w_bus_i     (w_bus),
       .w_commit_i  (w_commit),
       .flush_i     (w_flush),
-      .mispredict_i(r_mispredict),
+      .mispredict_i(r_mispredict || preempt),
       .replay_i    (replay),
       .rd_idx_i    (agu_rd_idx),
       .rd_val_o    (agu_rd_val),
@@ -423,6 +430,28 @@ module hii_core
   assign dm_rd_b_o = dtcm_read(pkt_q[StAc1].rd_b, ac1_live);
   assign dm_rd_c_o = dtcm_read(pkt_q[StAc1].rd_c, ac1_live);
   assign dm_rd_d_o = dtcm_read(pkt_q[StAc1].rd_d, ac1_live);
+
+  // A DTCM read, once requested, stays with its packet: an interrupt take keeps it
+  logic ac1_dtcm;
+  logic ac1_started_q;
+
+  assign ac1_dtcm = dtcm_read(
+      pkt_q[StAc1].rd_b, 1'b1
+  ).valid || dtcm_read(
+      pkt_q[StAc1].rd_c, 1'b1
+  ).valid || dtcm_read(
+      pkt_q[StAc1].rd_d, 1'b1
+  ).valid;
+  assign ac1_keep = ac1_dtcm && (ac1_live || ac1_started_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ac1_started_q <= 1'b0;
+    end else begin
+      ac1_started_q <= ac1_keep && hold[StAc1] && !flush[StAc1];
+    end
+  end
+
   assign dm_ac1_valid_o = ac1_live;
   assign dm_ac1_advance_o = !hold[StAc1] && !flush[StAc1];
   assign dm_ac2_advance_o = !hold[StAc2] && !flush[StAc2];
@@ -797,6 +826,7 @@ module hii_core
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .d_valid_i     (d_valid),
+      .d_entry_i     (d_entry),
       .d_regs_i      (d_regs),
       .d_alt_block_i (d_alt_block),
       .pkt_i         (pkt_q),
@@ -808,6 +838,8 @@ module hii_core
       .wait_flush_i  (wait_flush),
       .w_flush_i     (w_flush),
       .r_mispredict_i(r_mispredict),
+      .preempt_i     (preempt),
+      .ac1_keep_i    (ac1_keep),
       .w_commit_i    (w_commit),
       .ac1_read_ok_o (ac1_read_ok),
       .hold_o        (hold),
@@ -816,6 +848,33 @@ module hii_core
 
   // The cache drops its lines in the cycle of the isync redirect, before any younger fetch
   assign icache_inval_o = redirect.valid && redirect.kind == RedirSync;
+
+  // ---------------------------------------------------------------------------
+  // SLEEP
+  // ---------------------------------------------------------------------------
+  // Every granted fetch word is answered, so counting grants against answers
+  // tells when no fetch response is due. The core reports sleep only when no
+  // request of it is open, so a stopped clock loses no answer.
+  localparam int unsigned FetchWaitWidth = 3;
+
+  logic [FetchWaitWidth-1:0] itcm_wait_q;
+  logic [FetchWaitWidth-1:0] icache_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      itcm_wait_q   <= '0;
+      icache_wait_q <= '0;
+    end else begin
+      itcm_wait_q <= itcm_wait_q + FetchWaitWidth'(itcm_req_o.valid && itcm_gnt_i) -
+          FetchWaitWidth'(itcm_rsp_i.valid);
+      icache_wait_q <= icache_wait_q + FetchWaitWidth'(icache_req_o.valid && icache_gnt_i) -
+          FetchWaitWidth'(icache_rsp_i.valid);
+    end
+  end
+
+  assign core_idle_o = pfu_idle && !itcm_req_o.valid && !icache_req_o.valid &&
+      itcm_wait_q == '0 && icache_wait_q == '0 && !icache_inval_o && !trace_o.valid &&
+      !mmr_req_o.valid;
 
   // ---------------------------------------------------------------------------
   // UNUSED
@@ -854,6 +913,15 @@ module hii_core
   `HII_ASSERT(MpuFaultNoStore_A,
               !w_mpu_fault || !(dm_wr_e_o.valid || dm_wr_f_o.valid || mmr_write), clk_i, rst_ni)
   `HII_ASSERT(WindowWriteCommits_A, !mmr_write || w_commit, clk_i, rst_ni)
+  `HII_ASSERT(FetchAnswerExpected_A, !itcm_rsp_i.valid || itcm_wait_q != '0, clk_i, rst_ni)
+  `HII_ASSERT(CacheAnswerExpected_A, !icache_rsp_i.valid || icache_wait_q != '0, clk_i, rst_ni)
+  `HII_ASSERT(FetchWaitBound_A, !(&itcm_wait_q) && !(&icache_wait_q), clk_i, rst_ni)
+  logic core_busy;
+
+  assign core_busy = dm_rd_b_o.valid || dm_rd_c_o.valid || dm_rd_d_o.valid || dm_wr_e_o.valid ||
+      dm_wr_f_o.valid || err_event_o.valid;
+
+  `HII_ASSERT(SleepQuiet_A, core_idle_o |-> !core_busy, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(TraceValidKnown_A, trace_o.valid, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(ErrEventValidKnown_A, err_event_o.valid, clk_i, rst_ni)
 

@@ -67,6 +67,8 @@ package hii_core_pkg;
     logic        alt_tag;
     entry_kind_e entry;
     logic        nmi;        // the entry is the error NMI
+    logic [7:0]  slot;       // vector slot of an entry
+    logic [2:0]  level;      // priority of an interrupt entry
     reg_idx_e    par_reg;    // register whose parity check faulted the packet
     logic [63:0] frame;      // {st1, cfct, reta[23:16], reta[15:0]} before the packet
     logic        mmr;        // a memop addresses the register window
@@ -83,6 +85,7 @@ package hii_core_pkg;
     entry_kind_e kind;
     logic        nmi;
     logic [7:0]  slot;
+    logic [2:0]  level;
     pc_t         ret_pc;
   } entry_req_t;
 

@@ -46,4 +46,5 @@ hii_dbg_cdc.sv
 hii_dbg_arb.sv
 hii_dbg.sv
 hii_xmem.sv
+hii_intc.sv
 hii_dsp_top.sv

@@ -118,6 +118,11 @@ module hii_dsp_top
   // ---------------------------------------------------------------------------
   // CORE
   // ---------------------------------------------------------------------------
+  logic        core_clk;
+  logic        core_asleep;
+  irq_offer_t  irq_offer;
+  irq_answer_t irq_answer;
+  logic        irq_wake;
   ifetch_req_t itcm_req;
   logic        itcm_gnt;
   ifetch_rsp_t itcm_rsp;
@@ -143,7 +148,6 @@ module hii_dsp_top
   logic        dm_w_hold;
   mmr_req_t    core_mmr_req;
   mmr_rsp_t    mmr_rsp;
-  logic        irq_ack;
   logic        nmi_req;
   logic        core_halted;
   logic        nmi_ack;
@@ -157,12 +161,21 @@ module hii_dsp_top
   logic        xmem_idle;
   mpu_cfg_t    mpu_cfg;
 
+  // The core's clock stops while it sleeps with nothing outstanding. The wake
+  // comes from flops on clk_i, so the gate opens for the edge that sees it.
+  hii_clock_gate u_core_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (!core_asleep || irq_wake),
+      .test_en_i(test_en_i),
+      .clk_o    (core_clk)
+  );
+
   hii_core #(
       .ITCM_WORDS(ItcmWords),
       .DTCM_WORDS(DtcmWords),
       .DTCM_BANKS(DTCM_BANKS)
   ) u_core (
-      .clk_i           (clk_i),
+      .clk_i           (core_clk),
       .rst_ni          (rst_n),
       .fetch_en_i      (fetch_en_i),
       .boot_addr_i     (boot_addr_i),
@@ -199,14 +212,10 @@ module hii_dsp_top
       .xst_free_i      (xst_free),
       .xmem_idle_i     (xmem_idle),
       .mpu_cfg_i       (mpu_cfg),
-      // until the interrupt controller is built, only the error NMI is offered
-      .irq_valid_i     (nmi_req),
-      .irq_slot_i      (8'(FaultNmi)),
-      .irq_level_i     (3'd7),
-      .irq_nmi_i       (1'b1),
-      .irq_ack_o       (irq_ack),
-      .nmi_ack_o       (nmi_ack),
-      .core_idle_o     (core_idle_o),
+      .irq_offer_i     (irq_offer),
+      .irq_answer_o    (irq_answer),
+      .irq_wake_i      (irq_wake),
+      .core_idle_o     (core_asleep),
       .err_event_o     (core_err),
       .trace_o         (trace_o)
   );
@@ -410,6 +419,9 @@ module hii_dsp_top
   mmr_rsp_t cnt_mmr_rsp;
   mmr_req_t mpu_mmr_req;
   mmr_rsp_t mpu_mmr_rsp;
+  logic     unit_mmr_intc;
+  mmr_req_t intc_mmr_req;
+  mmr_rsp_t intc_mmr_rsp;
 
   assign dbg_mmr_gnt   = dbg_mmr_req.valid && !core_mmr_req.valid;
   assign slave_mmr_gnt = slave_mmr_req.valid && !core_mmr_req.valid && !dbg_mmr_req.valid;
@@ -432,6 +444,7 @@ module hii_dsp_top
   assign unit_mmr_dbg = unit_mmr_req.addr >= MmrDbgBase && unit_mmr_req.addr < MmrXmemBase;
   assign unit_mmr_xmem = unit_mmr_req.addr[15:4] == MmrXmemBase[15:4];
   assign unit_mmr_cache = unit_mmr_req.addr[15:4] == MmrCacheBase[15:4];
+  assign unit_mmr_intc = unit_mmr_req.addr[15:7] == MmrIntcBase[15:7];
 
   always_comb begin
     mpu_mmr_req = unit_mmr_req;
@@ -444,13 +457,16 @@ module hii_dsp_top
     xmem_mmr_req.valid = unit_mmr_req.valid && unit_mmr_xmem;
     cache_mmr_req = unit_mmr_req;
     cache_mmr_req.valid = unit_mmr_req.valid && unit_mmr_cache;
+    intc_mmr_req = unit_mmr_req;
+    intc_mmr_req.valid = unit_mmr_req.valid && unit_mmr_intc;
     dmem_mmr_req = unit_mmr_req;
-    dmem_mmr_req.valid  = unit_mmr_req.valid &&
-        !(unit_mmr_mpu || unit_mmr_err || unit_mmr_dbg || unit_mmr_xmem || unit_mmr_cache);
+    dmem_mmr_req.valid  = unit_mmr_req.valid && !(unit_mmr_intc || unit_mmr_mpu || unit_mmr_err ||
+        unit_mmr_dbg || unit_mmr_xmem || unit_mmr_cache);
   end
 
   always_comb begin
     unique case (1'b1)
+      unit_mmr_intc:  mmr_rsp = intc_mmr_rsp;
       unit_mmr_mpu:   mmr_rsp = mpu_mmr_rsp;
       unit_mmr_err:   mmr_rsp = err_mmr_rsp;
       unit_mmr_dbg:   mmr_rsp = cnt_mmr_rsp;
@@ -541,6 +557,26 @@ module hii_dsp_top
       .err_nmi_o  (err_nmi_o),
       .reset_req_o(reset_req_o)
   );
+
+  // ---------------------------------------------------------------------------
+  // INTERRUPT CONTROLLER
+  // ---------------------------------------------------------------------------
+  hii_intc #(
+      .IRQ_LINES(IRQ_LINES)
+  ) u_intc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .irq_i    (irq_i),
+      .nmi_req_i(nmi_req),
+      .mmr_req_i(intc_mmr_req),
+      .mmr_rsp_o(intc_mmr_rsp),
+      .offer_o  (irq_offer),
+      .answer_i (irq_answer),
+      .wake_o   (irq_wake)
+  );
+
+  assign nmi_ack = irq_answer.ack && irq_answer.nmi;
+  assign core_idle_o = core_asleep;
 
   // ---------------------------------------------------------------------------
   // MPU
@@ -691,8 +727,7 @@ module hii_dsp_top
   // ---------------------------------------------------------------------------
   logic unused_inputs;
 
-  assign unused_inputs = ^{test_en_i, irq_i, irq_ack,
-                           dbg_run_req, dbg_reg_req, dbg_bp, dbg_wp, dbg_halt_on_reset};
+  assign unused_inputs = ^{dbg_run_req, dbg_reg_req, dbg_bp, dbg_wp, dbg_halt_on_reset};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -9,6 +9,7 @@ module hii_hazard
     input  logic                       rst_ni,
     // candidate packet in D
     input  logic                       d_valid_i,
+    input  logic                       d_entry_i,       // the candidate is an entry
     input  reg_use_t                   d_regs_i,
     input  logic                       d_alt_block_i,   // no alternate buffer or fill slot
     // packets held in the stage registers AD to W
@@ -24,6 +25,8 @@ module hii_hazard
     // restarts
     input  logic                       w_flush_i,       // exception, entry or refetch at W
     input  logic                       r_mispredict_i,
+    input  logic                       preempt_i,       // an interrupt take flushes AD and AC1
+    input  logic                       ac1_keep_i,      // except an AC1 packet that is reading
     input  logic                       w_commit_i,
     output logic                       ac1_read_ok_o,   // AC1 may start its reads
     output stage_vec_t                 hold_o,
@@ -33,12 +36,30 @@ module hii_hazard
   // ---------------------------------------------------------------------------
   // STAGE SUMMARY
   // ---------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  // Only valid and addr of the memop take part.
+  function automatic logic window_store(input memop_t op);
+    return op.valid && op.addr >= MmrBase && op.addr <= MmrLast;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   logic [NumStages-1:1] valid;
   logic [NumStages-1:1] serial;
+  logic [NumStages-1:1] serial_entry;  // what an entry waits for
 
   for (genvar stage = 1; stage < NumStages; stage++) begin : gen_stage
     assign valid[stage]  = pkt_i[stage].valid;
     assign serial[stage] = pkt_i[stage].valid && (pkt_i[stage].regs.serialize || mmr_i[stage]);
+  end
+
+  // An entry does not wait for a register window read, which made its access
+  // in AC1 and leaves the registers the entry reads alone.
+  logic [NumStages-1:1] window_write;
+
+  for (genvar stage = 1; stage < NumStages; stage++) begin : gen_entry_stage
+    assign window_write[stage] = window_store(pkt_i[stage].wr_e) || window_store(pkt_i[stage].wr_f);
+    assign serial_entry[stage] = pkt_i[stage].valid &&
+        (pkt_i[stage].regs.serialize || mmr_i[stage] && window_write[stage]);
   end
 
   // ---------------------------------------------------------------------------
@@ -66,7 +87,7 @@ module hii_hazard
 
   assign d_raw = |(d_regs_i.rd_d & pending_d) || |((d_regs_i.rd_ad | d_regs_i.wr_ad) & pending_ad);
 
-  assign d_serial = |serial;
+  assign d_serial = d_entry_i ? |serial_entry : |serial;
 
   // ---------------------------------------------------------------------------
   // AC1: MEMORY RAW AND SERIALIZATION
@@ -144,6 +165,10 @@ module hii_hazard
       end
     end else if (r_mispredict_i) begin
       flush_o = stage_vec_t'((1 << StR) - 1);
+    end else if (preempt_i) begin
+      flush_o[StD]   = 1'b1;
+      flush_o[StAd]  = 1'b1;
+      flush_o[StAc1] = !ac1_keep_i;
     end
   end
 
@@ -178,6 +203,8 @@ module hii_hazard
   `HII_ASSERT(MispredictNotHeld_A, !(r_mispredict_i && hold_o[StR]), clk_i, rst_ni)
   `HII_ASSERT(WaitFlushOnWait_A, wait_flush_i |-> r_ext_wait_i || valid[StW] && w_space_wait_i,
               clk_i, rst_ni)
+  `HII_ASSERT(EntryAfterFlush_A, !(d_valid_i && d_entry_i && valid[StAd]), clk_i, rst_ni)
+  `HII_ASSERT(PreemptAlone_A, !(preempt_i && (w_flush_i || r_mispredict_i)), clk_i, rst_ni)
   `HII_ASSERT_KNOWN(HoldKnown_A, hold_o, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(FlushKnown_A, flush_o, clk_i, rst_ni)
 

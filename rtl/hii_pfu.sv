@@ -17,6 +17,7 @@ module hii_pfu
     output logic                        user_o,           // speculative mode for decode
     // D: candidate, interlock and dispatch
     output logic                        d_valid_o,
+    output logic                        d_entry_o,
     output reg_use_t                    d_regs_o,
     output logic                        d_alt_block_o,
     input  logic        [          1:0] alt_free_i,       // alternate buffers idle in fetch
@@ -56,13 +57,12 @@ module hii_pfu
     output logic                        vbr_par_bad_o,
     output word_t                       st1_o,
     // interrupts and idle
-    input  logic                        irq_valid_i,
-    input  logic        [          7:0] irq_slot_i,
-    input  logic        [          2:0] irq_level_i,
-    input  logic                        irq_nmi_i,        // the offered entry is the error NMI
-    output logic                        irq_ack_o,
-    output logic                        nmi_ack_o,
-    output logic                        core_idle_o
+    input  irq_offer_t                  irq_offer_i,
+    input  logic                        irq_wake_i,
+    output irq_answer_t                 irq_answer_o,
+    input  logic                        ac1_keep_i,       // AC1 has started its DTCM read
+    output logic                        preempt_o,        // an entry flushes AD and AC1
+    output logic                        idle_o            // idle committed, pipeline empty
 );
 
   // ---------------------------------------------------------------------------
@@ -398,25 +398,64 @@ module hii_pfu
   assign win_match = win_valid && (!npc_known_q || window_i.pc == npc_q);
   assign win_ready = !idle_q && !redirect_q.valid && win_match && dec_pkt_i.valid;
 
-  // The error NMI ignores INTM and ranks above every line's level
-  assign irq_take = irq_valid_i && (irq_nmi_i || !spec.st1[St1Intm]) && npc_known_q &&
-                    !entry_q.valid && !redirect_q.valid && !nmi_in_flight &&
-                    (irq_nmi_i || !irq_in_flight || irq_level_i > irq_level_q);
+  // INTERRUPT TAKE
+  // An offered interrupt is taken in two steps. In the first cycle the
+  // packets in AD and AC1 are flushed, their pointer and repeat-state changes
+  // undone, and the entry is stored with the oldest flushed packet as its
+  // return address. The second injects it at D like an exception entry. A
+  // packet in AC1 whose DTCM read has started is kept, because the read port
+  // cannot drop it.
+  logic        [NumStages-1:1] keep;  // packets the entry leaves in place
+  flow_state_t                 keep_state;  // D state after the youngest of them
+  flow_state_t                 keep_changed;
+  flow_state_t                 keep_changed_held;  // without a W packet that leaves now
+  logic                        keep_intm;  // st1.INTM once the flush is done
+  logic                        entry_near;  // an entry sits in AD or AC1
+  logic                        ac1_flush;
+  pc_t                         take_pc;
+  logic                        preempt;
+
+  assign ac1_flush = pkt_i[StAc1].valid && !ac1_keep_i;
 
   always_comb begin
-    cand_entry = 1'b0;
-    cand_req   = '0;
-    if (entry_q.valid) begin
-      cand_entry = 1'b1;
-      cand_req   = entry_q;
-    end else if (irq_take) begin
-      cand_entry = 1'b1;
-      cand_req.valid = 1'b1;
-      cand_req.kind = EntryIrq;
-      cand_req.nmi = irq_nmi_i;
-      cand_req.slot = irq_slot_i;
-      cand_req.ret_pc = npc_q;
+    keep = '0;
+    for (int unsigned stage = 32'(StAc2); stage < NumStages; stage++) begin
+      keep[stage] = pkt_i[stage].valid;
     end
+    keep[StAc1] = pkt_i[StAc1].valid && ac1_keep_i;
+    keep_state = com;
+    keep_changed = '0;
+    keep_changed_held = '0;
+    for (int stage = NumStages - 1; stage >= 32'(StAc1); stage--) begin
+      if (keep[stage]) begin
+        keep_state = stage == 32'(StR) ? r_side_o.state : side_i[stage].state;
+        keep_changed |= stage == 32'(StR) ? r_side_o.changed : side_i[stage].changed;
+        if (stage != 32'(StW) || hold_i[StW]) begin
+          keep_changed_held |= stage == 32'(StR) ? r_side_o.changed : side_i[stage].changed;
+        end
+      end
+    end
+    keep_intm = keep_changed.st1[St1Intm] ? keep_state.st1[St1Intm] : com.st1[St1Intm];
+    entry_near = pkt_i[StAd].valid && side_i[StAd].entry != EntryNone ||
+        pkt_i[StAc1].valid && side_i[StAc1].entry != EntryNone;
+    if (ac1_flush) begin
+      take_pc = pkt_i[StAc1].pc;
+    end else if (pkt_i[StAd].valid) begin
+      take_pc = pkt_i[StAd].pc;
+    end else begin
+      take_pc = npc_q;
+    end
+  end
+
+  // The error NMI ignores INTM and ranks above every line's level
+  assign irq_take = irq_offer_i.valid && (irq_offer_i.nmi || !keep_intm) && npc_known_q &&
+                    !entry_q.valid && !redirect_q.valid && !nmi_in_flight && !entry_near &&
+                    (irq_offer_i.nmi || !irq_in_flight || irq_offer_i.level > irq_level_q);
+  assign preempt = irq_take && !w_restart && !r_mispredict;
+
+  always_comb begin
+    cand_entry = entry_q.valid;
+    cand_req   = entry_q;
   end
 
   logic [1:0] alt_free;
@@ -501,6 +540,7 @@ module hii_pfu
   end
 
   assign d_valid_o = cand_valid;
+  assign d_entry_o = cand_entry;
   assign d_regs_o  = cand_pkt.regs;
   // ALTERNATE FILL
   // A conditional branch at the queue head starts its fill before the
@@ -565,7 +605,7 @@ module hii_pfu
   // once the head moves on.
   assign fill_taken = dispatch && !cand_entry && cand_side.alt;
   assign d_alt_block_o = cand_valid && cand_side.alt && !fill_own && !fill_new;
-  assign dispatch = cand_valid && !hold_i[StD] && !w_restart && !r_mispredict;
+  assign dispatch = cand_valid && !hold_i[StD] && !w_restart && !r_mispredict && !preempt;
   assign d_dispatch_o = dispatch;
   assign d_pkt_o = d_pkt;
   assign d_side_o = d_side;
@@ -636,7 +676,9 @@ module hii_pfu
         idle_d = 1'b1;
       end
     end
-    if (irq_valid_i) begin
+    // An interrupt taken before idle commits ends the sleep too, even if its
+    // line has dropped since.
+    if (irq_wake_i || preempt || entry_q.valid) begin
       idle_d = 1'b0;
     end
 
@@ -673,6 +715,19 @@ module hii_pfu
       redirect_d.use_alt = r_side.alt && !r_ccall_skip;
       redirect_d.alt_tag = r_side.alt_tag;
       loop_load_d = 1'b1;
+      // an interrupt waiting for injection is offered again after the branch
+      entry_d = '0;
+    end else if (preempt) begin
+      spec_d = merge(com_d, keep_state, keep_changed_held);
+      npc_d = take_pc;
+      npc_known_d = 1'b1;
+      npc_loop_d = ac1_flush || pkt_i[StAd].valid ? 1'b0 : npc_loop_q;
+      entry_d.valid = 1'b1;
+      entry_d.kind = EntryIrq;
+      entry_d.nmi = irq_offer_i.nmi;
+      entry_d.slot = irq_offer_i.slot;
+      entry_d.level = irq_offer_i.level;
+      entry_d.ret_pc = take_pc;
     end else begin
       if (dispatch) begin
         spec_d = cand_side.state;
@@ -708,7 +763,7 @@ module hii_pfu
     );
     if (w_restart) begin
       spec_par_d = com_par_d;
-    end else if (r_mispredict) begin
+    end else if (r_mispredict || preempt) begin
       spec_par_d = next_parity(com_par_d, com_d, spec_d, '0);
     end else begin
       spec_par_d = next_parity(
@@ -773,7 +828,7 @@ module hii_pfu
       idle_q <= idle_d;
       entry_q <= entry_d;
       if (dispatch && cand_entry && cand_req.kind == EntryIrq && !cand_req.nmi) begin
-        irq_level_q <= irq_level_i;
+        irq_level_q <= cand_req.level;
       end
     end
   end
@@ -797,7 +852,8 @@ module hii_pfu
     end
     for (int unsigned stage = 1; stage <= 32'(StR); stage++) begin
       if (pkt_i[stage].valid && side_i[stage].alt) begin
-        if (w_restart || (r_mispredict && stage < 32'(StR))) begin
+        if (w_restart || (r_mispredict && stage < 32'(StR)) ||
+          (preempt && (stage == 32'(StAd) || stage == 32'(StAc1) && ac1_flush))) begin
           alt_release_o[side_i[stage].alt_tag] = 1'b1;
         end
       end
@@ -810,9 +866,19 @@ module hii_pfu
   assign vbr_o = vbr;
   assign vbr_par_bad_o = ^{vbr_par, vbr};
   assign st1_o = com.st1;
-  assign irq_ack_o = w_commit && w_side.entry == EntryIrq && !w_side.nmi;
-  assign nmi_ack_o = w_commit && w_side.entry == EntryIrq && w_side.nmi;
-  assign core_idle_o = idle_q && pipe_empty;
+  always_comb begin
+    irq_answer_o = '0;
+    if (w_commit && w_side.entry == EntryIrq) begin
+      irq_answer_o.ack   = 1'b1;
+      irq_answer_o.nmi   = w_side.nmi;
+      irq_answer_o.slot  = w_side.slot;
+      irq_answer_o.level = w_side.level;
+    end
+    irq_answer_o.reti = w_commit && w_pkt.flow.kind == FlowReti;
+  end
+
+  assign preempt_o = preempt;
+  assign idle_o = idle_q && pipe_empty && !entry_q.valid && !redirect_q.valid;
 
   for (genvar level = 0; level < 2; level++) begin : gen_loop
     assign loop_o[level].active = spec.level[level].active;
@@ -849,7 +915,9 @@ module hii_pfu
   `HII_ASSERT(AltFillFree_A, !alt_fill_d.valid || !alt_busy[alt_fill_d.tag], clk_i, rst_ni)
   `HII_ASSERT(FaultCommitsNothing_A, !(w_commit && w_fault_i != FaultNone), clk_i, rst_ni)
   `HII_ASSERT(OneRestart_A, !(w_restart && r_mispredict), clk_i, rst_ni)
-  `HII_ASSERT(OneAckKind_A, !(irq_ack_o && nmi_ack_o), clk_i, rst_ni)
+  `HII_ASSERT(OneAnswer_A, !(irq_answer_o.ack && irq_answer_o.reti), clk_i, rst_ni)
+  `HII_ASSERT(PreemptAlone_A, !(preempt && dispatch), clk_i, rst_ni)
+  `HII_ASSERT(EntryWaitsAlone_A, entry_q.valid |-> !pkt_i[StAd].valid, clk_i, rst_ni)
   `HII_ASSERT(OneNmiInFlight_A, nmi_entries <= 1, clk_i, rst_ni)
   `HII_ASSERT(
       NmiAboveLines_A,

@@ -70,6 +70,8 @@ module hii_pfu_dispatch
       pkt.flow.target = vector;
       side.entry = entry_req_i.kind;
       side.nmi = entry_req_i.nmi;
+      side.slot = entry_req_i.slot;
+      side.level = entry_req_i.level;
       if (entry_req_i.kind == EntryFallback) begin
         pkt.regs.wr_w[RegSsp] = 1'b1;
         pkt.regs.wr_w[RegReta] = 1'b1;
