@@ -195,6 +195,12 @@ module tb_core;
   pc_t    boot_addr = 24'h000000;
   logic   irq_ack;
   logic   nmi_ack;
+  irq_offer_t irq_offer;
+  irq_answer_t irq_answer;
+
+  assign irq_offer = '{valid: irq_valid, nmi: irq_nmi, slot: irq_slot, level: irq_level};
+  assign irq_ack = irq_answer.ack && !irq_answer.nmi;
+  assign nmi_ack = irq_answer.ack && irq_answer.nmi;
   err_event_t err_event;
   logic   core_idle;
   trace_t trace;
@@ -264,12 +270,9 @@ module tb_core;
       .xst_free_i      (hii_core_pkg::xst_free_t'(WriteBufferEntries)),
       .xmem_idle_i     (1'b1),
       .mpu_cfg_i       ('0),
-      .irq_valid_i     (irq_valid),
-      .irq_slot_i      (irq_slot),
-      .irq_level_i     (irq_level),
-      .irq_nmi_i       (irq_nmi),
-      .irq_ack_o       (irq_ack),
-      .nmi_ack_o       (nmi_ack),
+      .irq_offer_i     (irq_offer),
+      .irq_answer_o    (irq_answer),
+      .irq_wake_i      (irq_valid),
       .core_idle_o     (core_idle),
       .err_event_o     (err_event),
       .trace_o         (trace)
