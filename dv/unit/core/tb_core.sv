@@ -620,17 +620,18 @@ module tb_core;
     check(nmi_dispatches == dispatches_before + 1, "NMI behind the line taken once");
     check(nmi_behind_line == 1, "NMI injected while the line's entry was in flight");
 
-    // N4: an NMI entry flushed by an older trap is taken again
+    // N4: an NMI offered while an older trap is in AC2 waits for the trap, which writes reta,
+    // and is taken once after it. An entry flushed by an older fault is a top-level case.
     wait_marker(22);
     dispatches_before = nmi_dispatches;
-    while (!(u_core.d_dispatch && u_core.d_pkt.pc == N4TrapPc) &&
+    while (!(u_core.pkt_q[StAc2].valid && u_core.pkt_q[StAc2].pc == N4TrapPc) &&
            cycle < CycleLimit + Phase2Limit) begin
       @(posedge clk);
     end
     @(negedge clk);
     offer_nmi_until_ack();
-    check(nmi_dispatches == dispatches_before + 2, $sformatf(
-          "flushed NMI entry taken again, %0d dispatches", nmi_dispatches - dispatches_before));
+    check(nmi_dispatches == dispatches_before + 1, $sformatf(
+          "NMI behind a trap taken once, %0d dispatches", nmi_dispatches - dispatches_before));
     wait_marker(23);
     repeat (10) @(negedge clk);
 
