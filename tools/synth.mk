@@ -7,7 +7,8 @@ SYNTH_THREADS ?= $(shell nproc)
 SYNTH_EFFORT  ?= medium
 SYNTH_GOAL    ?= balanced
 SYNTH_UNITS   ?= hii_du hii_agu hii_decode hii_iq hii_fetch hii_dmem hii_itcm hii_pfu hii_err_unit \
-  hii_sys_slave hii_icache hii_axi_master hii_hazard hii_core hii_dsp_top
+  hii_sys_slave hii_icache hii_axi_master hii_xmem hii_mpu hii_intc hii_dbg hii_hazard hii_core \
+  hii_dsp_top
 
 # LIBRARIES
 # Slow corner, 1.08 V and 125 C. The standard cells come first, since the
