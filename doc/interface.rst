@@ -314,8 +314,8 @@ Address      Name        Reset   Fields
 0x8281       CYC_HI      0x0000  latched cycle counter bits 31:16
 0x8282       STALL_LO    0x0000  cycles with a hold at D, bits 15:0 (latching as above)
 0x8283       STALL_HI    0x0000  bits 31:16
-0x8300       XPAGE       0x0000  page of the external data window, read when a load is
-                                 issued or a store is posted
+0x8300       XPAGE       0x0000  bits 14:0 page of the external data window, read when a
+                                 load is issued or a store is posted; bit 15 reads as zero
 0x8310       ICCTRL      0x0000  bit 0 lock way 0, bit 1 cache enable
 0x8320       SCRUB_CTRL  0x0000  bit 0 DTCM scrub enable, bit 1 ITCM scrub enable
 0x8321       SCRUB_RATE  0x0100  cycles between DTCM scrub steps (the ITCM steps every 256)

@@ -49,6 +49,9 @@ module hii_xmem
   // ---------------------------------------------------------------------------
   // XPAGE
   // ---------------------------------------------------------------------------
+  // Bit 15 is not kept, so that the window stays below the program space at 0x8000_0000
+  localparam word_t PageMask = 16'h7FFF;
+
   logic  page_selected;
   word_t page_q;
 
@@ -58,7 +61,7 @@ module hii_xmem
     if (!rst_ni) begin
       page_q <= '0;
     end else if (page_selected && mmr_req_i.write) begin
-      page_q <= mmr_req_i.wdata;
+      page_q <= mmr_req_i.wdata & PageMask;
     end
   end
 

@@ -528,7 +528,7 @@ module tb_xmem;
     end
     if (st_req[0].valid && st_req[1].valid) dual_posts++;
     if (mmr_req.valid && mmr_req.write && mmr_req.addr == MmrXmemBase) begin
-      page_ref = mmr_req.wdata;
+      page_ref = mmr_req.wdata & 16'h7FFF;  // bit 15 is not kept
     end
     // a write response reaches the count up to two cycles after its handshake
     begin
