@@ -464,6 +464,8 @@ module hii_core
     if (pkt_q[StAc1].fault == FaultNone) begin
       if (!ac1_mpu_read_ok) begin
         pkt_in[StAc2].fault = FaultMpuRead;
+      end else if (!ac1_mpu_write_ok && pkt_q[StAc1].flow.kind == FlowCcall) begin
+        side_in[StAc2].mpu_deny = 1'b1;
       end else if (!ac1_mpu_write_ok) begin
         pkt_in[StAc2].fault = FaultMpuWrite;
       end else if (ac1_parity_fault) begin
@@ -592,7 +594,10 @@ module hii_core
     side_in[StX].opnd_b = operand(pkt.rd_b, dm_rdata_b_i, side_q[StR].mmr_data, r_ext_data_q[0]);
     side_in[StX].opnd_c = operand(pkt.rd_c, dm_rdata_c_i, side_q[StR].mmr_data, r_ext_data_q[1]);
     side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i, side_q[StR].mmr_data, r_ext_data_q[2]);
-    if (pkt.fault == FaultNone && (r_uncorrectable || r_ext_abort_q)) begin
+    // A ccall pushes its frame only when taken, so a denied frame faults only then
+    if (pkt.fault == FaultNone && side_q[StR].mpu_deny && (pkt.wr_e.valid || pkt.wr_f.valid)) begin
+      pkt.fault = FaultMpuWrite;
+    end else if (pkt.fault == FaultNone && (r_uncorrectable || r_ext_abort_q)) begin
       pkt.fault = FaultEcc;
     end else if (pkt.fault == FaultNone && r_ext_err_q) begin
       pkt.fault = FaultLoadBus;

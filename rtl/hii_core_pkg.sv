@@ -74,6 +74,7 @@ package hii_core_pkg;
     logic        mmr;        // a memop addresses the register window
     logic [31:0] mmr_data;   // register window read, replaces the memory operand
     logic        mmr_error;
+    logic        mpu_deny;   // the MPU denies the frame stores of a ccall
     logic [31:0] opnd_b;     // memory operands, valid from X
     logic [31:0] opnd_c;
     logic [31:0] opnd_d;
