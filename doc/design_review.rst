@@ -34,8 +34,10 @@ DR-6  ECC write-back overwrote a newer write       high     write-back cancelled
 DR-7  user-mode change not seen by fetch and       medium   mode is speculative D state carried per packet and   ``priv_user_fault``,                     partial
       privilege checks                                      per redirect; a mode-bit write serializes            ``priv_user_writes``, ``trap_reti``;
                                                                                                                  MPU not built
-DR-8  interrupt latency unbounded behind external  medium   a packet waiting on an external load or write-       interrupt latency tests (xmem)           open
-      accesses                                              buffer space can be flushed by an entry
+DR-8  interrupt latency unbounded behind external  medium   a packet waiting on an external load or write-       test-intc-xmem (loads on the bus or      passes
+      accesses                                              buffer space can be flushed by an entry              waiting to issue, stores waiting for
+                                                                                                                 buffer space, answers kept at a line's
+                                                                                                                 and the NMI's level)
 DR-9  cache parity missed double-bit upsets        medium   SECDED on cache data and tags, used to detect,       fault campaign (cache)                   open
                                                             refetch on any error
 DR-10 register parity checked only in X            high     parity checked where each register is read (D, AD,   test-du, test-agu, test-core parity      passes

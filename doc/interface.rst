@@ -355,17 +355,36 @@ dispatched next, after loop-back decisions. In the next cycle the entry pseudo-p
 injected at D. It waits there only for a hold of a stage ahead of it and for older packets in
 AC2 to W that it depends on: a serializing packet other than a register-window read (which made
 its access in AC1), and a writer of reta, cfct or ssp. A packet in D is not dispatched and does
-not delay the entry. A packet waiting in R on an external load or in W for write-buffer space is
-flushed too. The controller acknowledges the entry when it commits, so an entry flushed by an
-older fault or mispredict is taken again later. An interrupt taken while ``idle`` is in AD or
-AC1 returns to the ``idle``. One taken while ``idle`` is in AC2 to W is entered after it, with
+not delay the entry. The controller acknowledges the entry when it commits, so an entry flushed
+by an older fault or mispredict is taken again later. An interrupt taken while ``idle`` is in AD
+or AC1 returns to the ``idle``. One taken while ``idle`` is in AC2 to W is entered after it, with
 the packet after ``idle`` as return address, and the core does not sleep.
+
+When the oldest packet in flight waits on the external data unit, the interrupt is taken at that
+packet instead. This is a packet in W that waits for write-buffer space, or a packet in R that
+waits for an external load while X and W are empty. The take needs only the offer and, for a
+line, a clear st1.INTM in the committed state. In the cycle of the take:
+
+- the waiting packet and every younger one are flushed, including an entry that waits for
+  injection or is in flight behind it, whose interrupt stays pending and is offered again;
+- the pointer and repeat state return to the committed state, as for a fault at W;
+- the entry keeps the slot and level of the offer, and its return address is the waiting
+  packet;
+- a load answer of the waiting packet is kept at the entry's level (AXI4 master).
+
+A packet in W that waits for space has posted and committed nothing. A packet in R waits while
+one of its external reads has no answer, also in the cycle in which the last answer reaches it,
+and no longer once every answer is in. A packet that has read the register window is never
+flushed this way, because its read had effects, and it is entered after as before. The take
+does not need D, which the waiting packet holds, so it adds nothing to the D-stage paths.
 
 Latency from a line to the dispatch of the handler's first packet from D, with the handler in
 the ITCM and nothing for the entry to wait for: 2 cycles of synchronizer, 1 of pending, 1 of
 priority, 1 to take, 1 of injection, then F0, F1, F2 and the queue, 10 cycles against the limit
 of 14. A first packet that spans two fetch words adds one, and each cycle that the entry waits
-in D adds one.
+in D adds one. A packet waiting on the external data unit adds nothing, since the entry flushes
+it. An entry taken before such a packet starts to wait is flushed with it and taken again, which
+adds the cycles until X and W are empty and one of injection.
 
 Idle and clock gating
 ~~~~~~~~~~~~~~~~~~~~~
@@ -430,11 +449,12 @@ supervisor access and bit 2 for an instruction fetch.
   load, and a load is never issued ahead of an older packet that can still fault. The
   external reads of one packet are issued one at a time, port B first, then C and D, and an
   error response ends them.
-- A packet waiting in R for a load response can be flushed by an interrupt entry. The response
-  is kept in a buffer entry of the interrupt nesting level that flushed it, and it is given only
+- A packet waiting in R for a load response can be flushed by an interrupt entry (Interrupt
+  entry). The response is kept in the buffer entry of the entry's priority level, or of level 8
+  for the error NMI, also when it reaches the core in the cycle of the flush. It is given only
   to the same packet when it is replayed after the matching ``reti``. Every other load goes to
   the bus, so a device is not read again for the load in flight and never answers the wrong
-  load.
+  load. A packet flushed before its read was issued keeps nothing and issues it when replayed.
 - A load whose packet address, word address and width match a kept entry is answered from
   that entry without a bus access and frees it. When entries of several levels match, the
   highest level answers. A new keep at a level replaces the entry there. Only the read in

@@ -116,6 +116,12 @@ module hii_core
         xst_free_t'(pkt.wr_f.valid && in_ext(pkt.wr_f.addr));
   endfunction
 
+  // Read of a packet in the register window
+  function automatic logic window_read(input packet_t pkt);
+    return pkt.rd_b.valid && in_mmr(pkt.rd_b.addr) || pkt.rd_c.valid && in_mmr(pkt.rd_c.addr) ||
+        pkt.rd_d.valid && in_mmr(pkt.rd_d.addr);
+  endfunction
+
   // Store into the core window at ssp or vbr
   function automatic logic guarded_store(input memop_t op);
     return op.valid && op.addr >= MmrCoreBase && op.addr < MmrCoreBase + 16'h0080 &&
@@ -248,6 +254,10 @@ module hii_core
   reg_mask_t         r_par_bad;
   logic              preempt;
   logic              ac1_keep;
+  logic              wait_ready;
+  pc_t               wait_pc;
+  logic              entry_wait_flush;
+  kept_level_t       entry_wait_level;
   logic              pfu_idle;
 
   hii_pfu u_pfu (
@@ -301,6 +311,10 @@ module hii_core
       .irq_answer_o   (irq_answer_o),
       .ac1_keep_i     (ac1_keep),
       .preempt_o      (preempt),
+      .wait_ready_i   (wait_ready),
+      .wait_pc_i      (wait_pc),
+      .wait_take_o    (entry_wait_flush),
+      .wait_level_o   (entry_wait_level),
       .idle_o         (pfu_idle)
   );
 
@@ -356,7 +370,7 @@ module hii_core
       .st1_i       (st1),
       .w_bus_i     (w_bus),
       .w_commit_i  (w_commit),
-      .flush_i     (w_flush),
+      .flush_i     (w_flush || wait_flush),
       .mispredict_i(r_mispredict || preempt),
       .replay_i    (replay),
       .rd_idx_i    (agu_rd_idx),
@@ -649,7 +663,7 @@ module hii_core
       .w_parity_reg_o  (parity_reg),
       .w_commit_i      (w_commit),
       .w_bus_i         (w_bus),
-      .flush_i         (w_flush),
+      .flush_i         (w_flush || wait_flush),
       .acc_r_o         (acc_r),
       .t_r_o           (t_r),
       .st0_r_o         (st0_r),
@@ -815,13 +829,17 @@ module hii_core
 
   // ENTRY FLUSH OF A WAITING PACKET
   // An interrupt entry may flush a packet that waits in R for a load or in W for buffer
-  // space, with the level that keeps the load's answer.
-  logic        entry_wait_flush;
-  kept_level_t entry_wait_level;
+  // space, with the level that keeps the load's answer. Only the oldest packet in flight
+  // counts. A packet that read the register window stays, because that read had effects.
+  logic wait_in_r;
+  logic wait_in_w;
+  logic x_w_empty;
 
-  // entry_wait_flush and entry_wait_level are driven by the pfu's entry injection
-  assign entry_wait_flush = 1'b0;
-  assign entry_wait_level = '0;
+  assign x_w_empty = !pkt_q[StX].valid && !pkt_q[StW].valid;
+  assign wait_in_w = pkt_q[StW].valid && w_space_q && !window_read(pkt_q[StW]);
+  assign wait_in_r = r_ext_wait && x_w_empty && !window_read(pkt_q[StR]);
+  assign wait_ready = wait_in_w || wait_in_r;
+  assign wait_pc = wait_in_w ? pkt_q[StW].pc : pkt_q[StR].pc;
 
   assign wait_flush = entry_wait_flush && (r_ext_wait || pkt_q[StW].valid && w_space_q);
   assign xld_keep_o = wait_flush && r_ext_wait;

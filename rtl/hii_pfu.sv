@@ -62,6 +62,10 @@ module hii_pfu
     output irq_answer_t                 irq_answer_o,
     input  logic                        ac1_keep_i,       // AC1 has started its DTCM read
     output logic                        preempt_o,        // an entry flushes AD and AC1
+    input  logic                        wait_ready_i,     // oldest packet waits on the bus
+    input  pc_t                         wait_pc_i,
+    output logic                        wait_take_o,      // an entry flushes that packet
+    output kept_level_t                 wait_level_o,     // level that keeps its load answer
     output logic                        idle_o            // idle committed, pipeline empty
 );
 
@@ -453,6 +457,28 @@ module hii_pfu
                     (irq_offer_i.nmi || !irq_in_flight || irq_offer_i.level > irq_level_q);
   assign preempt = irq_take && !w_restart && !r_mispredict;
 
+  // TAKE AT A WAITING PACKET
+  // The waiting packet holds D, so this take never meets a dispatch and stays off the D
+  // paths. It flushes every packet in flight, and an entry among them or waiting for
+  // injection is offered again, so only the committed INTM counts.
+  logic       wait_take;
+  entry_req_t wait_entry;
+
+  assign wait_take = irq_offer_i.valid && (irq_offer_i.nmi || !com.st1[St1Intm]) && wait_ready_i;
+
+  always_comb begin
+    wait_entry = '0;
+    wait_entry.valid = 1'b1;
+    wait_entry.kind = EntryIrq;
+    wait_entry.nmi = irq_offer_i.nmi;
+    wait_entry.slot = irq_offer_i.slot;
+    wait_entry.level = irq_offer_i.level;
+    wait_entry.ret_pc = wait_pc_i;
+  end
+
+  assign wait_take_o = wait_take;
+  assign wait_level_o = irq_offer_i.nmi ? kept_level_t'(NmiLevel) : kept_level_t'(wait_entry.level);
+
   always_comb begin
     cand_entry = entry_q.valid;
     cand_req   = entry_q;
@@ -692,15 +718,15 @@ module hii_pfu
         redirect_d.target = boot_addr_i;
         redirect_d.user = 1'b0;
       end
-    end else if (w_restart) begin
+    end else if (w_restart || wait_take) begin
       // restore from the committed copy and restart D
       spec_d = com_d;
-      npc_d = w_redirect.target;
+      npc_d = w_restart ? w_redirect.target : wait_pc_i;
       npc_known_d = 1'b1;
       npc_loop_d = 1'b0;
       redirect_d = w_redirect;
       loop_load_d = 1'b1;
-      entry_d = w_entry;
+      entry_d = w_restart ? w_entry : wait_entry;
     end else if (r_mispredict) begin
       // keep everything up to the branch: D state from the branch packet
       spec_d = merge(com_d, r_side_o.state,
@@ -761,7 +787,7 @@ module hii_pfu
       (w_commit ? ext_fields : '0) |
                             (w_commit && w_side.entry == EntryFallback ? FallbackFields : '0)
     );
-    if (w_restart) begin
+    if (w_restart || wait_take) begin
       spec_par_d = com_par_d;
     end else if (r_mispredict || preempt) begin
       spec_par_d = next_parity(com_par_d, com_d, spec_d, '0);
@@ -852,7 +878,7 @@ module hii_pfu
     end
     for (int unsigned stage = 1; stage <= 32'(StR); stage++) begin
       if (pkt_i[stage].valid && side_i[stage].alt) begin
-        if (w_restart || (r_mispredict && stage < 32'(StR)) ||
+        if (w_restart || wait_take || (r_mispredict && stage < 32'(StR)) ||
           (preempt && (stage == 32'(StAd) || stage == 32'(StAc1) && ac1_flush))) begin
           alt_release_o[side_i[stage].alt_tag] = 1'b1;
         end
@@ -917,6 +943,8 @@ module hii_pfu
   `HII_ASSERT(OneRestart_A, !(w_restart && r_mispredict), clk_i, rst_ni)
   `HII_ASSERT(OneAnswer_A, !(irq_answer_o.ack && irq_answer_o.reti), clk_i, rst_ni)
   `HII_ASSERT(PreemptAlone_A, !(preempt && dispatch), clk_i, rst_ni)
+  `HII_ASSERT(WaitTakeHeld_A, wait_take |-> hold_i[StD] && !w_restart && !r_mispredict, clk_i,
+              rst_ni)
   `HII_ASSERT(EntryWaitsAlone_A, entry_q.valid |-> !pkt_i[StAd].valid, clk_i, rst_ni)
   `HII_ASSERT(OneNmiInFlight_A, nmi_entries <= 1, clk_i, rst_ni)
   `HII_ASSERT(
