@@ -604,12 +604,68 @@ Index     Name     Fields
 Bits that these registers do not hold read as zero and ignore writes. The registers are reset
 by trst_ni only and keep their values through rst_ni, so halt-on-reset acts at the next reset.
 
-Run control: halt stops the core before the next packet leaves D, with the pipeline drained.
-Step runs exactly one packet. A breakpoint halts before the packet at its address executes. A
-watchpoint halts at the packet that accesses a matching word, before it commits. Halt-on-reset
-(a sticky bit set by a register command at index 0x39) halts before the first packet. Halt,
-resume and step answer 0 when the core takes the request and error when it refuses it. The
-debug counters (0x8280) and the watchdog stop while ``halted_o`` is high.
+Run control
+~~~~~~~~~~~
+
+Halt, resume and step answer 0 when the core takes the request and error when it refuses it.
+Register commands need the halted core, and ``halted_o`` is high exactly while the core is
+halted. The debug counters (0x8280) and the watchdog stop while ``halted_o`` is high. STALL
+counts every cycle in which a packet waits in D, also while a halt drains the pipeline.
+
+=========== ================================= ================================================
+Command     Core state                        Outcome
+=========== ================================= ================================================
+halt        running                           D dispatches no further program packet, and the
+                                              command answers once every older packet has
+                                              left W (committed or taken as a fault)
+halt        halted                            answers at once
+resume      halted                            answers at once, the core runs from the next
+                                              packet
+resume      running                           answers at once and does nothing
+resume      halting on a breakpoint, a        waits until the core has halted, then resumes
+            watchpoint or halt-on-reset
+step        halted                            one program packet is dispatched and commits,
+                                              the core halts again, then the command answers
+step        halted in idle                    error, the core stays halted and asleep
+step        running                           error
+=========== ================================= ================================================
+
+We follow these rules for what a halt and a step see:
+
+- A packet is what the trace retires. Each run of a packet repeated by ``rpt`` is one step, and
+  so are the packet that starts a repeat, a taken branch and the last packet of a block-repeat
+  body with its loop-back.
+- An entry is never split from its cause. When the stepped or last packet faults or traps, its
+  entry runs too, and the core halts before the first packet of the handler. An entry that was
+  already waiting in D when the halt came also runs first.
+- No interrupt is taken from the cycle a halt request arrives, while the core is halted and
+  during a step. Offered interrupts stay pending in the controller and are taken after a resume.
+- A halt while the core sleeps in idle halts at once, with idle committed. A resume lets the
+  core sleep again until a wake. A wake while halted ends the sleep, and the core continues after
+  idle when it is resumed or stepped.
+- Halt-on-reset halts before the first packet after every release of rst_ni, also before
+  ``fetch_en_i`` rises.
+
+A breakpoint matches when the program packet waiting in D starts at its address. The core
+halts before that packet, with nothing of it committed. Every run of an ``rpt`` packet and every
+pass through the end of a block-repeat body matches again. The first program packet after a
+resume or a step passes its breakpoints and watchpoints, so the core does not stop again on the
+packet where it halted. A breakpoint packet on a path that an older branch or exception leaves
+does not halt the core. Entries do not match.
+
+A watchpoint matches a packet when a data word that the packet reads or writes equals WPn in
+the bits that the mask leaves in the compare. Reads and writes match alike, every operand of a
+dual MAC takes part, and a pair access matches on either of its words. Entry frame pushes are
+not watched. The matching packet reaches W, commits nothing and restarts, and the core halts
+with it as the next packet. A packet that also faults or traps is taken as a fault. Note that a
+register-window read of another unit and an external load of the watched packet are made
+before it reaches W, so they are made again when the packet runs.
+
+Register commands read the committed value. A write replaces one part and reaches every copy
+of the register (speculative and committed, with fresh parity) before the next packet. Bits
+that a register does not hold read as zero and ignore writes, for example part 2 of a 16-bit
+register. A write of st1 refetches the next packet under the new mode. An index without a
+register (0x2B to 0x2F) answers error, and so does a write of rptc, which reads normally.
 
 Resets
 ------
@@ -689,4 +745,7 @@ controller register write, acknowledge or       the offer is empty in the next c
 ``reti``, and an offer                          computed from the new state
 core and slave write to the controller, same    the core goes first, as on the whole register bus
 cycle
+halt request or breakpoint and an interrupt     the halt goes first and the interrupt stays
+offer, same cycle                               pending
+watchpoint and fault of one packet              the fault is taken and the watchpoint is not
 =============================================== ===================================================

@@ -56,6 +56,16 @@ module hii_core
     output irq_answer_t irq_answer_o,
     input  logic        irq_wake_i,
     output logic        core_idle_o,       // asleep with nothing outstanding
+    // debug run control
+    input  run_req_t    run_req_i,
+    output run_rsp_t    run_rsp_o,
+    input  reg_req_t    reg_req_i,
+    output reg_rsp_t    reg_rsp_o,
+    input  bp_set_t     bp_i,
+    input  wp_set_t     wp_i,
+    input  logic        halt_on_reset_i,
+    output logic        halted_o,
+    output logic        d_hold_o,          // a packet waits in D
     // register parity events
     output err_event_t  err_event_o,
     output trace_t      trace_o
@@ -260,6 +270,17 @@ module hii_core
   kept_level_t       entry_wait_level;
   logic              pfu_idle;
 
+  // debug run control
+  logic              run_stop;  // D keeps its program packet
+  logic              run_skip_q;  // the next program packet passes its breakpoint and watchpoints
+  logic              run_reg_access;
+  logic              w_watch;  // W drops a watched packet and restarts at it
+  logic              ac1_watch;
+  irq_offer_t        run_irq_offer;
+  reg_write_t        dbg_write;
+  acc_t              dbg_value;
+  logic              dbg_exists;
+
   hii_pfu u_pfu (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -297,6 +318,8 @@ module hii_core
       .r_pkt_o        (r_pkt_out),
       .r_side_o       (r_side_out),
       .w_fault_i      (w_fault),
+      .w_watch_i      (w_watch),
+      .dbg_write_i    (dbg_write.valid),
       .w_commit_o     (w_commit),
       .w_flush_o      (w_flush),
       .w_ext_i        (w_ext),
@@ -306,7 +329,7 @@ module hii_core
       .vbr_o          (vbr),
       .vbr_par_bad_o  (vbr_par_bad),
       .st1_o          (st1),
-      .irq_offer_i    (irq_offer_i),
+      .irq_offer_i    (run_irq_offer),
       .irq_wake_i     (irq_wake_i),
       .irq_answer_o   (irq_answer_o),
       .ac1_keep_i     (ac1_keep),
@@ -322,6 +345,7 @@ module hii_core
     pkt_in[StAd] = d_pkt;
     pkt_in[StAd].valid = d_dispatch;
     side_in[StAd] = d_side;
+    side_in[StAd].nowatch = run_skip_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -369,7 +393,7 @@ module hii_core
       .t_par_bad_i (t_par_bad),
       .st1_i       (st1),
       .w_bus_i     (w_bus),
-      .w_commit_i  (w_commit),
+      .w_commit_i  (w_commit || dbg_write.valid),
       .flush_i     (w_flush || wait_flush),
       .mispredict_i(r_mispredict || preempt),
       .replay_i    (replay),
@@ -487,6 +511,7 @@ module hii_core
         side_in[StAc2].par_reg = ac1_parity_reg;
       end
     end
+    side_in[StAc2].watch = ac1_watch;
     side_in[StAc2].mmr_data = mmr_rdata;
     side_in[StAc2].mmr_error = mmr_error;
     pkt_in[StR] = pkt_q[StAc2];
@@ -661,7 +686,7 @@ module hii_core
       .w_st_data_f_o   (st_data_f),
       .w_parity_fault_o(parity_fault),
       .w_parity_reg_o  (parity_reg),
-      .w_commit_i      (w_commit),
+      .w_commit_i      (w_commit || dbg_write.valid),
       .w_bus_i         (w_bus),
       .flush_i         (w_flush || wait_flush),
       .acc_r_o         (acc_r),
@@ -742,7 +767,7 @@ module hii_core
 
   assign w_leave = pkt_q[StW].valid && !hold[StW];
   assign w_store = pkt_q[StW].valid && w_fault == FaultNone && pkt_q[StW].flow.kind != FlowTrap &&
-      !w_space_q;
+      !w_space_q && !side_q[StW].watch;
   assign w_fault = pkt_q[StW].fault != FaultNone ? pkt_q[StW].fault :
                    parity_fault ? FaultParity : FaultNone;
 
@@ -778,7 +803,7 @@ module hii_core
       .mmr_rsp_i(mmr_rsp_i),
       .w_pkt_i(pkt_q[StW]),
       .w_side_i(side_q[StW]),
-      .w_leave_i(w_leave),
+      .w_leave_i(w_leave && !w_watch),
       .w_commit_i(w_commit),
       .w_store_i(w_store),
       .w_fault_i(w_fault),
@@ -791,6 +816,11 @@ module hii_core
       .dm_wr_e_o(dm_wr_e_o),
       .dm_wr_f_o(dm_wr_f_o),
       .xst_req_o(xst_req_o),
+      .dbg_sel_i(run_reg_access),
+      .dbg_idx_i(reg_idx_e'(reg_req_i.index)),
+      .dbg_write_i(dbg_write),
+      .dbg_value_o(dbg_value),
+      .dbg_exists_o(dbg_exists),
       .trace_o(trace_o)
   );
 
@@ -852,6 +882,7 @@ module hii_core
       .d_entry_i     (d_entry),
       .d_regs_i      (d_regs),
       .d_alt_block_i (d_alt_block),
+      .d_stop_i      (run_stop),
       .pkt_i         (pkt_q),
       .mmr_i         (stage_mmr),
       .dm_ac1_hold_i (dm_ac1_hold_i),
@@ -868,6 +899,204 @@ module hii_core
       .hold_o        (hold),
       .flush_o       (flush)
   );
+
+  // ---------------------------------------------------------------------------
+  // DEBUG RUN CONTROL
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    RunFree,
+    RunHalting,
+    RunHalted,
+    RunStep,
+    RunStepDrain
+  } run_state_e;
+
+  run_state_e run_state_d, run_state_q;
+  logic run_boot_q;  // first cycle after reset
+  logic run_skip_d;
+  logic run_bp_q;  // the halt comes from a breakpoint alone
+  logic run_bp_d;
+  logic run_drained;
+  logic run_bp_hit;
+  logic run_program;  // D holds a program packet, not an entry
+  logic run_halt_req;
+  logic [hii_dbg_pkg::Breakpoints-1:0] bp_match;
+
+  assign run_program  = d_valid && !d_entry;
+  assign run_halt_req = run_req_i.valid && run_req_i.op == hii_dbg_pkg::RunHalt;
+
+  always_comb begin
+    for (int unsigned bp = 0; bp < hii_dbg_pkg::Breakpoints; bp++) begin
+      bp_match[bp] = bp_i[bp].enable && bp_i[bp].addr == window.pc;
+    end
+  end
+
+  assign run_bp_hit = run_program && !run_skip_q && |bp_match;
+  assign run_drained = !(|{pkt_q[StW].valid, pkt_q[StX].valid, pkt_q[StR].valid,
+                           pkt_q[StAc2].valid, pkt_q[StAc1].valid, pkt_q[StAd].valid}) &&
+      !(d_valid && d_entry);
+
+  // Entries still dispatch while D is stopped, so that a halt never lands inside one
+  assign run_stop = run_program && (run_state_q inside {RunHalting, RunHalted, RunStepDrain} ||
+                                    run_bp_hit || run_boot_q && halt_on_reset_i);
+
+  // No interrupt is taken from the halt request until the core runs freely again
+  always_comb begin
+    run_irq_offer = irq_offer_i;
+    run_irq_offer.valid = irq_offer_i.valid && run_state_q == RunFree && !run_bp_hit &&
+        !(run_boot_q && halt_on_reset_i) && !run_halt_req;
+  end
+
+  always_comb begin
+    run_state_d = run_state_q;
+    run_skip_d = run_skip_q;
+    run_bp_d = run_bp_q;
+    run_rsp_o = '0;
+    if (d_dispatch && !d_entry || preempt) begin
+      run_skip_d = 1'b0;
+    end
+
+    unique case (run_state_q)
+      RunFree: begin
+        if (run_req_i.valid) begin
+          unique case (run_req_i.op)
+            hii_dbg_pkg::RunHalt: begin
+              run_state_d = RunHalting;
+              run_bp_d = 1'b0;
+            end
+            hii_dbg_pkg::RunResume: run_rsp_o.valid = 1'b1;
+            default: run_rsp_o = '{valid: 1'b1, error: 1'b1};
+          endcase
+        end else if (w_watch || run_boot_q && halt_on_reset_i) begin
+          run_state_d = RunHalting;
+          run_bp_d = 1'b0;
+        end else if (run_bp_hit && !w_flush && !r_mispredict) begin
+          run_state_d = RunHalting;
+          run_bp_d = 1'b1;
+        end
+      end
+      RunHalting: begin
+        if (run_drained) begin
+          run_state_d = RunHalted;
+          run_rsp_o.valid = run_halt_req;
+        end else if (w_watch) begin
+          run_bp_d = 1'b0;
+        end else if (run_bp_q && (w_flush || r_mispredict) && !run_halt_req) begin
+          // the breakpoint packet was on a path that an older packet left
+          run_state_d = RunFree;
+        end
+      end
+      RunHalted: begin
+        if (run_req_i.valid) begin
+          unique case (run_req_i.op)
+            hii_dbg_pkg::RunHalt: run_rsp_o.valid = 1'b1;
+            hii_dbg_pkg::RunResume: begin
+              run_rsp_o.valid = 1'b1;
+              run_state_d = RunFree;
+              run_skip_d = 1'b1;
+            end
+            default: begin
+              // a step has no packet to run while the core sleeps in idle
+              if (pfu_idle) begin
+                run_rsp_o = '{valid: 1'b1, error: 1'b1};
+              end else begin
+                run_state_d = RunStep;
+                run_skip_d  = 1'b1;
+              end
+            end
+          endcase
+        end
+      end
+      RunStep: begin
+        if (d_dispatch && !d_entry) begin
+          run_state_d = RunStepDrain;
+        end
+      end
+      RunStepDrain: begin
+        if (run_drained) begin
+          run_state_d = RunHalted;
+          run_rsp_o.valid = 1'b1;
+        end
+      end
+      default: run_state_d = RunHalting;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_state_q <= RunFree;
+      run_boot_q  <= 1'b1;
+      run_skip_q  <= 1'b0;
+      run_bp_q    <= 1'b0;
+    end else begin
+      run_state_q <= run_state_d;
+      run_boot_q  <= 1'b0;
+      run_skip_q  <= run_skip_d;
+      run_bp_q    <= run_bp_d;
+    end
+  end
+
+  assign halted_o = run_state_q == RunHalted;
+  assign d_hold_o = d_valid && hold[StD];
+
+  // WATCHPOINTS
+  // AC1 compares the registered addresses of every operand and store, as the MPU does. An
+  // entry's frame push is not watched.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic watch_hit(input memop_t op, input hii_dbg_pkg::dbg_wp_t wp);
+    daddr_t care;
+    care = ~wp.mask & (op.wide ? 16'hFFFE : 16'hFFFF);
+    return wp.enable && op.valid && ((op.addr ^ wp.addr) & care) == '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    ac1_watch = 1'b0;
+    for (int unsigned wp = 0; wp < hii_dbg_pkg::Watchpoints; wp++) begin
+      ac1_watch |= watch_hit(pkt_q[StAc1].rd_b, wp_i[wp]) ||
+          watch_hit(pkt_q[StAc1].rd_c, wp_i[wp]) || watch_hit(pkt_q[StAc1].rd_d, wp_i[wp]) ||
+          watch_hit(pkt_q[StAc1].wr_e, wp_i[wp]) || watch_hit(pkt_q[StAc1].wr_f, wp_i[wp]);
+    end
+    ac1_watch &= pkt_q[StAc1].valid && !side_q[StAc1].nowatch && side_q[StAc1].entry == EntryNone;
+  end
+
+  // A fault or trap of the watched packet is taken as usual
+  assign w_watch = w_leave && side_q[StW].watch && w_fault == FaultNone &&
+      pkt_q[StW].flow.kind != FlowTrap;
+
+  // REGISTER ACCESS
+  // A write replaces one part of the committed value and goes out on the W bus, which no
+  // packet uses while the core is halted.
+  logic reg_refused;
+  acc_t reg_merged;
+  logic [hii_dbg_pkg::CmdDataWidth-1:0] reg_part_value;
+
+  assign run_reg_access = reg_req_i.valid && run_state_q == RunHalted;
+  assign reg_refused = !dbg_exists || reg_req_i.write && reg_req_i.index == RegRptc;
+
+  always_comb begin
+    reg_merged = dbg_value;
+    unique case (reg_req_i.part)
+      hii_dbg_pkg::PartLow: begin
+        reg_part_value   = dbg_value[15:0];
+        reg_merged[15:0] = reg_req_i.wdata;
+      end
+      hii_dbg_pkg::PartHigh: begin
+        reg_part_value = dbg_value[31:16];
+        reg_merged[31:16] = reg_req_i.wdata;
+      end
+      default: begin
+        reg_part_value = 16'(dbg_value[AccWidth-1:32]);
+        reg_merged[AccWidth-1:32] = reg_req_i.wdata[AccWidth-33:0];
+      end
+    endcase
+    dbg_write.valid = run_reg_access && reg_req_i.write && !reg_refused;
+    dbg_write.idx   = reg_idx_e'(reg_req_i.index);
+    dbg_write.value = reg_merged;
+    reg_rsp_o.valid = run_reg_access;
+    reg_rsp_o.error = reg_refused;
+    reg_rsp_o.rdata = reg_req_i.write || reg_refused ? '0 : reg_part_value;
+  end
 
   // The cache drops its lines in the cycle of the isync redirect, before any younger fetch
   assign icache_inval_o = redirect.valid && redirect.kind == RedirSync;

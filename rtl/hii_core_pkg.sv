@@ -28,6 +28,16 @@ package hii_core_pkg;
   typedef xst_req_t [1:0] xst_pair_t;  // stores of write ports E and F
 
   // ---------------------------------------------------------------------------
+  // DEBUG RUN CONTROL
+  // ---------------------------------------------------------------------------
+  typedef hii_dbg_pkg::dbg_run_req_t run_req_t;
+  typedef hii_dbg_pkg::dbg_run_rsp_t run_rsp_t;
+  typedef hii_dbg_pkg::dbg_reg_req_t reg_req_t;
+  typedef hii_dbg_pkg::dbg_reg_rsp_t reg_rsp_t;
+  typedef hii_dbg_pkg::dbg_bp_t [hii_dbg_pkg::Breakpoints-1:0] bp_set_t;
+  typedef hii_dbg_pkg::dbg_wp_t [hii_dbg_pkg::Watchpoints-1:0] wp_set_t;
+
+  // ---------------------------------------------------------------------------
   // FLOW STATE
   // ---------------------------------------------------------------------------
   // One block-repeat level
@@ -78,6 +88,8 @@ package hii_core_pkg;
     logic [31:0] opnd_b;     // memory operands, valid from X
     logic [31:0] opnd_c;
     logic [31:0] opnd_d;
+    logic        nowatch;    // the first packet after a debug resume or step
+    logic        watch;      // a debug watchpoint matched in AC1
   } side_t;
 
   // Entry waiting for injection in D

@@ -55,6 +55,12 @@ module hii_core_regs
     output dm_write_t dm_wr_e_o,
     output dm_write_t dm_wr_f_o,
     output xst_pair_t xst_req_o,  // stores into the external window, E first
+    // debug register access while the core is halted
+    input logic dbg_sel_i,
+    input reg_idx_e dbg_idx_i,
+    input reg_write_t dbg_write_i,
+    output acc_t dbg_value_o,
+    output logic dbg_exists_o,
     output trace_t trace_o
 );
 
@@ -198,7 +204,7 @@ module hii_core_regs
       end
       st2_q[0]     <= '0;
       st2_par_q[0] <= 1'b0;
-    end else if (w_commit_i) begin
+    end else if (w_commit_i || dbg_write_i.valid) begin
       for (int unsigned index = 0; index < TraceRegWrites; index++) begin
         if (w_bus_o[index].valid) begin
           if (w_bus_o[index].idx >= RegBk0 && w_bus_o[index].idx <= RegBkc) begin
@@ -244,8 +250,11 @@ module hii_core_regs
     return value;
   endfunction
 
-  assign agu_rd_idx_o = w_window ? w_idx : ac1_idx;
-  assign du_rd_idx_o  = w_window ? w_idx : ac1_idx;
+  reg_idx_e rd_idx;
+
+  assign rd_idx       = dbg_sel_i ? dbg_idx_i : w_window ? w_idx : ac1_idx;
+  assign agu_rd_idx_o = rd_idx;
+  assign du_rd_idx_o  = rd_idx;
 
   function automatic acc_t window_value(input reg_idx_e idx, input acc_t du_value,
                                         input acc_t agu_value, input flow_state_t state,
@@ -259,6 +268,9 @@ module hii_core_regs
     end
     return flow_value(idx, state, vbr);
   endfunction
+
+  assign dbg_value_o  = window_value(dbg_idx_i, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i);
+  assign dbg_exists_o = reg_exists(dbg_idx_i);
 
   // AC1 read: a pair reads both halves of one register
   // a window read returns 32 bits at most
@@ -445,6 +457,10 @@ module hii_core_regs
       w_ext_o[6].idx   = RegSsp;
       w_ext_o[6].value = acc_t'(DTCM_WORDS);
     end
+
+    if (dbg_write_i.valid) begin
+      w_ext_o[6] = normalize(dbg_write_i, 1'b0, com_state_i.st1);
+    end
   end
 
   // Broadcast bus: every write packed into the lowest free entries
@@ -596,7 +612,10 @@ module hii_core_regs
   // ---------------------------------------------------------------------------
   `HII_ASSERT(BusFits_A, cand_count <= TraceRegWrites, clk_i, rst_ni)
   `HII_ASSERT(WindowAlone_A, !(w_window && ac1_window), clk_i, rst_ni)
-  `HII_ASSERT(NoWriteUnlessCommit_A, w_commit_i || !(|w_bus_o), clk_i, rst_ni)
+  `HII_ASSERT(NoWriteUnlessCommit_A, w_commit_i || dbg_write_i.valid || !(|w_bus_o), clk_i, rst_ni)
+  `HII_ASSERT(DebugWriteAlone_A, !(dbg_write_i.valid && (w_pkt_i.valid || ac1_pkt_i.valid)), clk_i,
+              rst_ni)
+  `HII_ASSERT(DebugReadAlone_A, !(dbg_sel_i && (w_window || ac1_window)), clk_i, rst_ni)
   `HII_ASSERT(StoreOnlyClean_A, w_store_i || !(dm_wr_e_o.valid || dm_wr_f_o.valid), clk_i, rst_ni)
 
 endmodule

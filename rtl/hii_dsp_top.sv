@@ -150,6 +150,15 @@ module hii_dsp_top
   mmr_rsp_t    mmr_rsp;
   logic        nmi_req;
   logic        core_halted;
+  logic        core_dbg_wake;
+  logic        core_d_hold;
+  run_req_t    core_run_req;
+  run_rsp_t    core_run_rsp;
+  reg_req_t    core_reg_req;
+  reg_rsp_t    core_reg_rsp;
+  bp_set_t     core_bp;
+  wp_set_t     core_wp;
+  logic        core_halt_on_reset;
   logic        nmi_ack;
   err_event_t  core_err;
   xld_req_t    xld_req;
@@ -162,10 +171,11 @@ module hii_dsp_top
   mpu_cfg_t    mpu_cfg;
 
   // The core's clock stops while it sleeps with nothing outstanding. The wake
-  // comes from flops on clk_i, so the gate opens for the edge that sees it.
+  // comes from flops on clk_i, so the gate opens for the edge that sees it. A
+  // debug request held for the core opens it in the same way.
   hii_clock_gate u_core_clock_gate (
       .clk_i    (clk_i),
-      .en_i     (!core_asleep || irq_wake),
+      .en_i     (!core_asleep || irq_wake || core_dbg_wake),
       .test_en_i(test_en_i),
       .clk_o    (core_clk)
   );
@@ -216,6 +226,15 @@ module hii_dsp_top
       .irq_answer_o    (irq_answer),
       .irq_wake_i      (irq_wake),
       .core_idle_o     (core_asleep),
+      .run_req_i       (core_run_req),
+      .run_rsp_o       (core_run_rsp),
+      .reg_req_i       (core_reg_req),
+      .reg_rsp_o       (core_reg_rsp),
+      .bp_i            (core_bp),
+      .wp_i            (core_wp),
+      .halt_on_reset_i (core_halt_on_reset),
+      .halted_o        (core_halted),
+      .d_hold_o        (core_d_hold),
       .err_event_o     (core_err),
       .trace_o         (trace_o)
   );
@@ -607,7 +626,6 @@ module hii_dsp_top
   tcm_req_t                                                 dbg_dmem_req;
   logic                                                     dbg_dmem_ready;
   tcm_rsp_t                                                 dbg_dmem_rsp;
-  logic                                                     core_d_hold;
   hii_dbg_pkg::dbg_run_req_t                                dbg_run_req;
   hii_dbg_pkg::dbg_run_rsp_t                                dbg_run_rsp;
   hii_dbg_pkg::dbg_reg_req_t                                dbg_reg_req;
@@ -715,19 +733,16 @@ module hii_dsp_top
       .mem_rsp_i  (dmem_ext_rsp)
   );
 
-  // The core's run control is not built yet: it never halts and refuses every request
-  assign core_halted = 1'b0;
-  assign core_d_hold = 1'b0;
-  assign dbg_run_rsp = '{valid: 1'b1, error: 1'b1};
-  assign dbg_reg_rsp = '{valid: 1'b1, rdata: '0, error: 1'b1};
-  assign halted_o    = core_halted;
-
-  // ---------------------------------------------------------------------------
-  // UNUSED
-  // ---------------------------------------------------------------------------
-  logic unused_inputs;
-
-  assign unused_inputs = ^{dbg_run_req, dbg_reg_req, dbg_bp, dbg_wp, dbg_halt_on_reset};
+  // core run control
+  assign core_run_req       = dbg_run_req;
+  assign core_reg_req       = dbg_reg_req;
+  assign core_bp            = dbg_bp;
+  assign core_wp            = dbg_wp;
+  assign core_halt_on_reset = dbg_halt_on_reset;
+  assign core_dbg_wake      = dbg_run_req.valid || dbg_reg_req.valid;
+  assign dbg_run_rsp        = core_run_rsp;
+  assign dbg_reg_rsp        = core_reg_rsp;
+  assign halted_o           = core_halted;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -12,6 +12,7 @@ module hii_hazard
     input  logic                       d_entry_i,       // the candidate is an entry
     input  reg_use_t                   d_regs_i,
     input  logic                       d_alt_block_i,   // no alternate buffer or fill slot
+    input  logic                       d_stop_i,        // debug run control keeps D
     // packets held in the stage registers AD to W
     input  packet_t    [NumStages-1:1] pkt_i,
     input  logic       [NumStages-1:1] mmr_i,           // memop in the register window
@@ -139,7 +140,7 @@ module hii_hazard
 
   always_comb begin
     hold_src = '0;
-    hold_src[StD] = d_valid_i && (d_raw || d_serial || d_alt_block_i);
+    hold_src[StD] = d_valid_i && (d_raw || d_serial || d_alt_block_i || d_stop_i);
     hold_src[StAc1] = valid[StAc1] && (dm_ac1_hold_i || ac1_raw || ac1_serial_wait);
     hold_src[StR] = valid[StR] && (r_cond_wait || r_ext_wait_i);
     hold_src[StW] = valid[StW] && (dm_w_hold_i || w_space_wait_i);

@@ -47,6 +47,8 @@ module hii_pfu
     output side_t                       r_side_o,
     // W
     input  fault_e                      w_fault_i,        // packet fault or register parity
+    input  logic                        w_watch_i,        // a debug watchpoint stops the packet
+    input  logic                        dbg_write_i,      // w_ext_i holds a debug register write
     output logic                        w_commit_o,
     output logic                        w_flush_o,        // flush everything younger than W
     input  reg_write_t  [          6:0] w_ext_i,          // normalized DU and window writes
@@ -212,8 +214,8 @@ module hii_pfu
   assign w_side = side_i[StW];
   assign w_leave = w_pkt.valid && !hold_i[StW];
   assign w_trap = w_pkt.flow.kind == FlowTrap && (w_fault_i == FaultNone || w_fault_i == FaultTrap);
-  assign w_commit = w_leave && w_fault_i == FaultNone && w_pkt.flow.kind != FlowTrap;
-  assign w_except = w_leave && !w_commit;
+  assign w_commit = w_leave && w_fault_i == FaultNone && w_pkt.flow.kind != FlowTrap && !w_watch_i;
+  assign w_except = w_leave && !w_commit && !w_watch_i;
   assign w_st1_write = written(w_ext_i, RegSt1);
 
   // The committed copy takes only the D-state bits the packet wrote, because
@@ -267,6 +269,13 @@ module hii_pfu
       w_redirect.kind   = RedirFlush;
       w_redirect.target = vector_of(vbr, w_entry.slot);
       w_redirect.user   = 1'b0;
+    end else if (w_watch_i) begin
+      // the core halts with the watched packet next, which runs again from D
+      w_restart = 1'b1;
+      w_redirect.valid = 1'b1;
+      w_redirect.kind = RedirFlush;
+      w_redirect.target = w_pkt.pc;
+      w_redirect.user = w_pkt.user;
     end else if (w_commit) begin
       if (w_pkt.flow.kind == FlowReti) begin
         w_restart = 1'b1;
@@ -692,14 +701,19 @@ module hii_pfu
         spec_d.reta = w_after.reta;
         spec_d.cfct = w_after.cfct;
       end
+      if (w_pkt.flow.kind == FlowIdle) begin
+        idle_d = 1'b1;
+      end
+    end else if (dbg_write_i) begin
+      com_d  = apply_writes(com, w_ext_i);
+      spec_d = apply_writes(spec, w_ext_i);
+    end
+    if (w_commit || dbg_write_i) begin
       for (int unsigned index = 0; index < 7; index++) begin
         if (w_ext_i[index].valid && w_ext_i[index].idx == RegVbr) begin
           vbr_d = {w_ext_i[index].value[PcWidth-1:3], 3'b000};
           vbr_par_d = ^w_ext_i[index].value[PcWidth-1:3];
         end
-      end
-      if (w_pkt.flow.kind == FlowIdle) begin
-        idle_d = 1'b1;
       end
     end
     // An interrupt taken before idle commits ends the sleep too, even if its
@@ -775,6 +789,17 @@ module hii_pfu
           redirect_d.valid = 1'b0;
         end
       end
+      // A debug write reloads the loop registers of fetch, and a mode change refetches
+      if (dbg_write_i) begin
+        loop_load_d = 1'b1;
+        if (npc_known_q && written(w_ext_i, RegSt1)) begin
+          redirect_d.valid = 1'b1;
+          redirect_d.kind = RedirFlush;
+          redirect_d.target = npc_q;
+          redirect_d.user = spec_d.st1[St1Um];
+          npc_loop_d = 1'b0;
+        end
+      end
     end
 
     // parity follows every update, and a restore takes the committed bits
@@ -784,7 +809,7 @@ module hii_pfu
       com_par,
       com,
       com_d,
-      (w_commit ? ext_fields : '0) |
+      (w_commit || dbg_write_i ? ext_fields : '0) |
                             (w_commit && w_side.entry == EntryFallback ? FallbackFields : '0)
     );
     if (w_restart || wait_take) begin
@@ -796,7 +821,7 @@ module hii_pfu
         spec_par,
         spec,
         spec_d,
-        (w_commit ? ext_fields : '0) |
+        (w_commit || dbg_write_i ? ext_fields : '0) |
                                (dispatch && cand_entry && cand_req.kind == EntryFallback ?
                                 FallbackFields : '0)
       );

@@ -274,6 +274,15 @@ module tb_core;
       .irq_answer_o    (irq_answer),
       .irq_wake_i      (irq_valid),
       .core_idle_o     (core_idle),
+      .run_req_i       ('0),
+      .run_rsp_o       (),
+      .reg_req_i       ('0),
+      .reg_rsp_o       (),
+      .bp_i            ('0),
+      .wp_i            ('0),
+      .halt_on_reset_i (1'b0),
+      .halted_o        (),
+      .d_hold_o        (),
       .err_event_o     (err_event),
       .trace_o         (trace)
   );
