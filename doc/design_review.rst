@@ -17,9 +17,9 @@ DR-1  mispredict restored pointers and repeat      high     keep everything up t
       state from the committed copy, so a mac2              mode from the branch packet, pointer file rebuilt    ``mispredict_loop_end``,
       in X lost its pointer steps                           from the committed copy and the AD writes carried    ``mispredict_in_loop_body`` in test-top
                                                             in W, X and R
-DR-2  one interrupt entered twice while its entry  high     entry-in-flight flag with the entry's level;         test-core (two entries, each taken       partial
-      was in flight                                         running priority raised at injection, rolled back    once); controller not built
-                                                            on flush, acknowledge at commit
+DR-2  one interrupt entered twice while its entry  high     entry-in-flight flag with the entry's level;         test-core (two entries, each taken       passes
+      was in flight                                         running priority raised at injection, rolled back    once), test-intc-top,
+                                                            on flush, acknowledge at commit                      ``irq_entry_flushed``
 DR-3  one alternate buffer could not hold the      medium   targets in D, two tagged alternate buffers, D hold   test-penalty (24 programs, 5 cycles),    partial
       5-cycle mispredict bound                              when a fill cannot finish, fills first on the port,  ``branch_close_two``, ``branch_close_
                                                             fetch not frozen by execution holds                  three``, ``mispredict_hold_fill``,
@@ -31,9 +31,8 @@ DR-5  registers written in X or W but read in D    high     W writes both copies
       or AD read stale values                               D/AD-read registers; serializing writes
 DR-6  ECC write-back overwrote a newer write       high     write-back cancelled by any write to the word from   test-dmem, test-itcm                     passes
                                                             the cycle of its read on
-DR-7  user-mode change not seen by fetch and       medium   mode is speculative D state carried per packet and   ``priv_user_fault``,                     partial
-      privilege checks                                      per redirect; a mode-bit write serializes            ``priv_user_writes``, ``trap_reti``;
-                                                                                                                 MPU not built
+DR-7  user-mode change not seen by fetch and       medium   mode is speculative D state carried per packet and   ``priv_user_*``, ``trap_reti`` and the   passes
+      privilege checks                                      per redirect; a mode-bit write serializes            ``mpu_*`` programs in test-top
 DR-8  interrupt latency unbounded behind external  medium   a packet waiting on an external load or write-       test-intc-xmem (loads on the bus or      passes
       accesses                                              buffer space can be flushed by an entry              waiting to issue, stores waiting for
                                                                                                                  buffer space, answers kept at a line's
@@ -52,19 +51,19 @@ Second review
 ===== ============================================ ======== ==================================================== ===================================== ========
 Case  Failing case                                 Severity Fix                                                  Test or run                           State
 ===== ============================================ ======== ==================================================== ===================================== ========
-R2-1  an external load reached the bus before an   high     an external load is issued only when no older        test plan: device model with          open
-      older external store, or before an older              packet is in X or W and every posted store has its   start/result registers and a
-      packet that then faulted                              write response (interface, AXI4 master)              faulting older packet
-R2-2  the one kept late read response went to the  high     one kept response per nesting level, given only to   test plan: polling load flushed by    open
-      wrong load or was overwritten by a nested             the replay of the flushed packet after the matching  an interrupt, nested FIFO loads
-      flushed load                                          reti (interface, AXI4 master)
+R2-1  an external load reached the bus before an   high     an external load is issued only when no older        test-xmem, the ``xmem_*`` programs    passes
+      older external store, or before an older              packet is in X or W and every posted store has its   with the START/RESULT device model
+      packet that then faulted                              write response (interface, AXI4 master)              in test-top
+R2-2  the one kept late read response went to the  high     one kept response per nesting level, given only to   test-xmem, test-intc-xmem,            passes
+      wrong load or was overwritten by a nested             the replay of the flushed packet after the matching  ``xmem_fifo_irq`` and
+      flushed load                                          reti (interface, AXI4 master)                        ``xmem_fifo_irq_nested``
 R2-3  a fault in the entry's own frame push        high     entries push on the supervisor-only ssp; an entry    ``entry_fault_ssp`` in test-top       partial
       (parity of reta, cfct, st1 or sp, or sp in            whose push would fault goes to slot 14 without a     passes; the register-upset cases
       an unmapped area) repeated forever                    push and reloads ssp, reta, cfct and st1 (isa,       wait for the upset campaign
                                                             Entries and returns)
-R2-4  interrupt latency reached about 18 cycles    medium   the entry also flushes the packets in AD and AC1     test plan: latency with a             open
-      behind a store, a load of the same word and           and undoes their AD and repeat-state changes         serializing access and a memory RAW
-      a serializing access                                  (interface, Interrupt entry)                         hold in flight
+R2-4  interrupt latency reached about 18 cycles    medium   the entry also flushes the packets in AD and AC1     test-intc-top (worst 11 cycles over   passes
+      behind a store, a load of the same word and           and undoes their AD and repeat-state changes         random takes)
+      a serializing access                                  (interface, Interrupt entry)
 R2-5  old instructions ran after DMA rewrote the   medium   the cache sweeps its tags after every reset before   ``dma_itcm`` in test-top (ITCM part); partial
       ITCM or external code, because queued bytes           the first fetch; ``isync`` discards the queue, both  test-icache (sweeps after reset and
       and cache valid bits survived                         alternate buffers and the whole cache, including     isync); top-level cache case open

@@ -48,6 +48,26 @@ instruction cache                    test-icache,          hits, misses, line-cr
                                                            reset in a refill
 AXI master                           test-axi              three sources, IDs, errors, posted     runs
                                                            store errors, backpressure
+external data unit                   test-xmem             XPAGE, posted stores in order with     runs
+                                                           one response each, loads behind
+                                                           stores, kept answers for replays,
+                                                           error responses, reset in a drain
+MPU                                  test-mpu              registers, user writes, the region     runs
+                                                           rule against a reference on random
+                                                           maps, edges, overlaps, both spaces
+interrupt controller                 test-intc,            level and edge lines, priorities,      runs
+                                     test-intc-lines8,     nesting, lines that drop, write-1-
+                                     test-intc-lines64     clear races, the NMI over every line
+interrupt entry at the top           test-intc-top,        random takes from straight code and    runs
+                                     test-intc-xmem        from nested repeats with the worst
+                                                           latency, idle with the clock stopped;
+                                                           takes at packets waiting for
+                                                           external loads or buffer space, each
+                                                           load read once
+debug run control                    test-run              halt-on-reset, steps through nested    runs
+                                                           repeats with every register read over
+                                                           JTAG against the model, register
+                                                           writes, breakpoints, watchpoints
 JTAG TAP                             test-jtag             every state transition, IR capture,    runs
                                                            IDCODE after both resets, BYPASS, TDO
                                                            on the falling edge, output enable
@@ -120,7 +140,7 @@ Requirement corner cases
 =============================================================== =========================================== ========
 Case                                                            Test                                        State
 =============================================================== =========================================== ========
-interrupt on the last packet of an rpt nested in two rptb       interrupt tests                             planned
+interrupt on the last packet of an rpt nested in two rptb       test-intc-top, ``irq_rpt_nested``           runs
 a pair whose second instruction faults after the first has      ``fault_pair_data_access``, illegal-pair    runs
 moved a pointer                                                 programs
 a double-bit error on a dual MAC's coefficient read             ``mac2_coef`` in test-upset                 runs
