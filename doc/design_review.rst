@@ -37,8 +37,8 @@ DR-8  interrupt latency unbounded behind external  medium   a packet waiting on 
       accesses                                              buffer space can be flushed by an entry              waiting to issue, stores waiting for
                                                                                                                  buffer space, answers kept at a line's
                                                                                                                  and the NMI's level)
-DR-9  cache parity missed double-bit upsets        medium   SECDED on cache data and tags, used to detect,       fault campaign (cache)                   open
-                                                            refetch on any error
+DR-9  cache parity missed double-bit upsets        medium   SECDED on cache data and tags, used to detect,       test-upset-cache, make upset, test-      passes
+                                                            refetch on any error                                 icache
 DR-10 register parity checked only in X            high     parity checked where each register is read (D, AD,   test-du, test-agu, test-core parity      passes
                                                             R, X)                                                cases in D, AD, AC1, R, X and W; t0/t1
                                                                                                                  offsets are checked in AD and condition

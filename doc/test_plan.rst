@@ -129,6 +129,12 @@ single-bit upset must leave the results bit-exact. A double-bit or register upse
 the consuming packet precisely, with that packet the first difference from the model, or be
 reported by the error unit with the error NMI.
 
+Cache trials (``--cache`` and ``--cache-double`` of the campaign, ``test-upset-cache`` in CI) put a
+single- or double-bit upset into a tag entry or data word of the instruction cache at a random
+cycle of a ``cache_*`` program or a kernel moved to 0x100000. The results must stay bit-exact,
+and an upset that a lookup reads while the cache is enabled counts in CNT_TAG or CNT_DATA with a
+kind 0 capture of source 2 or 3 at the word's program byte address.
+
 ``make test-penalty`` measures the mispredict penalty of the ``penalty_*`` programs from the
 retirement trace. ``make test-kernels`` runs the FIR, FFT and correlation kernels of
 ``dv/kernels`` on the design, compares their outputs bit-exact with NumPy integer models and

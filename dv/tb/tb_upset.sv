@@ -17,6 +17,18 @@ module tb_upset;
   localparam int unsigned RowBits = $clog2(BankRows);
   localparam int unsigned CodeBits = 64;
 
+  // Instruction cache (ICACHE_KB 8): the tag RAM holds both ways of a set in one row, way 0 in
+  // the low bits, and each way has its own data RAM of one row per line word
+  localparam int unsigned CacheWays = 2;
+  localparam int unsigned CacheSets = 256;
+  localparam int unsigned CacheLineWords = 4;
+  localparam int unsigned CacheTagWidth = PcWidth - 2 - $clog2(CacheSets) - $clog2(CacheLineWords);
+  localparam int unsigned CtagWidth = CacheTagWidth + 1 + 6;  // tag, valid and check bits
+  localparam int unsigned CtagWords = CacheWays * CacheSets;
+  localparam int unsigned CdataRows = CacheSets * CacheLineWords;
+  localparam int unsigned CdataWidth = 32 + ImemCheckWidth;
+  localparam int unsigned CdataWords = CacheWays * CdataRows;
+
   typedef logic [CodeBits-1:0] code_t;
 
   // Reads and writes of one word seen at the SRAM ports
@@ -34,8 +46,9 @@ module tb_upset;
   // ---------------------------------------------------------------------------
   // PLAN OF THE RUN
   // ---------------------------------------------------------------------------
-  string array_name = "";  // itcm, dtcm or reg
-  int unsigned target_addr;  // ITCM word, DTCM word address or register bit
+  string array_name = "";  // itcm, dtcm, ctag, cdata or reg
+  int unsigned target_addr;  // ITCM word, DTCM word address, cache entry or word, register bit
+  int unsigned target_way;  // cache way and its row (set of a tag, set and word of data)
   logic [BankBits-1:0] target_bank;
   int unsigned target_row;
   string bit_text = "";
@@ -72,6 +85,8 @@ module tb_upset;
   string log_path = "";
   access_t itcm_log[int unsigned];
   access_t dtcm_log[int unsigned];
+  access_t ctag_log[int unsigned];
+  access_t cdata_log[int unsigned];
 
   bit verbose = 0;  // upset lines only in runs with an upset plusarg
   bit result_printed = 0;
@@ -133,6 +148,21 @@ module tb_upset;
           target_row  = row;
         end
       end
+      "ctag", "cdata": begin
+        if (!$value$plusargs("upset_addr=%h", target_addr)) plan_error("no +upset_addr");
+        if (!$value$plusargs("upset_bits=%s", bit_text)) plan_error("no +upset_bits");
+        if (array_name == "ctag") begin
+          if (target_addr >= CtagWords) plan_error("cache tag entry outside the array");
+          parse_bits(bit_text, CtagWidth);
+          target_way = target_addr / CacheSets;
+          target_row = target_addr % CacheSets;
+        end else begin
+          if (target_addr >= CdataWords) plan_error("cache data word outside the array");
+          parse_bits(bit_text, CdataWidth);
+          target_way = target_addr / CdataRows;
+          target_row = target_addr % CdataRows;
+        end
+      end
       "reg": begin
         if (!$value$plusargs("upset_bit=%d", target_addr)) plan_error("no +upset_bit");
         bit_text = $sformatf("%0d", target_addr);
@@ -152,6 +182,8 @@ module tb_upset;
   function automatic string place_text();
     if (array_name == "dtcm")
       return $sformatf("addr=%04h bank=%0d row=%0d", target_addr, target_bank, target_row);
+    if (array_name == "ctag" || array_name == "cdata")
+      return $sformatf("addr=%04h way=%0d row=%0d", target_addr, target_way, target_row);
     return $sformatf("addr=%04h", target_addr);
   endfunction
 
@@ -261,6 +293,30 @@ module tb_upset;
         dtcm_log[w].last_write,
         dtcm_log[w].writes
     );
+    foreach (ctag_log[w])
+    $fdisplay(
+        fd,
+        "ctag %04h %0d %0d %0d %0d %0d %0d",
+        w,
+        ctag_log[w].first_read,
+        ctag_log[w].last_read,
+        ctag_log[w].reads,
+        ctag_log[w].first_write,
+        ctag_log[w].last_write,
+        ctag_log[w].writes
+    );
+    foreach (cdata_log[w])
+    $fdisplay(
+        fd,
+        "cdata %04h %0d %0d %0d %0d %0d %0d",
+        w,
+        cdata_log[w].first_read,
+        cdata_log[w].last_read,
+        cdata_log[w].reads,
+        cdata_log[w].first_write,
+        cdata_log[w].last_write,
+        cdata_log[w].writes
+    );
     $fclose(fd);
   endfunction
 
@@ -325,6 +381,69 @@ module tb_upset;
   end
 
   // ---------------------------------------------------------------------------
+  // INSTRUCTION CACHE
+  // ---------------------------------------------------------------------------
+  // A tag row read or written counts for the entries of both ways
+  initial begin
+    logic [CacheWays*CtagWidth-1:0] row_code;
+    int unsigned set;
+    forever begin
+      @(negedge tb_top.clk);
+      if (!tb_top.running) continue;
+      if (array_name == "ctag" && due()) begin
+        code_t old_code;
+        row_code = tb_top.u_dut.u_icache.u_tag.mem_q[target_row];
+        old_code = code_t'(row_code[target_way*CtagWidth+:CtagWidth]);
+        row_code[target_way*CtagWidth+:CtagWidth] = CtagWidth'(old_code ^ flip_mask);
+        tb_top.u_dut.u_icache.u_tag.mem_q[target_row] = row_code;
+        note_injection(old_code, old_code ^ flip_mask);
+      end
+      if (array_name == "ctag" && injected) begin
+        row_code = tb_top.u_dut.u_icache.u_tag.mem_q[target_row];
+        track_word(code_t'(row_code[target_way*CtagWidth+:CtagWidth]));
+        if (tb_top.u_dut.u_icache.u_tag.req_i && !tb_top.u_dut.u_icache.u_tag.we_i &&
+            int'(tb_top.u_dut.u_icache.u_tag.addr_i) == target_row)
+          note_read();
+      end
+      if (logging() && tb_top.u_dut.u_icache.u_tag.req_i) begin
+        set = int'(tb_top.u_dut.u_icache.u_tag.addr_i);
+        for (int unsigned way = 0; way < CacheWays; way++) begin
+          log_access(ctag_log, way * CacheSets + set, tb_top.u_dut.u_icache.u_tag.we_i);
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < CacheWays; w++) begin : gen_cache_way
+    initial begin
+      forever begin
+        @(negedge tb_top.clk);
+        if (!tb_top.running) continue;
+        if (array_name == "cdata" && target_way == w) begin
+          if (due()) begin
+            code_t old_code;
+            old_code = code_t'(tb_top.u_dut.u_icache.gen_way[w].u_data.mem_q[target_row]);
+            tb_top.u_dut.u_icache.gen_way[w].u_data.mem_q[target_row] =
+                CdataWidth'(old_code ^ flip_mask);
+            note_injection(old_code, old_code ^ flip_mask);
+          end
+          if (injected) begin
+            track_word(code_t'(tb_top.u_dut.u_icache.gen_way[w].u_data.mem_q[target_row]));
+            if (tb_top.u_dut.u_icache.gen_way[w].u_data.req_i &&
+                !tb_top.u_dut.u_icache.gen_way[w].u_data.we_i &&
+                int'(tb_top.u_dut.u_icache.gen_way[w].u_data.addr_i) == target_row)
+              note_read();
+          end
+        end
+        if (logging() && tb_top.u_dut.u_icache.gen_way[w].u_data.req_i)
+          log_access(cdata_log,
+                     w * CdataRows + int'(tb_top.u_dut.u_icache.gen_way[w].u_data.addr_i),
+                     tb_top.u_dut.u_icache.gen_way[w].u_data.we_i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // REGISTERS, TRACE AND NMI
   // ---------------------------------------------------------------------------
   // A record seen at a negedge is checked by the bench at the next posedge as packet
@@ -368,20 +487,38 @@ module tb_upset;
   initial begin
     int unsigned itcm_size;
     int unsigned bank_size;
+    int unsigned tag_rows;
+    int unsigned tag_bits;
+    int unsigned data_rows;
+    int unsigned data_bits;
     read_plan();
     if (verbose)
       $display(
-          "UPSET-INFO itcm_words=%0d itcm_width=%0d dtcm_words=%0d dtcm_width=%0d reg_bits=%0d",
+          "UPSET-INFO itcm_words=%0d itcm_width=%0d dtcm_words=%0d dtcm_width=%0d %s reg_bits=%0d",
           ItcmWords,
           ItcmWidth,
           DtcmWords,
           DtcmWidth,
+          $sformatf(
+              "ctag_words=%0d ctag_width=%0d cdata_words=%0d cdata_width=%0d",
+              CtagWords,
+              CtagWidth,
+              CdataWords,
+              CdataWidth
+          ),
           u_reg.bits()
       );
     itcm_size = $size(tb_top.u_dut.u_itcm.u_sram.mem_q);
     bank_size = $size(tb_top.u_dut.u_dmem.gen_bank[0].u_sram.mem_q);
     if (itcm_size != ItcmWords || bank_size != BankRows)
       plan_error("the SRAM models do not have the default sizes of the top");
+    tag_rows  = $size(tb_top.u_dut.u_icache.u_tag.mem_q);
+    tag_bits  = $bits(tb_top.u_dut.u_icache.u_tag.mem_q[0]);
+    data_rows = $size(tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q);
+    data_bits = $bits(tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q[0]);
+    if (tag_rows != CacheSets || tag_bits != CacheWays * CtagWidth || data_rows != CdataRows ||
+        data_bits != CdataWidth)
+      plan_error("the cache RAM models do not have the shapes of an 8 KB two-way cache");
     forever begin
       @(negedge tb_top.clk);
       if (!tb_top.running) continue;
@@ -555,7 +692,8 @@ module tb_upset;
     join_any
     disable fork;
     foreach (readout_lines[i]) $display("%s", readout_lines[i]);
-    if (array_name != "reg") $display("UPSET-SYNDROME synd=%02h", expected_syndrome);
+    if (array_name == "itcm" || array_name == "dtcm")
+      $display("UPSET-SYNDROME synd=%02h", expected_syndrome);
     readout_text = done ? "done" : "time-out";
   endtask
 

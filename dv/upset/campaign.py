@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Soft-error upset campaign on the top-level testbench: TCM and register upsets in kernel and random runs."""
+"""Soft-error upset campaign on the top-level testbench: TCM and register upsets in kernel and random
+runs, and instruction-cache upsets in runs from external program memory."""
 
 import argparse
 import os
@@ -34,18 +35,23 @@ class Array:
     data_bits: int
 
 
-# Arrays the testbench can upset (tb_upset.sv); the cache arrays join here once they exist
+# Arrays the testbench can upset (tb_upset.sv). A cache tag word is one way's entry of a set
+# (way x 256 + set), a cache data word one way's word of a line (way x 1024 + set x 4 + word).
 ARRAYS = [Array("itcm", 8192, 39, 32), Array("dtcm", 32768, 22, 16)]
-ARRAY = {array.name: array for array in ARRAYS}
+CACHE_ARRAYS = [Array("ctag", 512, 19, 13), Array("cdata", 2048, 39, 32)]
+ARRAY = {array.name: array for array in ARRAYS + CACHE_ARRAYS}
 
-CLASSES = ("single", "double", "unread", "register")
-RUN_ORDER = ("double", "unread", "register", "single")
+CLASSES = ("single", "double", "unread", "register", "cache", "cache-double")
+RUN_ORDER = ("double", "unread", "register", "cache-double", "cache", "single")
 CLASS_TITLES = {
     "single": "single-bit TCM upsets",
     "double": "double-bit TCM upsets in words read after the upset",
     "unread": "double-bit TCM upsets in words never read",
     "register": "register upsets",
+    "cache": "single-bit cache upsets",
+    "cache-double": "double-bit cache upsets in words read after the upset",
 }
+CACHE_KINDS = ("cache", "cache-double")
 
 # DTCM scrubber of the never-read trials: SCRUB_RATE, and the cycles the end of a run waits for
 # its error NMI. A pass over the DTCM takes about 130,000 cycles at any small rate, and the wait
@@ -56,9 +62,10 @@ UNREAD_TIMEOUT = 240
 
 # Error unit (Interface, Error unit)
 KIND_CORRECTED, KIND_UNCORRECTABLE, KIND_PARITY, KIND_DMA, KIND_SCRUB = 0, 1, 2, 6, 7
-SOURCE = {"itcm": 0, "dtcm": 1, "du": 4, "agu": 5, "regs": 5, "pfu": 6}
+SOURCE = {"itcm": 0, "dtcm": 1, "ctag": 2, "cdata": 3, "du": 4, "agu": 5, "regs": 5, "pfu": 6}
 SOURCE_AXI = 7
 CNT_ITCM_C, CNT_ITCM_U, CNT_REG, CNT_AXI = 0x8210, 0x8211, 0x8214, 0x8215
+CNT_CACHE = {"ctag": 0x8212, "cdata": 0x8213}
 CNT_DTCM_C, CNT_DTCM_U = 0x8220, 0x8230
 NMI_UNCORRECTABLE = 1 << 1
 SLVERR = 2
@@ -66,6 +73,15 @@ SLVERR = 2
 # ahead, a flushed packet, the unused half of a pair), and the specification does not say
 # whether it counts, so these disagreements are totalled apart.
 UNCOUNTED = "read, not counted"
+# A lookup may read the data words of both ways while only a hit is checked. The bench cannot
+# see the tags, whose layout the specification leaves open, so in a program with several lines
+# per set or an isync it cannot tell whether a data read was a hit, and leaves that event
+# undecided.
+CACHE_UNDECIDED = "event undecided"
+# More than one event for one upset. A code error invalidates the line, but lookups already
+# in flight to the line may report it again ("one event per lookup"), so these are totalled apart.
+CACHE_REPEATED = "more than one event"
+TIMING_ONLY = "same_cycles: the blocks took different times"
 
 # Register indices (Instruction set, Registers)
 REGISTER_INDEX = dict(
@@ -106,8 +122,12 @@ class Workload:
     data: set = field(default_factory=set)  # DTCM words of the image
     reads: dict = field(default_factory=dict)  # (array, word) -> last cycle read at the SRAM
     writes: set = field(default_factory=set)  # (array, word)
+    first_writes: dict = field(default_factory=dict)  # (array, word) -> first cycle written at the SRAM
     executed: dict = field(default_factory=dict)  # ITCM word -> last cycle a packet from it retired
     reg_bits: int = 0
+    cache_enabled: bool = True  # a program that never writes ICCTRL keeps the cache disabled
+    cache_lines_known: bool = True  # one line per set and no isync, see data_hit_expected
+    set_lines: dict = field(default_factory=dict)  # cache set -> its only external line
 
     def used(self, array):
         """Words of the program image, or the DTCM words of the data image and of the clean run."""
@@ -144,6 +164,11 @@ class Workload:
             words.append((name, word))
         return words
 
+    def cache_read_after(self, cycle):
+        """Cache tag entries and data words read at their SRAM at or after the cycle."""
+        return [(name, word) for (name, word), last in sorted(self.reads.items())
+                if name in ("ctag", "cdata") and last >= cycle]
+
 
 def image_layout(image):
     program, data = run_kernels.image_contents(image)
@@ -167,12 +192,13 @@ def run_bench(command, log, timeout=RUN_TIMEOUT):
 def read_access_log(path, workload):
     with open(path, encoding="utf-8") as handle:
         for line in handle:
-            name, word, _, last_read, reads, _, _, writes = line.split()
+            name, word, _, last_read, reads, first_write, _, writes = line.split()
             key = (name, int(word, 16))
             if int(reads):
                 workload.reads[key] = int(last_read)
             if int(writes):
                 workload.writes.add(key)
+                workload.first_writes[key] = int(first_write)
 
 
 def read_retired(lines, workload):
@@ -237,6 +263,107 @@ def prepare(args, bench_args):
     return workloads
 
 
+# External program: the cache_* programs, and the kernels moved to 0x100000 behind a start in
+# the ITCM that enables the cache
+CASES = os.path.join(HERE, "..", "tests", "cases")
+KERNEL_START = """        .equ CACHE_CONTROL, 0x8310
+        .org 0
+        ld #2, t0
+        st t0, *(CACHE_CONTROL)         ; cache enable
+        b.l external_entry
+
+        .org 0x100000
+external_entry:
+"""
+FIRST_ORG = re.compile(r"^\s*\.org\s+0\s*$", re.MULTILINE)
+
+
+def external_kernel_image(kernel, folder):
+    with open(os.path.join(HERE, "..", "kernels", kernel.source), encoding="utf-8") as handle:
+        source = handle.read()
+    if not FIRST_ORG.search(source):
+        raise CampaignError("%s does not start with .org 0" % kernel.source)
+    source = FIRST_ORG.sub(lambda _: KERNEL_START, source, count=1) + "\n" + kernel.data()
+    name = kernel.name + "_external"
+    path = os.path.join(folder, name + ".s")
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(source)
+    _, text = hiias.assemble(source, path)
+    image = os.path.join(folder, name + ".img")
+    with open(image, "w", encoding="utf-8") as handle:
+        handle.write(text)
+    return name, image
+
+
+def set_lines(program):
+    """The line of each cache set when no two external lines of the program, or of the zero
+    lines the bench puts after it that fetch ahead can reach, fall into one set, else None."""
+    lines = set()
+    for address in program:
+        if address >= 0x100000:
+            lines |= {address // 16 + extra for extra in range(4)}
+    by_set = {line % 256: line for line in lines}
+    return by_set if len(by_set) == len(lines) else None
+
+
+def prepare_cache(args, bench_args):
+    """Assembles the external-program workloads and makes one clean run of each."""
+    folder = os.path.join(args.out, "clean-cache")
+    os.makedirs(folder, exist_ok=True)
+    workloads = []
+    for source in sorted(os.listdir(CASES)):
+        if not (source.startswith("cache_") and source.endswith(".s")):
+            continue
+        name = source[:-2]
+        with open(os.path.join(CASES, source), encoding="utf-8") as handle:
+            text = handle.read()
+        _, image_text = hiias.assemble(text, os.path.join(CASES, source))
+        image = os.path.join(folder, name + ".img")
+        with open(image, "w", encoding="utf-8") as handle:
+            handle.write(image_text)
+        code = "\n".join(line.split(";", 1)[0] for line in text.splitlines())
+        workload = Workload(name, ["+prog=" + image], cache_enabled=re.search(r"\bICCTRL\b|0x8310", code) is not None)
+        workload.cache_lines_known = "isync" not in code
+        workloads.append(workload)
+    if not workloads:
+        raise CampaignError("no cache_* programs in %s" % CASES)
+    for kernel_class in models.KERNELS:
+        kernel = kernel_class(models.SEED)
+        name, image = external_kernel_image(kernel, folder)
+        workloads.append(Workload(name, ["+prog=" + image], kernel))
+
+    for workload in workloads:
+        access = os.path.join(folder, workload.name + ".access")
+        log = os.path.join(folder, workload.name + ".log")
+        command = [args.tb] + workload.plusargs + bench_args + ["+upset_log=" + access, "+trace"]
+        if workload.kernel:
+            dump = os.path.join(folder, workload.name + ".dump")
+            command.append("+dtcm_dump=%s,%x,%d" % (dump, workload.kernel.out, workload.kernel.out_words))
+        code, lines = run_bench(command, log)
+        passed = [PASS_LINE.match(line) for line in lines if PASS_LINE.match(line)]
+        if code != 0 or not passed or not os.path.exists(access):
+            raise CampaignError("clean run of %s failed (exit %s), log %s" % (workload.name, code, log))
+        workload.cycles = int(passed[0].group(2))
+        info = [dict(FIELDS.findall(line)) for line in lines if line.startswith("UPSET-INFO")]
+        if not info:
+            raise CampaignError("no UPSET-INFO line from the bench, log %s" % log)
+        for array in CACHE_ARRAYS:
+            shape = (int(info[0].get(array.name + "_words", -1)), int(info[0].get(array.name + "_width", -1)))
+            if shape != (array.words, array.width):
+                raise CampaignError("bench reports another %s shape than the campaign's table" % array.name)
+        read_access_log(access, workload)
+        program, _ = run_kernels.image_contents(workload.plusargs[0][len("+prog="):])
+        workload.set_lines = set_lines(program) or {}
+        workload.cache_lines_known = workload.cache_lines_known and bool(workload.set_lines)
+        if workload.cache_enabled and not workload.cache_read_after(0):
+            raise CampaignError("%s reads no cache word, log %s" % (workload.name, log))
+        if workload.kernel:
+            values = read_dump(dump, workload.kernel.out_words)
+            if values != workload.kernel.expected():
+                raise CampaignError("clean run of %s differs from the NumPy model, log %s" % (workload.name, log))
+    return workloads
+
+
 # DRAWING UPSETS
 
 @dataclass
@@ -251,11 +378,16 @@ class Trial:
     cycle: int
 
     def text(self):
+        bits = ",".join(str(b) for b in self.bits)
         if self.array == "reg":
             where = "register bit %d" % self.word
+        elif self.array == "ctag":
+            where = "cache tag way %d set %d bits %s" % (self.word // 256, self.word % 256, bits)
+        elif self.array == "cdata":
+            where = "cache data way %d set %d word %d bits %s" % (
+                self.word // 1024, self.word % 1024 // 4, self.word % 4, bits)
         else:
-            where = "%s word %04x bit%s %s" % (self.array, self.word, "s" if len(self.bits) > 1 else "",
-                                            ",".join(str(b) for b in self.bits))
+            where = "%s word %04x bit%s %s" % (self.array, self.word, "s" if len(self.bits) > 1 else "", bits)
         return "%s at cycle %d of %s (%s)" % (where, self.cycle, self.workload.name, self.selection)
 
     def plusargs(self):
@@ -275,6 +407,30 @@ def pick_bit(rng, pool):
         array, word = rng.choice(pool)
         if rng.randrange(widest) < ARRAY[array].width:
             return array, word, rng.randrange(ARRAY[array].width)
+
+
+def draw_cache(args, workloads, trials):
+    """Cache trials: single-bit upsets alternate between a word uniform over both cache arrays
+    and a word that the clean run reads after the upset cycle, double-bit upsets always take
+    the latter. A draw of its own, so that adding cache trials leaves the TCM draw as it was."""
+    rng = random.Random(args.seed * 7919 + 17)
+    whole = [(array.name, word) for array in CACHE_ARRAYS for word in range(array.words)]
+    widest = max(array.width for array in CACHE_ARRAYS)
+    plan = [("cache", n) for n in range(args.cache)] + [("cache-double", n) for n in range(args.cache_double)]
+    for kind, n in plan:
+        while True:
+            workload = rng.choice(workloads)
+            cycle = rng.randint(1, workload.cycles)
+            candidates = workload.cache_read_after(cycle)
+            if candidates:
+                break
+        selection = "uniform" if kind == "cache" and n % 2 == 0 else "read after"
+        while True:
+            array, word = rng.choice(whole if selection == "uniform" else candidates)
+            if rng.randrange(widest) < ARRAY[array].width:
+                break
+        bits = rng.sample(range(ARRAY[array].width), 1 if kind == "cache" else 2)
+        trials.append(Trial(len(trials) + 1, kind, selection, workload, array, word, tuple(sorted(bits)), cycle))
 
 
 def draw(args, workloads):
@@ -334,6 +490,7 @@ class Run:
     nmi: bool = False
     word: str = "none"
     word_reads: int = 0  # reads of the upset word at its SRAM while it held the upset
+    first_read: int = None  # cycle of the first of them
     mismatch: tuple = None  # packet, pc, differences
     seen_fault: int = None
     seen_record: dict = None  # fields of the design's record at the first mismatch
@@ -375,6 +532,8 @@ def parse_run(code, lines):
             run.nmi = True
         elif line.startswith("UPSET-READ "):
             run.word_reads += 1
+            if run.first_read is None:
+                run.first_read = int(dict(FIELDS.findall(line))["cycle"])
         elif line.startswith("UPSET-WORD"):
             run.word = dict(FIELDS.findall(line))["state"]
         elif line.startswith("UPSET-RESULT"):
@@ -511,6 +670,83 @@ def dtcm_bank(word):
     return (word >> pair_bits) << 1 | (word & 1)
 
 
+def cache_address_problems(trial, address):
+    """FE_ADDR is the program byte address of the word looked up, in external program memory,
+    whose set (tag) or set and word (data) are those of the upset."""
+    problems = []
+    if not 0x100000 <= address <= 0xFFFFFF:
+        problems.append("FE_ADDR %06x outside external program memory" % address)
+    if address & 3:
+        problems.append("FE_ADDR %06x is not a word address" % address)
+    if trial.array == "ctag" and (address >> 4) % 256 != trial.word % 256:
+        problems.append("FE_ADDR %06x is not in set %d" % (address, trial.word % 256))
+    if trial.array == "cdata" and (address >> 2) % 1024 != trial.word % 1024:
+        problems.append("FE_ADDR %06x is not set %d word %d" % (address, trial.word % 1024 // 4, trial.word % 4))
+    line = trial.workload.set_lines.get(trial.word % 1024 // 4 if trial.array == "cdata" else trial.word % 256)
+    if trial.workload.cache_lines_known and line is not None and address >> 4 != line:
+        problems.append("FE_ADDR %06x is not in line %06x, the program's only line in the set" % (address, line * 16))
+    return problems
+
+
+def data_hit_expected(trial, run):
+    """Whether the first read of an upset data word at its SRAM was a lookup that hit it. The
+    run equals the clean run up to that read, so the line was installed in the upset's way if
+    the clean run wrote the word (a refill) before then. With one line per set and no isync,
+    an installed line stays valid until it is refilled, so the read is a hit. Otherwise the
+    bench cannot tell, and returns None."""
+    workload = trial.workload
+    if not workload.cache_lines_known:
+        return None
+    first_write = workload.first_writes.get((trial.array, trial.word))
+    return first_write is not None and first_write < run.first_read
+
+
+def check_cache_readout(trial, run, end):
+    """A cache upset is one kind 0 event in CNT_TAG or CNT_DATA, source 2 or 3, when a lookup
+    reads it while the cache is enabled, and nothing otherwise."""
+    counter = CNT_CACHE[trial.array]
+    count = end.counters.get(counter, 0)
+    name = "CNT_TAG" if trial.array == "ctag" else "CNT_DATA"
+    problems = ["counter " + text for text in stray_counters(end, (counter,))]
+    own_capture = end.valid and end.source != SOURCE_AXI
+    if end.nmi_status:
+        problems.append("NMI_STATUS %04x" % end.nmi_status)
+    if not trial.workload.cache_enabled or run.word_reads == 0:
+        why = "with the cache disabled" if not trial.workload.cache_enabled else "for a word never read"
+        if count:
+            problems.append("%s %d %s" % (name, count, why))
+        if own_capture:
+            problems.append("capture source %d kind %d %s" % (end.source, end.kind, why))
+        return problems
+    hit = trial.array == "ctag" or data_hit_expected(trial, run)
+    if hit is False:
+        if count:
+            problems.append("%s %d for a word whose line was not installed when it was read" % (name, count))
+        if own_capture:
+            problems.append("capture source %d kind %d for a word whose line was not installed" % (
+                end.source, end.kind))
+        return problems
+    if count == 0:
+        if hit is not None:
+            problems.append("%s 0 after %d reads of the %s" % (
+                name, run.word_reads, "entry's set" if trial.array == "ctag" else "word of an installed line"))
+        return problems
+    if count > 1:
+        problems.append("%s: %s %d" % (CACHE_REPEATED, name, count))
+    overflow = int(run.snapshots["end"]["status"], 16) >> 14 & 1
+    if count == 1 and overflow and not end.counters.get(CNT_AXI, 0):
+        problems.append("FE_STATUS overflow after one event")
+    if not end.valid:
+        problems.append("no capture")
+    elif end.source != SOURCE_AXI:
+        if end.kind != KIND_CORRECTED:
+            problems.append("kind %d, %d expected" % (end.kind, KIND_CORRECTED))
+        if end.source != SOURCE[trial.array]:
+            problems.append("source %d, %d expected" % (end.source, SOURCE[trial.array]))
+        problems += cache_address_problems(trial, end.address)
+    return problems
+
+
 def check_readout(trial, run, fault_slot, fault_pc):
     """Returns (problems, reported). reported says that the error unit raised the NMI for an
     uncorrectable word that no packet consumed (kinds 6 and 7)."""
@@ -522,6 +758,8 @@ def check_readout(trial, run, fault_slot, fault_pc):
     problems = []
     if end.bus_error:
         problems.append("error response on a register read")
+    if trial.kind in CACHE_KINDS:
+        return problems + check_cache_readout(trial, run, end), False
 
     if trial.array == "reg":
         problems += ["counter " + text for text in stray_counters(end, (CNT_REG,))]
@@ -617,7 +855,36 @@ def judge(trial, run, values):
     return verdict(trial, run, values), problems
 
 
+def cache_verdict(trial, run, values):
+    """The line is refetched, so every cache upset leaves the results bit-exact. A refetch costs
+    cycles, so a program's own timing check may fail while its results hold."""
+    expected = "results bit-exact"
+    if run.nmi:
+        return False, "error NMI", expected, "error NMI raised for a cache upset"
+    slower = (not run.passed and run.code != "time-out" and run.mismatch is None
+              and TIMING_ONLY in run.failure)
+    if not (run.passed or slower):
+        return False, "not exact", expected, what_happened(run)
+    good, detail = outputs_exact(trial, values, False)
+    if not good:
+        return False, "output differs", expected, detail
+    hit = (trial.array == "ctag" or data_hit_expected(trial, run)) if run.word_reads else False
+    if run.word_reads and not trial.workload.cache_enabled:
+        outcome = "read, cache disabled"
+    elif run.word_reads and hit is None:
+        outcome = "read, " + CACHE_UNDECIDED
+    elif run.word_reads:
+        outcome = "read, refetched" if hit else "read by a miss"
+    elif run.word in ("restored", "rewritten"):
+        outcome = "overwritten"
+    else:
+        outcome = "never read"
+    return True, outcome + (", slower" if slower else ""), expected, "bit-exact"
+
+
 def verdict(trial, run, values):
+    if trial.kind in CACHE_KINDS:
+        return cache_verdict(trial, run, values)
     fault = run.fault or {}
     fault_packet = int(fault["packet"]) if fault.get("packet", "late").isdigit() else None
     fault_slot = int(fault.get("slot", 0))
@@ -777,13 +1044,23 @@ def campaign(args, bench_args, say):
             exit_code = 1
 
     try:
-        workloads = prepare(args, bench_args)
-        for workload in workloads:
-            say("workload %-10s %5d cycles, reads to cycle %5d, %4d ITCM and %5d DTCM words used, "
-                "%d register bits" % (workload.name, workload.cycles, workload.read_span(),
-                                      len(workload.used("itcm")), len(workload.used("dtcm")),
-                                      workload.reg_bits))
-        trials = draw(args, workloads)
+        trials = []
+        if args.single or args.double or args.unread or args.register:
+            workloads = prepare(args, bench_args)
+            for workload in workloads:
+                say("workload %-10s %5d cycles, reads to cycle %5d, %4d ITCM and %5d DTCM words used, "
+                    "%d register bits" % (workload.name, workload.cycles, workload.read_span(),
+                                          len(workload.used("itcm")), len(workload.used("dtcm")),
+                                          workload.reg_bits))
+            trials = draw(args, workloads)
+        if args.cache or args.cache_double:
+            cache_workloads = prepare_cache(args, bench_args)
+            for workload in cache_workloads:
+                reads = workload.cache_read_after(0)
+                say("workload %-20s %5d cycles, cache %s, %3d tag entries and %4d data words read" % (
+                    workload.name, workload.cycles, "enabled" if workload.cache_enabled else "disabled",
+                    sum(1 for name, _ in reads if name == "ctag"), sum(1 for name, _ in reads if name == "cdata")))
+            draw_cache(args, cache_workloads, trials)
     except (CampaignError, hiias.AsmError, ValueError) as exc:
         say("campaign not run: %s" % exc)
         return passed, failed + 1, 1
@@ -840,9 +1117,22 @@ def campaign(args, bench_args, say):
                 percent, SINGLE_TARGET, verdict))
             if percent < SINGLE_TARGET:
                 exit_code = 1
+        elif kind in CACHE_KINDS and good != total:
+            say("%s: target 100 %% bit-exact, %d missed" % (CLASS_TITLES[kind], total - good))
+            exit_code = 1
         elif good != total:
             say("%s: target 100 %% detected, %d missed" % (CLASS_TITLES[kind], total - good))
             exit_code = 1
+    cache_trials = [trial for trial in trials if trial.kind in CACHE_KINDS]
+    if cache_trials:
+        cache_unit = [unit for trial, unit in unit_misses if trial.kind in CACHE_KINDS]
+        undecided = sum(count for kind in CACHE_KINDS for (outcome, _), count in results[kind].items()
+                        if CACHE_UNDECIDED in outcome)
+        say("error unit, cache: %d of %d trials agree with the upset (%d disagree, of which %d only in "
+            "%s), %d data upsets read in programs where the bench cannot tell a hit, event not checked" % (
+                len(cache_trials) - len(cache_unit), len(cache_trials), len(cache_unit),
+                sum(1 for unit in cache_unit if all(text.startswith(CACHE_REPEATED) for text in unit)),
+                CACHE_REPEATED, undecided))
     uncounted = sum(1 for _, unit in unit_misses if all(text.startswith(UNCOUNTED) for text in unit))
     say("error unit readout: %d of %d trials agree with the upset (%d disagree, of which %d only in "
         "%s)" % (len(trials) - len(unit_misses), len(trials), len(unit_misses), uncounted, UNCOUNTED))
@@ -862,6 +1152,10 @@ def main(argv=None):
                         help="double-bit TCM upsets in words read after the upset")
     parser.add_argument("--unread", type=int, default=0, help="double-bit TCM upsets in words never read")
     parser.add_argument("--register", type=int, default=0, help="register upsets")
+    parser.add_argument("--cache", type=int, default=0,
+                        help="single-bit cache tag and data upsets in runs from external program memory")
+    parser.add_argument("--cache-double", type=int, default=0,
+                        help="double-bit cache upsets in words read after the upset")
     parser.add_argument("--directed", action="store_true", help="run the mac2 coefficient case")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="runs in parallel")
     args, bench_args = parser.parse_known_args(argv)
