@@ -182,6 +182,31 @@ module hii_dmem #(
   end
 
   // ---------------------------------------------------------------------------
+  // WRITES OF THIS CYCLE
+  // ---------------------------------------------------------------------------
+  // The write-back checks of R and of the DMA read find a write on its requester and grant
+  // rather than on the bank mux, so the mux and its row compare stay off the path into the
+  // write-back buffer. A bank has one driver, so the answer is the same.
+  logic [Requesters-1:0][1:0] req_store;
+
+  for (genvar req = 0; req < Requesters; req++) begin : gen_store
+    assign req_store[req] = {2{req_write[req]}} & req_valid[req];
+  end
+
+  function automatic logic [Requesters-1:0] writers_of(
+      input logic [Requesters-1:0][1:0] store,
+      input logic [Requesters-1:0][1:0][BankWidth-1:0] bank,
+      input logic [Requesters-1:0][RowWidth-1:0] row, input logic [BankWidth-1:0] word_bank,
+      input logic [RowWidth-1:0] word_row);
+    logic [Requesters-1:0] writers;
+    for (int unsigned req = 0; req < Requesters; req++) begin
+      writers[req] = row[req] == word_row && (store[req][0] && bank[req][0] == word_bank ||
+                                              store[req][1] && bank[req][1] == word_bank);
+    end
+    return writers;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // READ PORTS
   // ---------------------------------------------------------------------------
   hii_pkg::dm_read_t [ReadPorts-1:0] rd;
@@ -194,6 +219,7 @@ module hii_dmem #(
   logic [ReadPorts-1:0][1:0][CheckWidth-1:0] rd_err_syndrome;
   logic [ReadPorts-1:0][1:0] rd_wb_valid;
   logic [ReadPorts-1:0][1:0][DataWidth-1:0] rd_wb_data;
+  logic [ReadPorts-1:0][1:0] rd_write_hit;
 
   assign rd[0] = rd_b_i;
   assign rd[1] = rd_c_i;
@@ -218,6 +244,7 @@ module hii_dmem #(
         .req_bank_o    (req_bank[ReqRead+port]),
         .req_row_o     (row),
         .grant_i       (grant[ReqRead+port]),
+        .r_hit_i       (rd_write_hit[port]),
         .write_en_i    (write_en),
         .write_row_i   (sram_addr),
         .sram_rdata_i  (sram_rdata),
@@ -230,6 +257,12 @@ module hii_dmem #(
         .wb_valid_o    (rd_wb_valid[port]),
         .wb_data_o     (rd_wb_data[port])
     );
+
+    for (genvar half = 0; half < 2; half++) begin : gen_write_hit
+      assign rd_write_hit[port][half] = |(grant & writers_of(
+          req_store, req_bank, req_row, rd_err_bank[port][half], rd_err_row[port]
+      ));
+    end
 
     assign rd_pending[port] = |req_valid[ReqRead+port];
     assign req_row[ReqRead+port] = row;
@@ -332,8 +365,9 @@ module hii_dmem #(
   for (genvar half = 0; half < 2; half++) begin : gen_ext_hit
     assign ext_hit_s1[half] = write_en[ext_s1_q.bank[half]] &&
         sram_addr[ext_s1_q.bank[half]] == ext_s1_q.row;
-    assign ext_hit_s2[half] = write_en[ext_s2_q.bank[half]] &&
-        sram_addr[ext_s2_q.bank[half]] == ext_s2_q.row;
+    assign ext_hit_s2[half] = |(grant & writers_of(
+        req_store, req_bank, req_row, ext_s2_q.bank[half], ext_s2_q.row
+    ));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -593,6 +627,22 @@ module hii_dmem #(
       (ext_req_i.write || read_gate);
 
   `HII_ASSERT(ForcedBeatsReads_A, ext_force_free |-> ext_accept, clk_i, rst_ni)
+
+  // write checks by requester agree with the banks
+  logic [ReadPorts-1:0][1:0] rd_bank_hit;
+  logic [1:0] ext_bank_hit;
+
+  for (genvar half = 0; half < 2; half++) begin : gen_hit_check
+    for (genvar port = 0; port < ReadPorts; port++) begin : gen_port
+      assign rd_bank_hit[port][half] = write_en[rd_err_bank[port][half]] &&
+          sram_addr[rd_err_bank[port][half]] == rd_err_row[port];
+    end
+    assign ext_bank_hit[half] = write_en[ext_s2_q.bank[half]] &&
+        sram_addr[ext_s2_q.bank[half]] == ext_s2_q.row;
+  end
+
+  `HII_ASSERT(WriteHitMatchesBanks_A, rd_write_hit == rd_bank_hit && ext_hit_s2 == ext_bank_hit,
+              clk_i, rst_ni)
 `endif
   `HII_ASSERT_KNOWN(HoldKnown_A, {ac1_hold_o, w_hold_o, ext_ready_o}, clk_i, rst_ni)
   `HII_COVER(WriteBackDropped_C, wb_drop, clk_i, rst_ni)

@@ -23,6 +23,8 @@ module hii_dmem_port #(
     output logic               [         1:0][              BankWidth-1:0] req_bank_o,
     output logic               [RowWidth-1:0]                              req_row_o,
     input  logic                                                           grant_i,
+    // granted writes to the words in R
+    input  logic               [         1:0]                              r_hit_i,
     // banks
     input  logic               [   BANKS-1:0]                              write_en_i,
     input  logic               [   BANKS-1:0][               RowWidth-1:0] write_row_i,
@@ -73,13 +75,11 @@ module hii_dmem_port #(
   logic r_valid_q, r_valid_d;
   logic [1:0] hit_ac1;
   logic [1:0] hit_ac2;
-  logic [1:0] hit_r;
 
   for (genvar half = 0; half < 2; half++) begin : gen_hit
     assign hit_ac1[half] = write_en_i[ac1.bank[half]] && write_row_i[ac1.bank[half]] == ac1.row;
     assign hit_ac2[half] = write_en_i[ac2_q.bank[half]] &&
         write_row_i[ac2_q.bank[half]] == ac2_q.row;
-    assign hit_r[half] = write_en_i[r_q.bank[half]] && write_row_i[r_q.bank[half]] == r_q.row;
   end
 
   // CAPTURE OF THE READ CYCLE
@@ -145,7 +145,7 @@ module hii_dmem_port #(
     r_d       = r_q;
     r_valid_d = r_valid_q;
     raw_r_d   = raw_r_q;
-    stale_r_d = stale_r_q | hit_r;
+    stale_r_d = stale_r_q | r_hit_i;
     r_first_d = 1'b0;
     if (r_advance_i) begin
       r_valid_d = 1'b0;
@@ -230,7 +230,7 @@ module hii_dmem_port #(
       err_valid_o[half] = r_first_q && word_valid[half] && (single[half] || double[half]);
       err_uncorr_o[half] = double[half];
       wb_valid_o[half] = r_first_q && word_valid[half] && single[half] && !stale_r_q[half] &&
-          !hit_r[half];
+          !r_hit_i[half];
     end
   end
 
