@@ -129,9 +129,80 @@ package hii_iss_pkg;
   localparam int unsigned FlagTc1 = 0;
   localparam int unsigned FlagC = 2;
 
+  // MPU_ATTR fields
+  localparam int unsigned MpuAttrEnable = 15;
+  localparam int unsigned MpuAttrData = 14;
+  localparam int unsigned MpuAttrSr = 5;
+  localparam int unsigned MpuAttrSw = 4;
+  localparam int unsigned MpuAttrSx = 3;
+  localparam int unsigned MpuAttrUr = 2;
+  localparam int unsigned MpuAttrUw = 1;
+  localparam int unsigned MpuAttrUx = 0;
+  localparam logic [15:0] MpuAttrMask = 16'hC03F;
+  localparam logic [15:0] MpuBlockLast = 16'h81FF;
+
   // ---------------------------------------------------------------------------
   // INSTRUCTION-SET MODEL
   // ---------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // EXTERNAL DATA BEHIND THE WINDOW
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] ExtAxiBase = 32'h4000_0000;
+  localparam logic [15:0] XpageAddr = 16'h8300;
+
+  // One load or posted store through the window
+  typedef struct {
+    logic [31:0] addr;   // AXI byte address
+    bit          wide;
+    logic [31:0] data;   // store data, or the data the load returns
+    bit          user;
+    bit          error;  // answered with an error response
+  } ext_access_t;
+
+  // Plain word memory by AXI address; the testbench installs a subclass with its devices
+  class hii_ext_data;
+    logic [15:0] words[int unsigned];  // by AXI byte address / 2
+    logic [31:0] error_first[$];
+    logic [31:0] error_last[$];
+
+    function void add_error_range(logic [31:0] first, logic [31:0] last);
+      error_first.push_back(first);
+      error_last.push_back(last);
+    endfunction
+
+    function bit error_at(logic [31:0] addr, int unsigned bytes);
+      foreach (error_first[i])
+      if (addr <= error_last[i] && addr + bytes - 1 >= error_first[i]) return 1;
+      return 0;
+    endfunction
+
+    virtual function logic [15:0] initial_word(logic [31:0] addr);
+      return 16'h0000;
+    endfunction
+
+    function logic [15:0] peek_word(logic [31:0] addr);
+      if (words.exists(int'(addr >> 1))) return words[int'(addr>>1)];
+      return initial_word(addr & ~32'd1);
+    endfunction
+
+    // A load that reached the device, bits 15:0 from addr and bits 31:16 from addr + 2
+    virtual function logic [31:0] load(logic [31:0] addr, bit wide);
+      return {wide ? peek_word(addr + 32'd2) : 16'h0000, peek_word(addr)};
+    endfunction
+
+    virtual function void store(logic [31:0] addr, bit wide, logic [31:0] data);
+      words[int'(addr>>1)] = data[15:0];
+      if (wide) words[int'(addr>>1)+1] = data[31:16];
+    endfunction
+
+    // Device state around a packet that can still fault
+    virtual function void checkpoint();
+    endfunction
+
+    virtual function void rollback();
+    endfunction
+  endclass
+
   class hii_iss;
 
     int unsigned itcm_bytes;
@@ -147,6 +218,7 @@ package hii_iss_pkg;
     logic [23:0] pc;
     bit rpt_active;
     bit level_active[2];
+    logic [15:0] mpu_words[MpuRegions*4];  // MPU_LO, MPU_HI, MPU_EXT, MPU_ATTR of each region
 
     // pending entry after a faulting packet or trap
     bit entry_pending;
@@ -155,6 +227,18 @@ package hii_iss_pkg;
 
     // fault of an upset that the model cannot see, taken by the next packet
     fault_e forced_fault;
+
+    // EXTERNAL WINDOW
+    hii_ext_data ext;
+    logic [15:0] xpage;
+    ext_access_t ext_loads[$];  // accesses of the last packet, in execution order
+    ext_access_t ext_stores[$];
+    // error unit registers that bus errors of the window reach
+    logic [15:0] fe_status;
+    logic [15:0] fe_addr_lo;
+    logic [15:0] fe_addr_hi;
+    logic [15:0] cnt_axi;
+    logic [15:0] nmi_status;
 
     // PACKET SCRATCH
     fault_e pf;
@@ -184,6 +268,7 @@ package hii_iss_pkg;
       dtcm_words = dtcm_words_i;
       prog = new[itcm_bytes];
       dmem = new[dtcm_words];
+      ext = new();
       reset();
     endfunction
 
@@ -196,8 +281,17 @@ package hii_iss_pkg;
       rpt_active = 0;
       level_active[0] = 0;
       level_active[1] = 0;
+      foreach (mpu_words[i]) mpu_words[i] = 16'h0000;
       entry_pending = 0;
       forced_fault = FaultNone;
+      xpage = 16'h0000;
+      ext_loads.delete();
+      ext_stores.delete();
+      fe_status = 16'h0000;
+      fe_addr_lo = 16'h0000;
+      fe_addr_hi = 16'h0000;
+      cnt_axi = 16'h0000;
+      nmi_status = 16'h0000;
     endfunction
 
     // The next packet (not an entry) faults with this slot unless an earlier check faults it
@@ -267,11 +361,74 @@ package hii_iss_pkg;
       return v;
     endfunction
 
-    function fault_e fetch_fault(logic [23:0] addr);
+    // -------------------------------------------------------------------------
+    // MPU
+    // -------------------------------------------------------------------------
+    // The highest-numbered enabled region of the space that holds the address decides, and
+    // an address outside every region is allowed for supervisor and denied for user
+    function bit mpu_permits(logic [23:0] addr, bit data_space, bit user, mpu_access_e access);
+      logic [15:0] attr;
+      logic [23:0] first, last, at;
+      bit permit;
+      permit = !user;
+      at = data_space ? {8'h00, addr[15:0]} : addr;
+      for (int r = 0; r < int'(MpuRegions); r++) begin
+        attr = mpu_words[4*r+3];
+        if (!attr[MpuAttrEnable] || attr[MpuAttrData] != data_space) continue;
+        first = {mpu_words[4*r+2][7:0], mpu_words[4*r]};
+        last  = {mpu_words[4*r+2][15:8], mpu_words[4*r+1]};
+        if (data_space) begin
+          first[23:16] = 8'h00;
+          last[23:16]  = 8'h00;
+        end
+        if (at < first || at > last) continue;
+        case (access)
+          MpuRead:  permit = user ? attr[MpuAttrUr] : attr[MpuAttrSr];
+          MpuWrite: permit = user ? attr[MpuAttrUw] : attr[MpuAttrSw];
+          default:  permit = user ? attr[MpuAttrUx] : attr[MpuAttrSx];
+        endcase
+      end
+      return permit;
+    endfunction
+
+    static function bit mpu_window(logic [15:0] addr);
+      return addr >= MmrMpuBase && addr < MmrMpuBase + 16'(4 * MpuRegions);
+    endfunction
+
+    // The MPU block, which no region covers
+    static function bit mpu_block(logic [15:0] addr);
+      return addr >= MmrMpuBase && addr <= MpuBlockLast;
+    endfunction
+
+    function logic [15:0] mpu_read(logic [15:0] addr);
+      logic [15:0] value;
+      value = mpu_words[5'(addr-MmrMpuBase)];
+      if (addr[1:0] == 2'd3) value = value & MpuAttrMask;
+      return value;
+    endfunction
+
+    // Data check of one word under the packet's mode
+    function bit mpu_data_ok(logic [15:0] addr, bit write);
+      bit permit;
+      if (mpu_block(addr)) permit = !pkt_user;
+      else permit = mpu_permits(24'(addr), 1, pkt_user, write ? MpuWrite : MpuRead);
+      if (permit) return 1;
+      set_fault(write ? FaultMpuWrite : FaultMpuRead);
+      return 0;
+    endfunction
+
+    function fault_e map_fault(logic [23:0] addr);
       if (int'(addr) < int'(itcm_bytes)) return FaultNone;
       if (addr < ExtProgBase) return FaultFetchAccess;
       if (ext_error.exists(int'(addr))) return FaultFetchBus;
       return FaultNone;
+    endfunction
+
+    // Fetch faults of one byte. The MPU checks the aligned 4-byte fetch word at its lowest
+    // byte, under the packet's mode.
+    function fault_e fetch_fault(logic [23:0] addr);
+      if (!mpu_permits({addr[23:2], 2'b00}, 0, pkt_user, MpuExec)) return FaultMpuFetch;
+      return map_fault(addr);
     endfunction
 
     function bit byte_ok(logic [23:0] addr);
@@ -279,7 +436,7 @@ package hii_iss_pkg;
     endfunction
 
     function logic [7:0] pbyte(logic [23:0] addr);
-      if (!byte_ok(addr)) return 8'h00;
+      if (map_fault(addr) != FaultNone) return 8'h00;
       if (int'(addr) < int'(itcm_bytes)) return prog[addr];
       return ext_prog.exists(int'(addr)) ? ext_prog[int'(addr)] : 8'h00;
     endfunction
@@ -287,8 +444,22 @@ package hii_iss_pkg;
     // -------------------------------------------------------------------------
     // PACKET EFFECTS
     // -------------------------------------------------------------------------
+    // Faults found in decode keep their order. Among the data faults of one packet a data
+    // address outside every region ranks first, then a window store to ssp or vbr, then the
+    // MPU with reads before writes, then a load bus error.
+    static function int data_rank(fault_e f);
+      case (f)
+        FaultDataAccess: return 5;
+        FaultPrivilege: return 4;
+        FaultMpuRead: return 3;
+        FaultMpuWrite: return 2;
+        FaultLoadBus: return 1;
+        default: return 6;
+      endcase
+    endfunction
+
     function void set_fault(fault_e f);
-      if (pf == FaultNone) pf = f;
+      if (pf == FaultNone || data_rank(f) > data_rank(pf)) pf = f;
     endfunction
 
     function void wr(logic [5:0] idx, logic [39:0] value);
@@ -321,10 +492,7 @@ package hii_iss_pkg;
     function bit access_ok(logic [15:0] addr, bit write);
       if (int'(addr) < int'(dtcm_words)) return 1;
       if (addr >= MmrBase && addr <= MmrLast) return 1;
-      if (addr >= ExtDataBase) begin
-        if (!write) set_fault(FaultLoadBus);
-        return !write;
-      end
+      if (addr >= ExtDataBase) return 1;
       set_fault(FaultDataAccess);
       return 0;
     endfunction
@@ -332,23 +500,29 @@ package hii_iss_pkg;
     function logic [15:0] rd_word(logic [15:0] addr);
       logic [5:0] idx;
       if (!access_ok(addr, 0)) return 16'h0000;
+      if (!mpu_data_ok(addr, 0)) return 16'h0000;
       if (int'(addr) < int'(dtcm_words)) return dmem[addr];
-      if (addr >= ExtDataBase) return 16'h0000;
+      if (addr >= ExtDataBase) return 16'(ext_load(addr, 0));
       if (addr < MmrCoreBase + 16'h0080) begin
         idx = addr[6:1];
         if (!reg_exists(idx)) return 16'h0000;
         return addr[0] ? regs[idx][31:16] : regs[idx][15:0];
       end
-      return 16'h0000;
+      if (mpu_window(addr)) return mpu_read(addr);
+      return unit_read(addr);
     endfunction
 
     function void st_word(logic [15:0] addr, logic [15:0] data);
       logic [5:0] idx;
-      if (int'(addr) >= int'(dtcm_words) && addr >= ExtDataBase) return;  // dropped
       if (!access_ok(addr, 1)) return;
       if (addr >= MmrCoreBase && addr < MmrCoreBase + 16'h0080) begin
         idx = addr[6:1];
         if ((idx == RegSsp || idx == RegVbr) && pkt_user) set_fault(FaultPrivilege);
+      end
+      if (!mpu_data_ok(addr, 1)) return;
+      if (addr >= ExtDataBase) begin
+        ext_post(addr, 0, 32'(data));
+        return;
       end
       mw_addr.push_back(addr);
       mw_data.push_back(data);
@@ -361,6 +535,8 @@ package hii_iss_pkg;
         dmem[addr] = data;
         return;
       end
+      unit_write(addr, data);
+      if (mpu_window(addr) && !pkt_user) mpu_words[5'(addr-MmrMpuBase)] = data;
       if (addr >= MmrCoreBase && addr < MmrCoreBase + 16'h0080) begin
         idx = addr[6:1];
         if (!reg_exists(idx) || idx == RegRptc) return;
@@ -369,6 +545,109 @@ package hii_iss_pkg;
         else value[15:0] = data;
         commit_reg(idx, value);
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // EXTERNAL WINDOW
+    // -------------------------------------------------------------------------
+    function logic [31:0] ext_axi_addr(logic [15:0] addr);
+      return ExtAxiBase + 32'd2 * (32'(xpage) * 32'h4000 + 32'(addr - ExtDataBase));
+    endfunction
+
+    // Load of one word, or of the even-aligned pair for a wide operand. A packet that has
+    // already faulted issues no load.
+    function logic [31:0] ext_load(logic [15:0] addr, bit wide);
+      ext_access_t access;
+      if (pf != FaultNone) return 32'h0000_0000;
+      access.addr  = ext_axi_addr(wide ? addr & 16'hFFFE : addr);
+      access.wide  = wide;
+      access.user  = pkt_user;
+      access.data  = 32'h0000_0000;
+      access.error = ext.error_at(access.addr, wide ? 4 : 2);
+      if (access.error) set_fault(FaultLoadBus);
+      else access.data = ext.load(access.addr, wide);
+      ext_loads.push_back(access);
+      return access.data;
+    endfunction
+
+    // Store posted at W; the external memory takes it when the packet commits
+    function void ext_post(logic [15:0] addr, bit wide, logic [31:0] data);
+      ext_access_t access;
+      access.addr  = ext_axi_addr(wide ? addr & 16'hFFFE : addr);
+      access.wide  = wide;
+      access.user  = pkt_user;
+      access.data  = wide ? data : {16'h0000, data[15:0]};
+      access.error = ext.error_at(access.addr, wide ? 4 : 2);
+      ext_stores.push_back(access);
+    endfunction
+
+    // 32-bit operand: one access through the window, two words elsewhere
+    function void rd_pair(logic [15:0] addr, output logic [15:0] low, output logic [15:0] high);
+      logic [31:0] value;
+      if (addr >= ExtDataBase) begin
+        low  = 16'h0000;
+        high = 16'h0000;
+        if (!mpu_data_ok(addr, 0) || !mpu_data_ok(addr | 16'd1, 0)) return;
+        value = ext_load(addr, 1);
+        low   = value[15:0];
+        high  = value[31:16];
+      end else begin
+        low  = rd_word(addr);
+        high = rd_word(addr + 16'd1);
+      end
+    endfunction
+
+    function void st_pair(logic [15:0] addr, logic [15:0] low, logic [15:0] high);
+      if (addr >= ExtDataBase) begin
+        if (!mpu_data_ok(addr, 1) || !mpu_data_ok(addr | 16'd1, 1)) return;
+        ext_post(addr, 1, {high, low});
+      end else begin
+        st_word(addr, low);
+        st_word(addr + 16'd1, high);
+      end
+    endfunction
+
+    // XPAGE and the error unit registers that bus errors of the window change; the model
+    // reads the other unit registers as zero
+    function logic [15:0] unit_read(logic [15:0] addr);
+      case (addr)
+        XpageAddr: return xpage;
+        16'h8200:  return fe_status;
+        16'h8201:  return fe_addr_lo;
+        16'h8202:  return fe_addr_hi;
+        16'h8215:  return cnt_axi;
+        16'h8243:  return nmi_status;
+        default:   return 16'h0000;
+      endcase
+    endfunction
+
+    function void unit_write(logic [15:0] addr, logic [15:0] data);
+      case (addr)
+        XpageAddr: xpage = data & 16'h7FFF;  // bit 15 is not kept
+        16'h8204:  if (data[0]) fe_status[15:14] = 2'b00;
+        16'h8215:  cnt_axi = 16'h0000;
+        16'h8243:  nmi_status = nmi_status & ~data;
+        default:   ;
+      endcase
+    endfunction
+
+    // Bus error of the window: kind 4 load, 5 store, source 7 (AXI master). FE_ADDR takes
+    // bits 24:1 of the AXI address.
+    function void ext_error_event(int unsigned kind, logic [31:0] axi_addr);
+      if (cnt_axi != 16'hFFFF) cnt_axi = cnt_axi + 16'd1;
+      if (fe_status[15]) begin
+        fe_status[14] = 1'b1;
+        return;
+      end
+      fe_status  = 16'h8007 | 16'(kind << 8);
+      fe_addr_lo = axi_addr[16:1];
+      fe_addr_hi = {8'h00, axi_addr[24:17]};
+    endfunction
+
+    // Error response on a posted store, seen by the testbench on the bus
+    function void ext_store_error(logic [31:0] axi_addr);
+      ext_error_event(5, axi_addr);
+      nmi_status[2] = 1'b1;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1204,17 +1483,15 @@ package hii_iss_pkg;
           st_word(a, wide[31:16]);
         end
         7'h13, 7'h43: begin
-          x  = b[1][5:0];
-          a  = agen_smem(b[2], k16, 1);
-          w  = rd_word(a);
-          w2 = rd_word(a + 16'd1);
+          x = b[1][5:0];
+          a = agen_smem(b[2], k16, 1);
+          rd_pair(a, w, w2);
           wr(x, extend_for(x, 40'({w2, w}), 32));
         end
         7'h14, 7'h44: begin
           a = agen_smem(b[2], k16, 1);
           v = regs[int'(b[1][5:0])];
-          st_word(a, v[15:0]);
-          st_word(a + 16'd1, v[31:16]);
+          st_pair(a, v[15:0], v[31:16]);
         end
         7'h15, 7'h45, 7'h31: begin
           fn = int'(b[1][7:4]);
@@ -1231,9 +1508,8 @@ package hii_iss_pkg;
           alu_exec(fn, int'(b[1][3:2]), v);
         end
         7'h16, 7'h46: begin
-          a  = agen_smem(b[2], k16, 1);
-          w  = rd_word(a);
-          w2 = rd_word(a + 16'd1);
+          a = agen_smem(b[2], k16, 1);
+          rd_pair(a, w, w2);
           dual_exec(int'(b[1][7:6]), int'(b[1][5:4]), {w2, w});
         end
         7'h17, 7'h47: begin
@@ -1250,8 +1526,8 @@ package hii_iss_pkg;
         7'h19: begin
           a  = agen_xmem(b[2]);
           a2 = agen_cmem(b[1][2:0]);
+          cw = rd_word(a2);  // port B reads first
           w  = rd_word(a);
-          cw = rd_word(a2);
           mac_exec(int'(b[1][7:6]), b[1][5], int'(b[1][4:3]), w, cw);
         end
         7'h1A, 7'h48: begin
@@ -1406,6 +1682,8 @@ package hii_iss_pkg;
       flag_val  = '0;
 
       if (entry_pending) begin
+        ext_loads.delete();
+        ext_stores.delete();
         do_entry(rec);
         finish_rec(rec, prior);
         return rec;
@@ -1414,6 +1692,9 @@ package hii_iss_pkg;
       pf = FaultNone;
       pkt_pc = pc;
       pkt_user = user_mode();
+      ext_loads.delete();
+      ext_stores.delete();
+      ext.checkpoint();
       flow_taken = 0;
       new_rpt = 0;
       new_level[0] = 0;
@@ -1459,6 +1740,13 @@ package hii_iss_pkg;
       if (trap_taken && pf == FaultNone) pf = FaultTrap;
 
       if (pf != FaultNone) begin
+        ext.rollback();
+        ext_stores.delete();
+        if (pf == FaultLoadBus) begin
+          foreach (ext_loads[n]) if (ext_loads[n].error) ext_error_event(4, ext_loads[n].addr);
+        end else begin
+          ext_loads.delete();
+        end
         rec.fault = pf;
         entry_pending = 1;
         entry_slot = int'(pf);
@@ -1477,6 +1765,9 @@ package hii_iss_pkg;
         regs[RegSt0] = regs[RegSt0] & 40'(St0WriteMask);
       end
       foreach (mw_addr[n]) commit_mem(mw_addr[n], mw_data[n]);
+      foreach (ext_stores[n])
+      if (!ext_stores[n].error)
+        ext.store(ext_stores[n].addr, ext_stores[n].wide, ext_stores[n].data);
       rec.halt = halt;
 
       // next packet, repeat state
@@ -1551,6 +1842,12 @@ package hii_iss_pkg;
       return has_flow && (rpt_active || at_end);
     endfunction
 
+    // The MPU checks an entry's frame push as supervisor writes
+    function bit frame_allowed(logic [15:0] base);
+      for (int n = 0; n < 4; n++) if (!mpu_permits(24'(base + 16'(n)), 1, 0, MpuWrite)) return 0;
+      return 1;
+    endfunction
+
     // Entry pseudo-packet
     function void do_entry(hii_iss_rec rec);
       logic [15:0] base;
@@ -1563,7 +1860,7 @@ package hii_iss_pkg;
       rec.entry = 1;
       rec.len = 0;
       rec.user = user_mode();
-      if (int'(base) + 4 > int'(dtcm_words)) begin
+      if (int'(base) + 4 > int'(dtcm_words) || !frame_allowed(base)) begin
         slot = int'(FaultEntry);
         regs[RegReta] = '0;
         regs[RegCfct] = '0;

@@ -71,6 +71,426 @@ module test_iss;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // MPU PROGRAM BUILDER
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MpuVectors = 'h400;
+  logic [7:0] code[$];
+
+  function automatic void emit(logic [7:0] bytes[]);
+    foreach (bytes[i]) code.push_back(bytes[i]);
+  endfunction
+
+  function automatic void ld_k(logic [5:0] idx, logic [15:0] k);
+    emit('{8'h30, {2'b00, idx}, k[7:0], k[15:8]});
+  endfunction
+
+  function automatic void st_k(logic [15:0] addr, logic [15:0] k);
+    emit('{8'h51, 8'hB0, addr[7:0], addr[15:8], k[7:0], k[15:8]});
+  endfunction
+
+  function automatic void ld_abs(logic [5:0] idx, logic [15:0] addr);
+    emit('{8'h40, {2'b00, idx}, 8'hB0, addr[7:0], addr[15:8]});
+  endfunction
+
+  function automatic void st_abs(logic [5:0] idx, logic [15:0] addr);
+    emit('{8'h41, {2'b00, idx}, 8'hB0, addr[7:0], addr[15:8]});
+  endfunction
+
+  function automatic void region(int r, logic [23:0] first, logic [23:0] last, logic [15:0] attr);
+    st_k(16'h8180 + 16'(4 * r), first[15:0]);
+    st_k(16'h8181 + 16'(4 * r), last[15:0]);
+    st_k(16'h8182 + 16'(4 * r), {last[23:16], first[23:16]});
+    st_k(16'h8183 + 16'(4 * r), attr);
+  endfunction
+
+  function automatic void pad_to(int unsigned addr);
+    while (code.size() < addr) code.push_back(8'h00);
+  endfunction
+
+  // ssp, vbr, and supervisor data access over the whole data space
+  function automatic void mpu_start();
+    code.delete();
+    ld_k(RegSsp, 16'h1000);
+    ld_k(RegVbr, 16'(MpuVectors));
+  endfunction
+
+  // Load the program, with a halt in every vector slot
+  task automatic mpu_run(string name);
+    logic [7:0] bytes[];
+    bytes = new[code.size()];
+    foreach (code[i]) bytes[i] = code[i];
+    run(name, bytes);
+    for (int slot = 1; slot < 16; slot++) place(MpuVectors + 8 * slot, '{8'h20, 8'h00, 8'h00});
+  endtask
+
+  task automatic expect_slot(int slot, logic [23:0] reta);
+    expect_pc(24'(MpuVectors + 8 * slot));
+    expect_reg(RegReta, 40'(reta));
+  endtask
+
+  // Attribute values: enable, data space, and SR SW SX UR UW UX
+  localparam logic [15:0] AttrProg = 16'h8000;
+  localparam logic [15:0] AttrData = 16'hC000;
+
+  task automatic mpu_cases();
+    // registers read back through the window, reserved ATTR bits read as zero
+    mpu_start();
+    region(2, 24'h12_3456, 24'h34_789A, 16'hFFFF);
+    ld_abs(RegT0, 16'h8188);
+    ld_abs(RegT1, 16'h8189);
+    ld_abs(RegT2, 16'h818A);
+    ld_abs(RegT3, 16'h818B);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_register_readback");
+    go();
+    expect_reg(RegT0, 40'h3456);
+    expect_reg(RegT1, 40'h789A);
+    expect_reg(RegT2, 40'h3412);
+    expect_reg(RegT3, 40'hC03F);
+    done();
+
+    // user mode with no region: the first user packet faults on fetch
+    mpu_start();
+    ld_k(RegSt1, 16'hC000);
+    emit('{8'h00});
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_user_fetch_no_region");
+    go();
+    expect_slot(4, 24'h0C);
+    expect_reg(RegSt1, 40'h4000);
+    expect_mem('h0FFF, 16'hC000);
+    done();
+
+    // supervisor fetch outside every region and inside a region without SX
+    mpu_start();
+    region(0, 24'h000100, 24'h0001FF, AttrProg | 16'h0001);
+    emit('{8'h3A, 8'h00, 8'h01, 8'h00});  // b.l 0x100
+    mpu_run("mpu_supervisor_no_sx");
+    go();
+    expect_slot(4, 24'h100);
+    done();
+
+    // user fetch up to the last byte of a region: trap as the last packet runs,
+    // a pairable instruction before the edge faults because its P byte is denied
+    mpu_start();
+    region(0, 24'h000000, 24'h00010B, AttrProg | 16'h0009);
+    ld_k(RegSt1, 16'hC000);
+    emit('{8'h3A, 8'h00, 8'h01, 8'h00});
+    pad_to('h100);
+    ld_k(RegT0, 16'h1111);  // 0x100..0x103
+    ld_k(RegT1, 16'h2222);  // 0x104..0x107
+    emit('{8'h1C, 8'h04, 8'h06});  // 0x108 mov t0, t2
+    emit('{8'h04});  // 0x10B trap, last byte of the region
+    mpu_run("mpu_fetch_last_byte");
+    place(MpuVectors + 8 * 11, '{8'h30, 8'h07, 8'h33, 8'h33, 8'h20, 8'h00, 8'h00});
+    go();
+    expect_reg(RegT2, 40'h1111);
+    expect_reg(RegT3, 40'h3333);
+    expect_pc(24'(MpuVectors + 8 * 11 + 4));
+    expect_reg(RegReta, 40'h10C);
+    done();
+
+    mpu_start();
+    region(0, 24'h000000, 24'h000107, AttrProg | 16'h0009);
+    ld_k(RegSt1, 16'hC000);
+    emit('{8'h3A, 8'h00, 8'h01, 8'h00});
+    pad_to('h100);
+    ld_k(RegT0, 16'h1111);
+    ld_k(RegT1, 16'h2222);  // pairable, ends on the last byte, P byte at 0x108 denied
+    emit('{8'h04});
+    mpu_run("mpu_fetch_p_byte");
+    go();
+    expect_reg(RegT0, 40'h1111);
+    expect_reg(RegT1, 40'h0);
+    expect_slot(4, 24'h104);
+    done();
+
+    // a pair that straddles the edge faults as a whole, the lowest byte deciding
+    mpu_start();
+    region(0, 24'h000000, 24'h000107, AttrProg | 16'h0009);
+    ld_k(RegSt1, 16'hC000);
+    emit('{8'h3A, 8'h00, 8'h01, 8'h00});
+    pad_to('h100);
+    ld_k(RegT0, 16'h1111);
+    emit('{8'h1C, 8'h04, 8'h06});  // 0x104 mov t0, t2
+    emit('{8'h9C, 8'h04, 8'h07});  // || mov t0, t3 on 0x107..0x109
+    mpu_run("mpu_fetch_straddle");
+    go();
+    expect_reg(RegT0, 40'h1111);
+    expect_reg(RegT2, 40'h0);
+    expect_slot(4, 24'h104);
+    done();
+
+    // fetch words take the decision of their lowest byte: an end inside a word allows the
+    // whole word, a start inside a word denies the whole word
+    mpu_start();
+    region(0, 24'h000000, 24'h000105, AttrProg | 16'h0009);
+    ld_k(RegSt1, 16'hC000);
+    emit('{8'h3A, 8'h00, 8'h01, 8'h00});
+    pad_to('h100);
+    ld_k(RegT0, 16'h1111);
+    emit('{8'h20, 8'h00, 8'h00});  // 0x104..0x106
+    mpu_run("mpu_fetch_word_end");
+    go();
+    expect_pc(24'h104);
+    done();
+
+    mpu_start();
+    region(0, 24'h000000, 24'h00003F, AttrProg | 16'h0009);
+    region(1, 24'h000102, 24'h0001FF, AttrProg | 16'h0001);
+    ld_k(RegSt1, 16'hC000);
+    emit('{8'h3A, 8'h02, 8'h01, 8'h00});
+    pad_to('h102);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_fetch_word_start");
+    go();
+    expect_slot(4, 24'h102);
+    done();
+
+    // data address outside every region ranks above the MPU, a read above a write
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    ld_k(RegSt1, 16'hC000);
+    ld_abs(RegT0, 16'h9000);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_rank_data_access");
+    go();
+    expect_slot(12, 24'h24);
+    done();
+
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    emit('{8'h29, 8'h00, 8'h02});  // lda r1, #0x200
+    emit('{8'h2A, 8'h00, 8'h03});  // lda r2, #0x300
+    ld_k(RegSt1, 16'hC000);
+    emit('{8'h11, 8'h04, 8'h02});  // st t0, *r1
+    emit('{8'h90, 8'h05, 8'h04});  // || ld *r2, t1
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_rank_read_write");
+    go();
+    expect_slot(5, 24'h2A);
+    done();
+
+    // a user window store to ssp outside every region is a privilege fault
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    ld_k(RegSt1, 16'hC000);
+    st_abs(RegT0, 16'h8024);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_rank_privilege");
+    go();
+    expect_slot(3, 24'h24);
+    done();
+
+    // an entry whose frame push is denied to supervisor goes to slot 14
+    mpu_start();
+    region(0, 24'h000F00, 24'h000FFF, AttrData | 16'h0020);
+    emit('{8'h04});
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_entry_frame_denied");
+    go();
+    expect_pc(24'(MpuVectors + 8 * 14));
+    expect_reg(RegSsp, 40'h8000);
+    expect_reg(RegReta, 40'h0);
+    expect_reg(RegSt1, 40'h4000);
+    expect_mem('h0FFF, 16'h0000);
+    done();
+
+    // no region covers the MPU block: supervisor reaches it through a denying region
+    mpu_start();
+    region(0, 24'h008180, 24'h0081FF, AttrData);
+    ld_k(RegT0, 16'h1234);
+    st_abs(RegT0, 16'h8184);
+    ld_abs(RegT1, 16'h8184);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_block_supervisor");
+    go();
+    expect_reg(RegT1, 40'h1234);
+    expect_pc(24'h2E);
+    done();
+
+    // data reads and writes at region edges
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    region(1, 24'h000200, 24'h00020F, AttrData | 16'h0006);
+    region(2, 24'h000210, 24'h00021F, AttrData | 16'h0004);
+    ld_k(RegSt1, 16'hC000);
+    ld_abs(RegT0, 16'h020F);
+    st_abs(RegT0, 16'h020F);
+    ld_abs(RegT1, 16'h0210);
+    st_abs(RegT1, 16'h0210);  // region 2 has no UW
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_data_edges");
+    data('h20F, '{16'hAAAA, 16'hBBBB});
+    go();
+    expect_reg(RegT0, 40'hAAAA);
+    expect_reg(RegT1, 40'hBBBB);
+    expect_slot(6, 24'h63);
+    done();
+
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    region(1, 24'h000200, 24'h00020F, AttrData | 16'h0006);
+    ld_k(RegSt1, 16'hC000);
+    ld_abs(RegT1, 16'h0210);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_read_first_denied");
+    go();
+    expect_reg(RegT1, 40'h0);
+    expect_slot(5, 24'h3C);
+    done();
+
+    // overlapping regions: the highest-numbered decides, a disabled one does not count
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    region(1, 24'h000280, 24'h00028F, AttrData | 16'h0004);
+    region(3, 24'h000200, 24'h0002FF, AttrData | 16'h0006);
+    region(4, 24'h000290, 24'h00029F, AttrData | 16'h0004);
+    region(5, 24'h000280, 24'h000280, 16'h4000);  // disabled, no user rights
+    ld_k(RegSt1, 16'hC000);
+    ld_k(RegT0, 16'h5555);
+    st_abs(RegT0, 16'h0280);
+    st_abs(RegT0, 16'h0290);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_overlap_highest");
+    go();
+    expect_mem('h280, 16'h5555);
+    expect_mem('h290, 16'h0000);
+    expect_slot(6, 24'h8D);
+    done();
+
+    // supervisor: allowed outside every region, denied by a region without SW
+    mpu_start();
+    region(1, 24'h000300, 24'h0003FF, AttrData | 16'h0020);
+    ld_k(RegT0, 16'h7777);
+    st_abs(RegT0, 16'h02FF);
+    st_abs(RegT0, 16'h0300);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_supervisor_no_sw");
+    go();
+    expect_mem('h2FF, 16'h7777);
+    expect_mem('h300, 16'h0000);
+    expect_slot(6, 24'h29);
+    done();
+
+    // a data region does not grant fetch, a program region does not grant data
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrData | 16'h0007);
+    ld_k(RegSt1, 16'hC000);
+    emit('{8'h00});
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_space_data_no_fetch");
+    go();
+    expect_slot(4, 24'h24);
+    done();
+
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h000F);
+    ld_k(RegSt1, 16'hC000);
+    ld_abs(RegT0, 16'h0100);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_space_prog_no_data");
+    go();
+    expect_slot(5, 24'h24);
+    done();
+
+    // data regions ignore address bits 23:16
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    region(1, 24'h050200, 24'h000200, AttrData | 16'h0004);
+    ld_k(RegSt1, 16'hC000);
+    ld_abs(RegT0, 16'h0200);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_data_high_bits");
+    data('h200, '{16'h1234});
+    go();
+    expect_reg(RegT0, 40'h1234);
+    expect_pc(24'h41);
+    done();
+
+    // pair: the second instruction's read is denied, so no pointer moves
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    region(1, 24'h000200, 24'h0002FF, AttrData | 16'h0004);
+    emit('{8'h29, 8'h00, 8'h02});  // lda r1, #0x200
+    emit('{8'h2A, 8'h00, 8'h03});  // lda r2, #0x300
+    ld_k(RegSt1, 16'hC000);
+    emit('{8'h10, 8'h04, 8'h12});  // ld *r1+, t0
+    emit('{8'h90, 8'h05, 8'h14});  // || ld *r2+, t1
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_pair_pointer");
+    go();
+    expect_reg(RegR1, 40'h200);
+    expect_reg(RegR2, 40'h300);
+    expect_reg(RegT0, 40'h0);
+    expect_slot(5, 24'h42);
+    done();
+
+    // 32-bit operand whose odd word is denied
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    region(1, 24'h000200, 24'h000200, AttrData | 16'h0004);
+    ld_k(RegSt1, 16'hC000);
+    emit('{8'h43, 8'h00, 8'hB0, 8'h00, 8'h02});  // ldl *(#0x200), a0
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_lmem_odd_denied");
+    go();
+    expect_reg(RegA0, 40'h0);
+    expect_slot(5, 24'h3C);
+    done();
+
+    // user access to the MPU block faults inside a region that grants it
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    region(1, 24'h008180, 24'h00819F, AttrData | 16'h0006);
+    ld_k(RegSt1, 16'hC000);
+    st_k(16'h8180, 16'h0300);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_user_register_write");
+    go();
+    expect_slot(6, 24'h3C);
+    done();
+
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    region(1, 24'h008180, 24'h00819F, AttrData | 16'h0006);
+    ld_k(RegSt1, 16'hC000);
+    ld_abs(RegT0, 16'h8180);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_user_register_read");
+    go();
+    expect_slot(5, 24'h3C);
+    done();
+
+    // a conditional call that is not taken stores no frame
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    region(1, 24'h000E00, 24'h000EFF, AttrData | 16'h0004);
+    ld_k(RegSp, 16'h0E80);
+    ld_k(RegT0, 16'h0001);
+    ld_k(RegSt1, 16'hC000);
+    emit('{8'h35, 8'h20, 8'h10, 8'h00});  // ccall.z t0, +16: not taken
+    emit('{8'h35, 8'h21, 8'h10, 8'h00});  // ccall.nz t0, +16: taken, frame denied
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_ccall_not_taken");
+    go();
+    expect_reg(RegSp, 40'h0E80);
+    expect_slot(6, 24'h48);
+    done();
+
+    // an MPU write applies to the very next packet
+    mpu_start();
+    region(0, 24'h000000, 24'h0003FF, AttrProg | 16'h0009);
+    st_k(16'h8183, AttrProg | 16'h0001);
+    emit('{8'h00});
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("mpu_write_next_packet");
+    go();
+    expect_slot(4, 24'h26);
+    done();
+  endtask
+
   // RUN AN ASSEMBLED IMAGE THROUGH THE MODEL ALONE (+prog=<image> [+trace])
   task automatic run_image(string path);
     tb_image_pkg::tb_image image;
@@ -99,6 +519,154 @@ module test_iss;
       $display("0 passed, 1 failed");
     end
     $finish;
+  endtask
+
+  // EXTERNAL WINDOW
+  task automatic xmem_cases();
+    hii_iss_rec rec;
+
+    // stores and loads across XPAGE values, and XPAGE read back
+    run("xmem_page_store_load",
+        '{
+            8'h30,
+            8'h04,
+            8'h34,
+            8'h12,  // ld #0x1234, t0
+            8'h41,
+            8'h04,
+            8'hB0,
+            8'h05,
+            8'hC0,  // st t0, *(#0xc005)
+            8'h30,
+            8'h05,
+            8'h03,
+            8'h00,  // ld #3, t1
+            8'h41,
+            8'h05,
+            8'hB0,
+            8'h00,
+            8'h83,  // st t1, *(#0x8300)
+            8'h41,
+            8'h04,
+            8'hB0,
+            8'h00,
+            8'hC0,  // st t0, *(#0xc000), page 3
+            8'h40,
+            8'h06,
+            8'hB0,
+            8'h05,
+            8'hC0,  // ld *(#0xc005), t2
+            8'h40,
+            8'h00,
+            8'hB0,
+            8'h00,
+            8'h83,  // ld *(#0x8300), a0
+            8'h30,
+            8'h05,
+            8'h00,
+            8'h00,  // ld #0, t1
+            8'h41,
+            8'h05,
+            8'hB0,
+            8'h00,
+            8'h83,  // st t1, *(#0x8300)
+            8'h40,
+            8'h07,
+            8'hB0,
+            8'h05,
+            8'hC0,  // ld *(#0xc005), t3
+            8'h20,
+            8'h00,
+            8'h00
+        });
+    go();
+    expect_reg(RegT2, 40'h0);
+    expect_reg(RegT3, 40'h1234);
+    expect_reg(RegA0, 40'h3);
+    if (iss.ext.peek_word(
+            32'h4000_000A
+        ) !== 16'h1234 || iss.ext.peek_word(
+            32'h4001_8000
+        ) !== 16'h1234) begin
+      $display("FAIL %s: external words %04h %04h", case_name, iss.ext.peek_word(32'h4000_000A),
+               iss.ext.peek_word(32'h4001_8000));
+      case_errors++;
+    end
+    done();
+
+    // a 32-bit operand is one access of the even pair
+    run("xmem_wide_pair",
+        '{
+            8'h50,
+            8'h00,
+            8'h78,
+            8'h56,
+            8'h34,
+            8'h12,  // ldl #0x12345678, a0
+            8'h44,
+            8'h00,
+            8'hB0,
+            8'h21,
+            8'hC0,  // stl a0, *(#0xc021)
+            8'h43,
+            8'h01,
+            8'hB0,
+            8'h20,
+            8'hC0,  // ldl *(#0xc020), a1
+            8'h20,
+            8'h00,
+            8'h00
+        });
+    rec = iss.step();
+    rec = iss.step();
+    if (iss.ext_stores.size() != 1 || !iss.ext_stores[0].wide ||
+        iss.ext_stores[0].addr !== 32'h4000_0040 || iss.ext_stores[0].data !== 32'h1234_5678) begin
+      $display("FAIL %s: one wide store at 40000040 expected, %0d stores", case_name,
+               iss.ext_stores.size());
+      case_errors++;
+    end
+    rec = iss.step();
+    if (iss.ext_loads.size() != 1 || !iss.ext_loads[0].wide) begin
+      $display("FAIL %s: one wide load expected, %0d loads", case_name, iss.ext_loads.size());
+      case_errors++;
+    end
+    go();
+    expect_reg(RegA1, 40'h12345678);
+    done();
+
+    // a load that answers with an error faults with slot 8 and is captured; a store error
+    // counts, is captured behind it and raises NMI_STATUS bit 2
+    run("xmem_load_error",
+        '{
+            8'h30,
+            8'h04,
+            8'h11,
+            8'h11,  // ld #0x1111, t0
+            8'h40,
+            8'h04,
+            8'hB0,
+            8'h10,
+            8'hC0,  // ld *(#0xc010), t0
+            8'h20,
+            8'h00,
+            8'h00
+        });
+    iss.ext.add_error_range(32'h4000_0020, 32'h4000_0021);
+    rec = iss.step();
+    rec = iss.step();
+    if (rec.fault != FaultLoadBus) begin
+      $display("FAIL %s: fault %0d, expected slot 8", case_name, rec.fault);
+      case_errors++;
+    end
+    iss.ext_store_error(32'h4123_4566);
+    expect_reg(RegT0, 40'h1111);
+    if (iss.cnt_axi !== 16'd2 || iss.fe_status !== 16'hC407 || iss.fe_addr_lo !== 16'h0010 ||
+        iss.fe_addr_hi !== 16'h0000 || iss.nmi_status !== 16'h0004) begin
+      $display("FAIL %s: CNT_AXI %04h FE_STATUS %04h FE_ADDR %04h %04h NMI_STATUS %04h", case_name,
+               iss.cnt_axi, iss.fe_status, iss.fe_addr_hi, iss.fe_addr_lo, iss.nmi_status);
+      case_errors++;
+    end
+    done();
   endtask
 
   initial begin
@@ -554,6 +1122,9 @@ module test_iss;
     expect_reg(RegA2, 40'h00_7FFF_8000);
     expect_reg(RegSt0, 40'h40);
     done();
+
+    mpu_cases();
+    xmem_cases();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
