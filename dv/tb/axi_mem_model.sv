@@ -1,5 +1,19 @@
+// Device that answers a range of the memory model in its place. Its read data is taken when the
+// read address is accepted, and it sees the bytes of every write that answers OKAY.
+package axi_mem_hook_pkg;
+
+  virtual class axi_mem_hook;
+    pure virtual function bit claims(logic [31:0] addr);
+    pure virtual function logic [63:0] read(logic [31:0] addr, logic [2:0] size);
+    pure virtual function void write(logic [31:0] addr, logic [63:0] data, logic [7:0] strb);
+  endclass
+
+endpackage
+
 // AXI4 slave memory with random latency, backpressure, reordering and error responses.
-module axi_mem_model #(
+module axi_mem_model
+  import axi_mem_hook_pkg::*;
+#(
     parameter int unsigned DATA_WIDTH = 64,
     parameter int unsigned ADDR_WIDTH = 32,
     parameter int unsigned ID_WIDTH   = 4
@@ -294,7 +308,15 @@ module axi_mem_model #(
     longint      due;
     int unsigned beat;
     longint      order;
+    bit          device;       // answered with device_data
+    data_t       device_data;
   } read_t;
+
+  axi_mem_hook hook;  // optional device in place of a range of the memory
+
+  function automatic void set_hook(axi_mem_hook device);
+    hook = device;
+  endfunction
 
   read_t reads[$];
   longint order_count = 0;
@@ -355,7 +377,11 @@ module axi_mem_model #(
           if (writes[index].beats == 0) begin
             writes[index].resp = response(addr, 1 << writes[index].request.size);
           end
-          if (writes[index].resp == RespOkay || write_on_error) begin
+          if ((writes[index].resp == RespOkay || write_on_error) && hook != null && hook.claims(
+                  addr
+              )) begin
+            hook.write(addr, 64'(wbeat.data), 8'(wbeat.strb));
+          end else if (writes[index].resp == RespOkay || write_on_error) begin
             for (int unsigned lane = 0; lane < StrbWidth; lane++) begin
               if (wbeat.strb[lane]) begin
                 write_byte((addr_t'(addr >> BeatShift) << BeatShift) + addr_t'(lane),
@@ -474,7 +500,11 @@ module axi_mem_model #(
         read_log.push_back(request);
         reads.push_back('{request: request,
                         due: cycle + longint'(range(latency_min, latency_max)), beat: 0,
-                        order: order_count++});
+                        order: order_count++, device: 1'b0, device_data: '0});
+        if (hook != null && hook.claims(request.addr)) begin
+          reads[reads.size()-1].device = 1'b1;
+          reads[reads.size()-1].device_data = data_t'(hook.read(request.addr, request.size));
+        end
         reads_accepted++;
         if (reads.size() > max_reads_in_flight) max_reads_in_flight = reads.size();
       end
@@ -512,11 +542,9 @@ module axi_mem_model #(
           if (resp != RespOkay) read_errors++;
           r_busy = 1'b1;
           s_axi_rid_o <= read.request.id;
-          s_axi_rdata_o <= resp == RespOkay ? read_beat(
+          s_axi_rdata_o <= (read.device ? read.device_data : read_beat(
               addr
-          ) : read_beat(
-              addr
-          ) ^ {(DATA_WIDTH / 64) {next_random()}};
+          )) ^ (resp == RespOkay ? '0 : {(DATA_WIDTH / 64) {next_random()}});
           s_axi_rresp_o <= resp;
           s_axi_rlast_o <= read.beat == int'(read.request.len);
         end
