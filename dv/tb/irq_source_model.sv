@@ -1,0 +1,190 @@
+// Interrupt sources, changing the lines at random points of the clock period.
+module irq_source_model #(
+    parameter int unsigned LINES = 32
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  hii_pkg::trace_t             trace_i,
+    output logic            [LINES-1:0] irq_o
+);
+
+  import hii_pkg::*;
+
+  // Programs drive the lines through DTCM words, taken when the store retires. RaiseWord holds
+  // the line in bits 5:0, a pulse in bit 6 and a delay in cycles in bits 15:8. A pulse drops
+  // after the width last written to WidthWord, and a held line when AckBase + line is written,
+  // which handlers of level lines do before their reti.
+  localparam int unsigned AckBase = 'h7F80;
+  localparam int unsigned RaiseWord = 'h7FC0;
+  localparam int unsigned WidthWord = 'h7FC1;
+  localparam int unsigned ClockPeriod = 10;
+  localparam int unsigned DefaultWidth = 3;
+  localparam int unsigned MaxHold = 2000;  // a held line that nobody acknowledges drops
+
+  typedef enum logic [1:0] {
+    ActRaise,
+    ActDrop
+  } action_e;
+
+  typedef struct {
+    longint unsigned at;          // cycle count at which the change is made
+    int unsigned     line;
+    action_e         action;
+    int unsigned     generation;  // time-out of one held raise, 0 for other drops
+  } change_t;
+
+  logic            [LINES-1:0] lines;
+  change_t                     planned                    [    $];
+  longint unsigned             now = 0;
+  longint unsigned             raised_at                  [LINES];
+  int unsigned                 pulse_width = DefaultWidth;
+  int unsigned                 random_rate = 0;
+  int unsigned                 random_lines = LINES;
+  longint unsigned             random_start = 0;
+  int unsigned                 fixed_offset = 0;
+  bit                          show = 0;
+  int unsigned                 rises                      [LINES];
+  int unsigned                 generation                 [LINES];
+  bit                          options_read = 0;
+
+  assign irq_o = lines;
+
+  initial begin
+    lines = '0;
+    foreach (raised_at[n]) raised_at[n] = 0;
+    foreach (rises[n]) rises[n] = 0;
+    foreach (generation[n]) generation[n] = 0;
+    show = $test$plusargs("irq_trace");
+  end
+
+  // Plusargs or the program's bench options, read once the bench runs. irq_random=RATE starts
+  // an event on one of the lowest irq_random_lines lines with probability RATE/1000 a cycle from
+  // cycle irq_random_start on. irq_offset=N puts every change N time units after the clock edge
+  // instead of a random point, and +irq_trace prints each change with the cycle that samples it.
+  function automatic void read_options();
+    string value;
+    options_read = 1;
+    if (tb_top.bench_option("irq_random", value)) void'($sscanf(value, "%d", random_rate));
+    if (tb_top.bench_option("irq_random_lines", value)) void'($sscanf(value, "%d", random_lines));
+    if (tb_top.bench_option("irq_random_start", value)) void'($sscanf(value, "%d", random_start));
+    if (tb_top.bench_option("irq_offset", value)) void'($sscanf(value, "%d", fixed_offset));
+    if (random_lines == 0 || random_lines > LINES) random_lines = LINES;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CHANGES INSIDE THE PERIOD
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned offset();
+    if (fixed_offset >= 1 && fixed_offset < ClockPeriod) return fixed_offset;
+    return $urandom_range(1, ClockPeriod - 1);
+  endfunction
+
+  task automatic change_line(int unsigned line, bit value);
+    int unsigned delay;
+    delay = offset();
+    fork
+      begin
+        longint unsigned sampled;
+        // the offset is never zero
+        /* verilator lint_off ZERODLY */
+        #(delay);
+        /* verilator lint_on ZERODLY */
+        // the bench counted this period's cycle at its edge, and the next edge samples the line
+        sampled = tb_top.cycle + 1;
+        if (rst_ni && lines[line] != value) begin
+          lines[line] = value;
+          if (value) begin
+            raised_at[line] = sampled;
+            rises[line]++;
+          end
+          if (show) $display("irq %0d: line %0d %s", sampled, line, value ? "rise" : "fall");
+        end
+      end
+    join_none
+  endtask
+
+  function automatic void plan(longint unsigned at, int unsigned line, action_e action,
+                               int unsigned drop_of);
+    change_t change;
+    change.at = at;
+    change.line = line;
+    change.action = action;
+    change.generation = drop_of;
+    planned.push_back(change);
+  endfunction
+
+  // Raise now or later. A pulse plans its drop, and a held line a time-out that a later raise of
+  // the line makes void.
+  function automatic void raise_line(int unsigned line, int unsigned delay, bit pulse,
+                                     int unsigned width);
+    int unsigned span;
+    if (line >= LINES) return;
+    span = (width == 0) ? 1 : width;
+    generation[line]++;
+    plan(now + longint'(delay), line, ActRaise, 0);
+    if (pulse) plan(now + longint'(delay) + longint'(span), line, ActDrop, 0);
+    else plan(now + longint'(delay) + longint'(MaxHold), line, ActDrop, generation[line]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PROGRAM COMMANDS FROM THE TRACE
+  // ---------------------------------------------------------------------------
+  function automatic void command(int unsigned addr, logic [15:0] data);
+    if (addr == RaiseWord) raise_line(int'(data[5:0]), int'(data[15:8]), data[6], pulse_width);
+    else if (addr == WidthWord) pulse_width = int'(data);
+    else if (addr >= AckBase && addr < AckBase + LINES) plan(now, addr - AckBase, ActDrop, 0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RANDOM SCHEDULE
+  // ---------------------------------------------------------------------------
+  function automatic void random_event();
+    int unsigned count;
+    int unsigned kind;
+    int unsigned line;
+    count = ($urandom_range(0, 9) == 0) ? $urandom_range(2, 4) : 1;
+    kind  = $urandom_range(0, 9);
+    for (int i = 0; i < int'(count); i++) begin
+      line = $urandom_range(0, random_lines - 1);
+      if (lines[line]) continue;
+      if (kind < 4) raise_line(line, 0, 1, $urandom_range(1, 6));
+      else if (kind < 8) raise_line(line, 0, 0, 0);
+      else raise_line(line, 0, 1, $urandom_range(1, 40));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CYCLE
+  // ---------------------------------------------------------------------------
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      planned.delete();
+      pulse_width = DefaultWidth;
+      if (lines != '0) lines = '0;
+    end else begin
+      if (!options_read && tb_top.running) read_options();
+      now++;
+      if (trace_i.valid && trace_i.fault == FaultNone) begin
+        for (int i = 0; i < TraceMemWrites; i++) begin
+          if (trace_i.mems[i].valid) command(int'(trace_i.mems[i].addr), trace_i.mems[i].data);
+        end
+      end
+      if (random_rate != 0 && now >= random_start && $urandom_range(0, 999) < random_rate)
+        random_event();
+      for (int i = 0; i < planned.size(); i++) begin
+        if (planned[i].at <= now) begin
+          if (planned[i].generation == 0 || planned[i].generation == generation[planned[i].line])
+            change_line(planned[i].line, planned[i].action == ActRaise);
+          planned.delete(i);
+          i--;
+        end
+      end
+    end
+  end
+
+  // Cycle whose clock edge first sampled the last rise of a line, 0 if it never rose
+  function automatic longint unsigned last_rise(int unsigned line);
+    return (line < LINES) ? raised_at[line] : 0;
+  endfunction
+
+endmodule
