@@ -1,0 +1,90 @@
+#!/usr/bin/env bash
+# Usage: run_jtag.sh TESTBENCH OUT_DIR [PLUSARGS...]
+# Runs every program of dv/jtag/ with its JTAG case, then RANDOM_SEEDS random programs of
+# RANDOM_PACKETS packets stepped over JTAG, RUN_JOBS at a time, and reports them in order.
+set -uo pipefail
+
+bench="$1"
+out="$2"
+shift 2
+known_issues="dv/known_issues.txt"
+random_seeds="${RANDOM_SEEDS:-4}"
+random_packets="${RANDOM_PACKETS:-200}"
+run_jobs="${RUN_JOBS:-2}"
+max_cycles=4000000
+
+mkdir -p "$out"
+rm -f "$out"/*.result
+
+# Reason a run is listed as a known failure (as NAME or jtag/NAME), empty if not listed
+known_reason() {
+  [[ -f "$known_issues" ]] || return 0
+  awk -v name="$1" '$1 == name || $1 == "jtag/" name {
+    $1 = ""; sub(/^ +/, ""); print; exit }' "$known_issues"
+}
+
+run_one() {
+  local name="$1" log="$out/$1.log" code=0 verdict detail reason
+  if [[ "$name" == jtag_step_* ]]; then
+    timeout 900 "$bench" +random="$random_packets" +seed="${name#jtag_step_}" +dma=jtag_step \
+      +max_cycles="$max_cycles" "${plusargs[@]}" >"$log" 2>&1 || code=$?
+  elif python3 dv/asm/hiias.py "dv/jtag/$name.s" -o "$out/$name.img" -l "$out/$name.lst" \
+    >"$log" 2>&1; then
+    # the seed sets the TCK period and phase, so each program runs at its own
+    timeout 900 "$bench" +prog="$out/$name.img" +seed="$(cksum <<<"$name" | cut -c1-4)" \
+      +max_cycles="$max_cycles" "${plusargs[@]}" >>"$log" 2>&1 || code=$?
+  else
+    code=assembler
+  fi
+  if [[ "$code" == 0 ]] && grep -qx "1 passed, 0 failed" "$log"; then
+    verdict=PASS
+    detail=$(grep -m1 '^JTAG case .*commands' "$log" || echo passed)
+  else
+    verdict=FAIL
+    detail=$(grep -m1 -E '^(MISMATCH|FAIL)' "$log" || echo "exit code $code, no verdict")
+  fi
+  reason=$(known_reason "$name")
+  if [[ -n "$reason" ]]; then
+    if [[ "$verdict" == FAIL ]]; then
+      verdict=KNOWN
+      detail="$detail; known issue: $reason"
+    else
+      verdict=FIXED
+      detail="$detail; listed in $known_issues, remove its line"
+    fi
+  fi
+  printf '%s %s\n' "$verdict" "$detail" >"$out/$name.result"
+}
+
+names=()
+for source in dv/jtag/*.s; do
+  names+=("$(basename "$source" .s)")
+done
+for ((seed = 1; seed <= random_seeds; seed++)); do
+  names+=("jtag_step_$seed")
+done
+
+export bench out random_packets max_cycles known_issues
+export -f run_one known_reason
+printf '%s\0' "${names[@]}" | xargs -0 -n 1 -P "$run_jobs" bash -c \
+  'plusargs=("${@:1:$#-1}"); run_one "${@: -1}"' run_one "$@"
+
+passed=0
+failed=0
+known=0
+for name in "${names[@]}"; do
+  verdict=FAIL
+  detail="no result"
+  [[ -f "$out/$name.result" ]] && read -r verdict detail <"$out/$name.result"
+  printf '%-24s %-6s %s\n' "$name" "$verdict" "$detail"
+  case "$verdict" in
+    PASS | FIXED) passed=$((passed + 1)) ;;
+    KNOWN) known=$((known + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
+if ((known > 0)); then
+  echo "$known known failing run(s) listed in $known_issues, not counted"
+fi
+echo "$passed passed, $failed failed"
+((failed == 0 && passed > 0))

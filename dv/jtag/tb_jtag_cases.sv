@@ -1,0 +1,1169 @@
+// Debug over JTAG, run beside the programs of dv/jtag/ and beside random programs.
+module tb_jtag_cases;
+
+  import hii_pkg::*;
+  import hii_iss_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // SPECIFICATION CONSTANTS
+  // ---------------------------------------------------------------------------
+  localparam logic [4:0] IrIdcode = 5'h01;
+  localparam logic [4:0] IrDebug = 5'h08;
+  localparam logic [4:0] IrBypass = 5'h1F;
+
+  localparam logic [2:0] OpNop = 3'd0;
+  localparam logic [2:0] OpHalt = 3'd1;
+  localparam logic [2:0] OpResume = 3'd2;
+  localparam logic [2:0] OpStep = 3'd3;
+  localparam logic [2:0] OpReadReg = 3'd4;
+  localparam logic [2:0] OpWriteReg = 3'd5;
+  localparam logic [2:0] OpReadMem = 3'd6;
+  localparam logic [2:0] OpWriteMem = 3'd7;
+
+  localparam logic [2:0] StatusDone = 3'd0;
+  localparam logic [2:0] StatusBusy = 3'd1;
+  localparam logic [2:0] StatusError = 3'd2;
+  localparam logic [2:0] StatusInReset = 3'd3;
+  localparam logic [2:0] StatusNotHalted = 3'd4;
+
+  localparam logic [21:0] ProgramSpace = 22'h20_0000;  // addr bit 21
+
+  // debug-only register indices
+  localparam int unsigned FirstDbg = 'h39;
+  localparam int unsigned LastDbg = 'h3F;
+  localparam logic [5:0] IdxDbgCtrl = 6'h39;
+  localparam logic [5:0] IdxBp0 = 6'h3A;
+  localparam logic [5:0] IdxWp0 = 6'h3E;
+  localparam logic [15:0] CtrlHaltOnReset = 16'h0001;
+  localparam logic [15:0] CtrlBp0 = 16'h0002;
+  localparam logic [15:0] CtrlWp0 = 16'h0020;
+
+  // unit registers
+  localparam int unsigned FeStatus = 'h8200;
+  localparam int unsigned CntItcmC = 'h8210;
+  localparam int unsigned CntReg = 'h8214;
+  localparam int unsigned WdtCtrl = 'h8240;
+  localparam int unsigned WdtLoad = 'h8241;
+  localparam int unsigned NmiStatus = 'h8243;
+  localparam int unsigned CycLo = 'h8280;
+  localparam int unsigned CycHi = 'h8281;
+  localparam int unsigned StallLo = 'h8282;
+  localparam int unsigned StallHi = 'h8283;
+  localparam int unsigned IcCtrl = 'h8310;
+  localparam int unsigned ScrubCtrl = 'h8320;
+  localparam int unsigned ScrubRate = 'h8321;
+
+  // ---------------------------------------------------------------------------
+  // BENCH CONSTANTS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned Stop = 'h3F00;  // programs loop until debug writes it non-zero
+  localparam int unsigned CoreUnits = 10;  // clk_i period in time units
+  localparam int unsigned HaltLimit = 400;  // cycles from a done halt or step to halted_o
+  localparam int unsigned QuietCycles = 200;  // cycles that show a halted core stays halted
+  localparam int unsigned StarvationBound = 8;  // cycles a DMA or debug request waits at most
+  localparam int unsigned DebugWriteBase = 32'hD000_0000;  // numbers of debug writes
+  localparam longint unsigned SettleCycles = 128;  // done to the model taking a debug write
+
+  int unsigned failures = 0;
+  string first_failure;
+  int unsigned rng_state = 32'h51C3_0A77;
+  int unsigned debug_writes = 0;
+  int unsigned commands = 0;
+  string previous = "none";  // the command before the last, for messages
+  string current = "none";
+  bit hold_watchdog = 0;  // the core is halted on purpose, so no packet retires
+  logic [15:0] unit_shadow[int unsigned];
+
+  // last retired packets
+  logic [23:0] recent_pc[$];
+  logic [23:0] last_pc = '0;
+  bit last_entry = 0;
+  bit last_wrote[int unsigned];
+
+
+  // ---------------------------------------------------------------------------
+  // HELPERS
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned random_below(int unsigned limit);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return (limit == 0) ? 0 : rng_state % limit;
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) return;
+    if (failures == 0) first_failure = what;
+    failures++;
+    $display("FAIL-CHECK %s at cycle %0d", what, tb_top.bus_cycle);
+  endfunction
+
+  function automatic string status_name(logic [2:0] status);
+    return tb_top.u_jtag.status_name(status);
+  endfunction
+
+  function automatic logic [21:0] data_addr(int unsigned word);
+    return 22'(word & 'hFFFF);
+  endfunction
+
+  function automatic logic [21:0] prog_addr(int unsigned byte_addr);
+    return ProgramSpace | 22'(byte_addr & 'h1F_FFFF);
+  endfunction
+
+  // TCK period in core cycles, rounded down
+  function automatic int unsigned tck_cycles();
+    return tb_top.u_jtag.period / CoreUnits;
+  endfunction
+
+  task automatic core_cycles(int unsigned count);
+    repeat (count) @(negedge tb_top.clk);
+  endtask
+
+  task automatic command(input logic [2:0] op, input logic [21:0] addr, input logic [15:0] data,
+                         output logic [2:0] status, output logic [15:0] result);
+    commands++;
+    previous = current;
+    tb_top.u_jtag.command(op, addr, data, status, result);
+    current = $sformatf(
+        "op %0d at %06h answered %s data %04h after %0d busy polls, Update-DR at cycle %0d",
+        op,
+        addr,
+        status_name(
+            status
+        ),
+        result,
+        tb_top.u_jtag.last_polls,
+        tb_top.u_jtag.command_update / 64'(CoreUnits)
+    );
+    check(((op == OpReadMem || op == OpReadReg) && status === StatusDone) || result === 16'h0000,
+          $sformatf(
+          "op %0d at %06h answered %s with data %04h, expected zero",
+          op,
+          addr,
+          status_name(
+              status
+          ),
+          result
+          ));
+  endtask
+
+  task automatic expect_status(input logic [2:0] op, input logic [21:0] addr,
+                               input logic [15:0] data, input logic [2:0] expected,
+                               input string what);
+    logic [ 2:0] status;
+    logic [15:0] result;
+    command(op, addr, data, status, result);
+    check(status === expected, $sformatf(
+          "%s: status %s, expected %s", what, status_name(status), status_name(expected)));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MEMORY ACCESS WITH THE MODEL FOLLOWING
+  // ---------------------------------------------------------------------------
+  // A debug write to the DTCM is pending in the bench from before its scan, like a DMA write,
+  // and the model takes it a while after the command reports done
+  task automatic write_dtcm(input int unsigned word, input logic [15:0] value);
+    logic [2:0] status;
+    logic [15:0] result;
+    int unsigned number;
+    number = DebugWriteBase + debug_writes++;
+    // word, value, beat, write, accepted, settle, answered, orphan
+    tb_top.dtcm_pending.push_back('{word, value, tb_top.beat_count, number, tb_top.bus_cycle, 0, 0,
+                                  0});
+    tb_top.beat_count++;
+    command(OpWriteMem, data_addr(word), value, status, result);
+    check(status === StatusDone, $sformatf(
+          "debug write of DTCM word %04h: status %s", word, status_name(status)));
+    foreach (tb_top.dtcm_pending[i]) begin
+      if (tb_top.dtcm_pending[i].write == number) begin
+        tb_top.dtcm_pending[i].answered = 1;
+        tb_top.dtcm_pending[i].settle   = tb_top.bus_cycle + SettleCycles;
+      end
+    end
+  endtask
+
+  // Any value the word held from the command's Update-DR on is accepted
+  task automatic read_dtcm(input int unsigned word, output logic [15:0] value);
+    logic [2:0] status;
+    logic [15:0] values[$];
+    longint unsigned from;
+    bit ok;
+    tb_top.u_jtag.select(IrDebug);
+    from = tb_top.bus_cycle;
+    command(OpReadMem, data_addr(word), 16'h0000, status, value);
+    check(status === StatusDone, $sformatf(
+          "debug read of DTCM word %04h: status %s", word, status_name(status)));
+    if (status !== StatusDone) return;
+    tb_top.dtcm_read_values(word, from, values);
+    ok = 0;
+    foreach (values[v]) if (values[v] === value) ok = 1;
+    if (!ok) $display("  this command: %s\n  the one before: %s", current, previous);
+    check(ok, $sformatf(
+          "debug read of DTCM word %04h gave %04h, model %04h (values since cycle %0d: %p)",
+          word,
+          value,
+          tb_top.model_word(
+              word
+          ),
+          from,
+          values
+          ));
+  endtask
+
+  // ITCM words are taken by the model when the write is done; programs never run them
+  task automatic write_itcm(input int unsigned byte_addr, input logic [15:0] value);
+    logic [ 2:0] status;
+    logic [15:0] result;
+    command(OpWriteMem, prog_addr(byte_addr), value, status, result);
+    check(status === StatusDone, $sformatf(
+          "debug write of ITCM word %06h: status %s", byte_addr, status_name(status)));
+    if (status !== StatusDone) return;
+    tb_top.iss.load_byte(byte_addr, value[7:0]);
+    tb_top.iss.load_byte(byte_addr + 1, value[15:8]);
+  endtask
+
+  task automatic read_itcm(input int unsigned byte_addr);
+    logic [ 2:0] status;
+    logic [15:0] value;
+    logic [15:0] expected;
+    command(OpReadMem, prog_addr(byte_addr), 16'h0000, status, value);
+    expected = {tb_top.iss.pbyte(24'(byte_addr + 1)), tb_top.iss.pbyte(24'(byte_addr))};
+    check(status === StatusDone, $sformatf(
+          "debug read of ITCM word %06h: status %s", byte_addr, status_name(status)));
+    check(status !== StatusDone || value === expected, $sformatf(
+          "debug read of ITCM word %06h gave %04h, model %04h", byte_addr, value, expected));
+  endtask
+
+  // Unit registers that hold what is written, with the bits that hold state
+  function automatic logic [15:0] unit_mask(int unsigned register);
+    case (register)
+      IcCtrl:  return 16'h0003;
+      default: return 16'hFFFF;
+    endcase
+  endfunction
+
+  task automatic write_unit(input int unsigned register, input logic [15:0] value);
+    logic [ 2:0] status;
+    logic [15:0] result;
+    command(OpWriteMem, data_addr(register), value, status, result);
+    check(status === StatusDone, $sformatf(
+          "debug write of register %04h: status %s", register, status_name(status)));
+    if (status === StatusDone) unit_shadow[register] = value & unit_mask(register);
+  endtask
+
+  task automatic read_unit(input int unsigned register, input logic [15:0] expected,
+                           input string name);
+    logic [ 2:0] status;
+    logic [15:0] value;
+    command(OpReadMem, data_addr(register), 16'h0000, status, value);
+    check(status === StatusDone, $sformatf(
+          "debug read of %s (%04h): status %s", name, register, status_name(status)));
+    check(status !== StatusDone || value === expected, $sformatf(
+          "debug read of %s (%04h) gave %04h, expected %04h", name, register, value, expected));
+  endtask
+
+  task automatic read_counter(input int unsigned low, output logic [31:0] value,
+                              output longint unsigned at);
+    logic [ 2:0] status;
+    logic [15:0] half;
+    command(OpReadMem, data_addr(low), 16'h0000, status, half);
+    at = 64'(tb_top.u_jtag.command_update / 64'(CoreUnits));
+    value[15:0] = half;
+    check(status === StatusDone, $sformatf("debug read of %04h: status %s", low, status_name(status)
+          ));
+    command(OpReadMem, data_addr(low + 1), 16'h0000, status, half);
+    value[31:16] = half;
+    check(status === StatusDone, $sformatf(
+          "debug read of %04h: status %s", low + 1, status_name(status)));
+  endtask
+
+  // Ends the program's loop; the model takes STOP like any debug write
+  task automatic stop_program();
+    write_dtcm(Stop, 16'h0001);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RUN CONTROL
+  // ---------------------------------------------------------------------------
+  task automatic wait_halted(input string what, output bit seen);
+    seen = 0;
+    for (int unsigned n = 0; n < HaltLimit; n++) begin
+      @(negedge tb_top.clk);
+      if (tb_top.halted === 1'b1) begin
+        seen = 1;
+        break;
+      end
+    end
+    check(seen, $sformatf("%s: halted_o not high %0d cycles after the command", what, HaltLimit));
+  endtask
+
+  // Nothing retires while the core stays halted
+  task automatic expect_quiet(input int unsigned cycles_count, input string what);
+    int unsigned packets_before;
+    packets_before = tb_top.packets;
+    repeat (cycles_count) begin
+      @(negedge tb_top.clk);
+      check(tb_top.halted === 1'b1, $sformatf("%s: halted_o fell without a command", what));
+    end
+    check(tb_top.packets == packets_before, $sformatf(
+          "%s: %0d packets retired while halted", what, tb_top.packets - packets_before));
+  endtask
+
+  task automatic halt_core(output bit seen);
+    hold_watchdog = 1;
+    expect_status(OpHalt, '0, '0, StatusDone, "halt");
+    wait_halted("halt", seen);
+  endtask
+
+  task automatic resume_core();
+    expect_status(OpResume, '0, '0, StatusDone, "resume");
+    core_cycles(4);
+    tb_top.last_retire = tb_top.cycle;
+    hold_watchdog = 0;
+    core_cycles(HaltLimit);
+    check(tb_top.halted === 1'b0 || tb_top.finished, "halted_o still high after resume");
+  endtask
+
+  // One packet per step
+  task automatic step_core(input string what);
+    int unsigned packets_before;
+    bit seen;
+    packets_before = tb_top.packets;
+    expect_status(OpStep, '0, '0, StatusDone, what);
+    wait_halted(what, seen);
+    core_cycles(QuietCycles);
+    // a stepped packet that faults or traps brings its entry along
+    check(
+        tb_top.packets == packets_before + 1 || (tb_top.packets == packets_before + 2 &&
+          last_entry),
+        $sformatf(
+        "%s: %0d packets retired, expected 1 (2 with an entry)",
+        what,
+        tb_top.packets - packets_before
+        ));
+  endtask
+
+  // Register commands: index in addr bits 5:0, part in bits 7:6 (15:0, 31:16, 39:32)
+  function automatic logic [21:0] reg_addr(logic [5:0] idx, int unsigned part);
+    return {14'h0000, 2'(part), idx};
+  endfunction
+
+  task automatic read_reg(input logic [5:0] idx, input int unsigned part, output logic [2:0] status,
+                          output logic [15:0] value);
+    command(OpReadReg, reg_addr(idx, part), 16'h0000, status, value);
+  endtask
+
+  // A narrow register's upper parts read as zero, as its window half does
+  task automatic check_reg_part(input logic [5:0] idx, input int unsigned part, input string what);
+    logic [ 2:0] status;
+    logic [15:0] value;
+    logic [39:0] model;
+    logic [15:0] expected;
+    read_reg(idx, part, status, value);
+    model = tb_top.iss.get_reg(idx) & reg_mask(idx);
+    expected = 16'(model >> (16 * part));
+    check(status === StatusDone, $sformatf(
+          "%s: read of %s part %0d: status %s", what, reg_name(idx), part, status_name(status)));
+    check(status !== StatusDone || value === expected, $sformatf(
+          "%s: %s part %0d reads %04h over JTAG, model %04h",
+          what,
+          reg_name(
+              idx
+          ),
+          part,
+          value,
+          expected
+          ));
+  endtask
+
+  task automatic check_reg(input logic [5:0] idx, input string what);
+    check_reg_part(idx, (reg_width(idx) > 16) ? random_below(3) : 0, what);
+  endtask
+
+  // A 16-bit register written while halted; the model and the trace shadow follow
+  task automatic write_reg16(input logic [5:0] idx, input logic [15:0] value, input string what);
+    logic [ 2:0] status;
+    logic [15:0] result;
+    command(OpWriteReg, reg_addr(idx, 0), value, status, result);
+    check(status === StatusDone, $sformatf(
+          "%s: write of %s: status %s", what, reg_name(idx), status_name(status)));
+    if (status !== StatusDone) return;
+    tb_top.iss.regs[idx] = 40'(value) & reg_mask(idx);
+    tb_top.shadow_regs[idx] = tb_top.iss.regs[idx];
+  endtask
+
+  // Debug registers 0x39 to 0x3F, with the bits each one holds
+  logic [31:0] dbg_shadow[7] = '{default: '0};
+
+  function automatic logic [31:0] dbg_mask(logic [5:0] idx);
+    if (idx == IdxDbgCtrl) return 32'h0000_007F;
+    if (idx < IdxWp0) return 32'h00FF_FFFF;
+    return 32'hFFFF_FFFF;
+  endfunction
+
+  task automatic write_dbg(input logic [5:0] idx, input int unsigned part, input logic [15:0] value,
+                           input string what);
+    logic [ 2:0] status;
+    logic [15:0] result;
+    logic [31:0] word;
+    command(OpWriteReg, reg_addr(idx, part), value, status, result);
+    check(
+        status === StatusDone, $sformatf(
+        "%s: write of debug register %02h part %0d: status %s", what, idx, part, status_name(status)
+        ));
+    if (status !== StatusDone || part > 1) return;
+    word = dbg_shadow[3'(idx-IdxDbgCtrl)];
+    word[16*part+:16] = value;
+    dbg_shadow[3'(idx-IdxDbgCtrl)] = word & dbg_mask(idx);
+  endtask
+
+  task automatic check_dbg(input logic [5:0] idx, input string what);
+    logic [ 2:0] status;
+    logic [15:0] value;
+    for (int unsigned part = 0; part < 3; part++) begin
+      read_reg(idx, part, status, value);
+      check(
+          status === StatusDone && value === ((part < 2) ? dbg_shadow[3'(idx-IdxDbgCtrl)][16*part+:16] :
+                                                16'h0000),
+          $sformatf(
+          "%s: debug register %02h part %0d: status %s data %04h, expected %04h",
+          what,
+          idx,
+          part,
+          status_name(
+              status
+          ),
+          value,
+          (part < 2) ? dbg_shadow[3'(idx-IdxDbgCtrl)][16*part+:16] : 16'h0000
+          ));
+    end
+  endtask
+
+  // Registers a random read picks from
+  function automatic logic [5:0] random_reg();
+    logic [5:0] idx;
+    do idx = 6'(random_below(64)); while (!reg_exists(idx));
+    return idx;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // jtag_tap: IDCODE, BYPASS, unknown instructions, TAP resets beside a running program
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] IdcodeValue = 32'h10D5_F001;
+  localparam logic [4:0] CaptureIr = 5'b00001;
+  localparam int TrstSettleMax = 4;
+
+  task automatic check_idcode(input string what, output logic [31:0] idcode);
+    logic [63:0] pattern;
+    logic [63:0] out;
+    pattern = {32'hC3A5_0F96, 32'h5A5A_F00F};
+    tb_top.u_jtag.dr_scan(64, pattern, out);
+    idcode = out[31:0];
+    check(out[0] === 1'b1, $sformatf("%s: IDCODE %08h has bit 0 clear", what, idcode));
+    check(idcode === IdcodeValue, $sformatf(
+          "%s: IDCODE %08h, specified %08h", what, idcode, IdcodeValue));
+    check(out[63:32] === pattern[31:0], $sformatf(
+          "%s: bits after the IDCODE are %08h, expected TDI %08h", what, out[63:32], pattern[31:0]
+          ));
+  endtask
+
+  task automatic check_bypass(input logic [4:0] code, input string what);
+    logic [4:0] captured;
+    logic [63:0] pattern;
+    logic [63:0] out;
+    int unsigned bits;
+    tb_top.u_jtag.ir_scan(code, captured);
+    bits = 8 + random_below(40);
+    pattern = {random_below(1 << 31), random_below(1 << 31)};
+    tb_top.u_jtag.dr_scan(bits, pattern, out);
+    check(out[0] === 1'b0, $sformatf("%s (IR %02h): bypass captured %b", what, code, out[0]));
+    for (int unsigned i = 1; i < bits; i++) begin
+      if (out[i] !== pattern[i-1]) begin
+        check(0, $sformatf(
+              "%s (IR %02h): bit %0d out is %b, TDI one bit earlier was %b",
+              what,
+              code,
+              i,
+              out[i],
+              pattern[i-1]
+              ));
+        break;
+      end
+    end
+  endtask
+
+  task automatic tap_case();
+    logic [31:0] first;
+    logic [31:0] again;
+    logic [ 4:0] captured;
+    logic [ 4:0] unknown       [$];
+    logic [63:0] scan_out;
+    int          settle_needed;
+
+    // IEEE 1149.1 lets the first TCK edge after trst_ni move the TAP; the synchronizer of the
+    // release may take some, so the clocks it needs are counted as well
+    settle_needed = -1;
+    for (int settle = TrstSettleMax; settle >= 0; settle--) begin
+      int unsigned oe_errors;
+      int unsigned capture_errors;
+      oe_errors = tb_top.u_jtag.oe_errors;
+      capture_errors = tb_top.u_jtag.capture_errors;
+      tb_top.u_jtag.reset_trst(2, settle);
+      tb_top.u_jtag.dr_scan(32, 64'h0, scan_out);
+      if (scan_out[31:0] !== IdcodeValue) begin
+        // the host is out of step with the TAP here, which is this check's finding alone
+        tb_top.u_jtag.oe_errors = oe_errors;
+        tb_top.u_jtag.capture_errors = capture_errors;
+        break;
+      end
+      settle_needed = settle;
+    end
+    $display("jtag_tap: IDCODE read from %0d TMS-high clocks after the trst_ni release on",
+             settle_needed);
+    check(settle_needed == 0, $sformatf(
+          "the TAP takes TCK clocks after the trst_ni release before it follows TMS (%0d work)",
+          settle_needed
+          ));
+
+    // IDCODE is the reset instruction after trst_ni and after a TMS reset
+    tb_top.u_jtag.reset_trst();
+    check_idcode("IDCODE after trst_ni", first);
+    $display("jtag_tap: IDCODE %08h, TCK period %0d time units", first, tb_top.u_jtag.period);
+    check_bypass(IrBypass, "BYPASS");
+    tb_top.u_jtag.reset_tms();
+    check_idcode("IDCODE after a TMS reset", again);
+    check(again === first, $sformatf(
+          "IDCODE %08h after a TMS reset, %08h after trst_ni", again, first));
+
+    // IDCODE selected by its code, and every code the specification does not list as BYPASS
+    tb_top.u_jtag.ir_scan(IrBypass, captured);
+    check(captured === CaptureIr, $sformatf("Capture-IR gave %b, expected %b", captured, CaptureIr
+          ));
+    tb_top.u_jtag.ir_scan(IrIdcode, captured);
+    check(captured === CaptureIr, $sformatf("Capture-IR gave %b, expected %b", captured, CaptureIr
+          ));
+    check_idcode("IDCODE selected", again);
+    unknown = '{5'h00, 5'h02, 5'h07, 5'h09, 5'h10, 5'h1E};
+    repeat (4) begin
+      logic [4:0] code;
+      code = 5'(random_below(32));
+      if (!(code inside {IrIdcode, IrDebug, IrBypass})) unknown.push_back(code);
+    end
+    foreach (unknown[i]) check_bypass(unknown[i], "unknown instruction");
+
+    // trst_ni alone, many times in the middle of the core's run
+    repeat (6) begin
+      core_cycles(50 + random_below(400));
+      tb_top.u_jtag.assert_trst();
+      core_cycles(1 + random_below(40));
+      tb_top.u_jtag.reset_trst(1);
+      check_idcode("IDCODE after trst_ni in a run", again);
+      check(tb_top.halted === 1'b0, "halted_o high after trst_ni");
+    end
+
+    // trst_ni in the middle of a scan of the debug register, before its Update-DR
+    tb_top.u_jtag.ir_scan(IrDebug, captured);
+    fork
+      begin
+        logic [63:0] out;
+        tb_top.u_jtag.dr_scan(41, 64'({OpWriteMem, data_addr(Stop), 16'h0001}), out);
+      end
+      begin
+        /* verilator lint_off ZERODLY */
+        #(tb_top.u_jtag.period * (3 + random_below(30)));
+        /* verilator lint_on ZERODLY */
+        tb_top.u_jtag.assert_trst();
+      end
+    join_any
+    disable fork;
+    tb_top.u_jtag.reset_trst(2);
+    core_cycles(HaltLimit);
+    check(!tb_top.finished, "a write cut by trst_ni packets_before Update-DR ended the program");
+    check_idcode("IDCODE after trst_ni in a scan", again);
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // jtag_mem: memory and unit registers over JTAG while the program runs
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MemScratch = 'h2000;  // 256 DTCM words only debug writes
+  localparam int unsigned MemTable = 'h1000;  // 16 words the program reads
+  localparam int unsigned MemSums = 'h1100;  // words the program stores
+  localparam int unsigned MemRing = 'h1200;  // 32 words the program stores round and round
+  localparam int unsigned ItcmScratch = 'h6000;  // ITCM bytes no program runs
+  localparam int unsigned MemCommands = 120;
+
+  task automatic unit_registers();
+    // reset values, then written values read back
+    read_unit(FeStatus, 16'h0000, "FE_STATUS");
+    read_unit(NmiStatus, 16'h0000, "NMI_STATUS");
+    read_unit(CntItcmC, 16'h0000, "CNT_ITCM_C");
+    read_unit(CntReg, 16'h0000, "CNT_REG");
+    read_unit(WdtCtrl, 16'h0000, "WDT_CTRL");
+    read_unit(WdtLoad, 16'hFFFF, "WDT_LOAD");
+    read_unit(ScrubCtrl, 16'h0000, "SCRUB_CTRL");
+    read_unit(ScrubRate, 16'h0100, "SCRUB_RATE");
+    read_unit(IcCtrl, 16'h0000, "ICCTRL");
+    unit_shadow[WdtLoad]   = 16'hFFFF;
+    unit_shadow[ScrubRate] = 16'h0100;
+    unit_shadow[IcCtrl]    = 16'h0000;
+  endtask
+
+  task automatic counters();
+    logic [31:0] cycles_first;
+    logic [31:0] cycles_second;
+    logic [31:0] stalls;
+    longint unsigned at_first;
+    longint unsigned at_second;
+    longint unsigned at_stall;
+    int unsigned slack;
+    longint unsigned elapsed;
+    read_counter(CycLo, cycles_first, at_first);
+    read_counter(StallLo, stalls, at_stall);
+    read_counter(CycLo, cycles_second, at_second);
+    slack = 2 * tck_cycles() + 16;
+    check(stalls <= cycles_second, $sformatf("STALL %0d above CYC %0d", stalls, cycles_second));
+    elapsed = 64'(cycles_second - cycles_first);
+    check(
+        cycles_second > cycles_first && elapsed + 64'(slack) >= at_second - at_first &&
+          elapsed <= at_second - at_first + 64'(slack),
+        $sformatf(
+        "CYC went from %0d to %0d in %0d bus cycles",
+        cycles_first,
+        cycles_second,
+        at_second - at_first
+        ));
+    $display("jtag_mem: CYC %0d, then %0d after %0d cycles, STALL %0d", cycles_first,
+             cycles_second, at_second - at_first, stalls);
+  endtask
+
+  // Addresses outside the memory command map answer error and touch nothing
+  task automatic unmapped();
+    logic [15:0] value;
+    int unsigned word;
+    int unsigned byte_addr;
+    logic [21:0] reads[$];
+    reads = '{
+        data_addr('h8000),
+        data_addr('h80FF),
+        data_addr('h8400),
+        data_addr('hBFFF),
+        data_addr('hC000),
+        data_addr('hFFFF),
+        22'h01_0000 | data_addr(MemTable),
+        22'h1F_0000 | data_addr(MemTable),
+        prog_addr(ItcmScratch + 1),
+        prog_addr(tb_top.ItcmBytes),
+        prog_addr(tb_top.ItcmBytes + ItcmScratch),
+        prog_addr('h10_0000),
+        prog_addr('h1F_FFFE)
+    };
+    foreach (reads[i])
+      expect_status(OpReadMem, reads[i], 16'h0000, StatusError, $sformatf(
+                    "memory read at %06h", reads[i]));
+
+    // writes that would land on a mapped word if address bits were dropped
+    expect_status(OpWriteMem, data_addr('h8008), 16'hDEAD, StatusError, "memory write of t0");
+    word = MemScratch + random_below(256);
+    expect_status(OpWriteMem, 22'h01_0000 | data_addr(word), 16'hDEAD, StatusError, $sformatf(
+                  "memory write at data %06h", 22'h01_0000 | data_addr(word)));
+    read_dtcm(word, value);
+    byte_addr = ItcmScratch + 2 * random_below(128);
+    expect_status(OpWriteMem, prog_addr(byte_addr + 1), 16'hDEAD, StatusError, $sformatf(
+                  "memory write at odd program byte %06h", byte_addr + 1));
+    expect_status(OpWriteMem, prog_addr(tb_top.ItcmBytes + byte_addr), 16'hDEAD, StatusError,
+                  $sformatf("memory write at program byte %06h", tb_top.ItcmBytes + byte_addr));
+    read_itcm(byte_addr);
+    read_itcm(byte_addr + 2);
+  endtask
+
+  task automatic mem_case();
+    logic [15:0] value;
+    logic [15:0] table_values[16];
+    int unsigned register;
+    int unsigned word;
+    int unsigned byte_addr;
+    int unsigned written_itcm[$];
+
+    tb_top.u_jtag.reset_trst();
+    foreach (table_values[i]) table_values[i] = tb_top.model_word(MemTable + i);
+    unit_registers();
+    unmapped();
+    for (int unsigned n = 0; n < MemCommands; n++) begin
+      case (random_below(
+          9
+      ))
+        0, 1: write_dtcm(MemScratch + random_below(256), 16'(random_below(1 << 16)));
+        2: read_dtcm(MemScratch + random_below(256), value);
+        3: read_dtcm(MemTable + random_below(16), value);
+        4: begin
+          word = (random_below(2) != 0) ? MemSums + random_below(2) : MemRing + random_below(32);
+          read_dtcm(word, value);
+        end
+        5: begin
+          byte_addr = ItcmScratch + 2 * random_below(128);
+          write_itcm(byte_addr, 16'(random_below(1 << 16)));
+          written_itcm.push_back(byte_addr);
+        end
+        6: begin
+          if (written_itcm.size() != 0 && random_below(2) != 0)
+            byte_addr = written_itcm[random_below(written_itcm.size())];
+          else byte_addr = 2 * random_below(32);  // program bytes
+          read_itcm(byte_addr);
+        end
+        7: begin
+          case (random_below(
+              3
+          ))
+            0: register = WdtLoad;
+            1: register = ScrubRate;
+            default: register = IcCtrl;
+          endcase
+          write_unit(register, 16'(random_below(1 << 16)));
+        end
+        default: begin
+          case (random_below(
+              3
+          ))
+            0: register = WdtLoad;
+            1: register = ScrubRate;
+            default: register = IcCtrl;
+          endcase
+          read_unit(register, unit_shadow[register], $sformatf("register %04h", register));
+        end
+      endcase
+      if (random_below(8) == 0) tb_top.u_jtag.idle(random_below(64));
+    end
+    counters();
+
+    // the scratch words read back after the model has taken every write
+    for (int unsigned w = 0; w < 8; w++) read_dtcm(MemScratch + random_below(256), value);
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // jtag_dma: debug and a DMA burst on the bank the core reads
+  // ---------------------------------------------------------------------------
+  localparam int unsigned DmaHot = 'h2010;  // the word the core reads
+  localparam int unsigned DmaArea = 'h2100;  // DMA burst words, same bank pair
+  localparam int unsigned DebugArea = 'h2300;  // debug words, same bank pair
+  localparam int unsigned DmaBeats = 128;
+  localparam int unsigned DmaCommands = 12;  // debug writes, and as many reads
+
+  longint unsigned w_gap_max = 0;
+  bit w_watch = 0;
+
+  // Longest wait of a W beat with WVALID high, from the bus monitor's sampling point
+  initial begin
+    longint unsigned waiting;
+    waiting = 0;
+    forever begin
+      @(negedge tb_top.clk);
+      #1;
+      if (!w_watch || !tb_top.rst_n) begin
+        waiting = 0;
+        continue;
+      end
+      if (tb_top.s_axi_wvalid && !tb_top.s_axi_wready) waiting++;
+      else waiting = 0;
+      if (waiting > w_gap_max) w_gap_max = waiting;
+    end
+  end
+
+  task automatic dma_case();
+    logic [31:0] data[$];
+    logic [3:0] strb[$];
+    logic [15:0] value;
+    int unsigned polls_max;
+    int unsigned bursts;
+    longint unsigned started;
+    bit debug_done;
+
+    tb_top.u_jtag.reset_trst();
+    tb_top.u_dma.configure(0, 0, 0, 1'b1);
+    for (int unsigned n = 0; n < DmaBeats; n++) begin
+      data.push_back({16'(32'hB000 + 2 * n + 1), 16'(32'hA000 + 2 * n)});
+      strb.push_back(4'b1111);
+    end
+    polls_max = 0;
+    bursts = 0;
+    debug_done = 0;
+    started = tb_top.bus_cycle;
+    fork
+      // back-to-back bursts into the bank pair for as long as debug runs
+      while (!debug_done) begin
+        int unsigned tag;
+        w_watch = 1;
+        tag =
+            tb_top.u_dma.start_write(4'd1, SlvDtcmBase + 32'(2 * DmaArea), 3'd2, 2'b01, data, strb);
+        tb_top.u_dma.wait_tag(tag);
+        check(!tb_top.u_dma.tag_aborted(tag) && tb_top.u_dma.tag_resp(tag, 0) == 2'b00,
+              "DMA burst beside debug failed");
+        bursts++;
+      end
+      begin
+        for (int unsigned n = 0; n < DmaCommands; n++) begin
+          write_dtcm(DebugArea + random_below(64), 16'(random_below(1 << 16)));
+          if (tb_top.u_jtag.last_polls > polls_max) polls_max = tb_top.u_jtag.last_polls;
+          read_dtcm(DebugArea + random_below(64), value);
+          if (tb_top.u_jtag.last_polls > polls_max) polls_max = tb_top.u_jtag.last_polls;
+        end
+        debug_done = 1;
+      end
+    join
+    w_watch = 0;
+    // one debug access may go ahead of a DMA beat that has waited out the bound
+    check(w_gap_max <= 64'(StarvationBound + 2), $sformatf(
+          "a DMA beat waited %0d cycles beside the core and debug, bound %0d plus one debug access",
+          w_gap_max,
+          StarvationBound
+          ));
+    check(polls_max <= 2, $sformatf("a debug command stayed busy over %0d polls", polls_max));
+    $display("jtag_dma: %0d bursts of %0d beats in %0d cycles beside %0d debug commands, %s",
+             bursts, DmaBeats, tb_top.bus_cycle - started, 2 * DmaCommands,
+             $sformatf("longest W wait %0d cycles, most busy polls %0d", w_gap_max, polls_max));
+    for (int unsigned n = 0; n < 8; n++) read_dtcm(DebugArea + random_below(64), value);
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // jtag_reset: rst_ni and trst_ni in the middle of debug commands
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ResetScratch = 'h2400;
+  localparam int unsigned ResetOut = 'h1400;
+
+  // A write whose outcome is open: read back over JTAG and taken into the model as found
+  task automatic settle_open_write(input int unsigned word, input logic [15:0] old_value,
+                                   input logic [15:0] new_value, input string what);
+    logic [ 2:0] status;
+    logic [15:0] value;
+    command(OpReadMem, data_addr(word), 16'h0000, status, value);
+    check(status === StatusDone, $sformatf("%s: read back: status %s", what, status_name(status)));
+    if (status !== StatusDone) return;
+    check(value === old_value || value === new_value, $sformatf(
+          "%s: word %04h reads %04h, neither old %04h nor new %04h",
+          what,
+          word,
+          value,
+          old_value,
+          new_value
+          ));
+    if (value === new_value && new_value !== old_value) begin
+      tb_top.iss.load_word(word, value);
+      tb_top.note_change(word, value, tb_top.bus_cycle);
+    end
+  endtask
+
+  task automatic reset_case();
+    logic [2:0] status;
+    logic [15:0] result;
+    logic [15:0] old_value;
+    logic [15:0] new_value;
+    int unsigned word;
+    int unsigned offset;
+    int unsigned done_count;
+    int unsigned reset_count;
+    int unsigned updates_seen;
+
+    tb_top.u_jtag.reset_trst();
+
+    // a command wholly inside rst_ni
+    fork
+      tb_top.core_reset(300 * tck_cycles());
+      begin
+        wait (!tb_top.rst_n);
+        command(OpReadMem, data_addr(ResetOut), 16'h0000, status, result);
+        check(status === StatusInReset, $sformatf(
+              "read in rst_ni: status %s, expected core in reset", status_name(status)));
+        command(OpHalt, '0, '0, status, result);
+        check(status === StatusInReset, $sformatf(
+              "halt in rst_ni: status %s, expected core in reset", status_name(status)));
+      end
+    join
+    core_cycles(100);
+    check(tb_top.halted === 1'b0, "halted_o high after a halt answered core in reset");
+
+    // rst_ni a few cycles after Update-DR, or the command's request landing on the release
+    done_count  = 0;
+    reset_count = 0;
+    for (int unsigned n = 0; n < 12; n++) begin
+      logic [ 2:0] before_status;
+      logic [15:0] before_data;
+      word = ResetScratch + n;
+      old_value = tb_top.model_word(word);
+      new_value = 16'(16'h6000 + 16'h0101 * n);
+      offset = random_below(6 * tck_cycles());
+      updates_seen = tb_top.u_jtag.updates;
+      fork
+        begin
+          tb_top.u_jtag.command_scan(OpWriteMem, data_addr(word), new_value, before_status,
+                                     before_data);
+          tb_top.u_jtag.poll(2 + random_below(6), status, result);
+        end
+        begin
+          if (n % 2 == 0) begin
+            // reset after Update-DR
+            wait (tb_top.u_jtag.updates != updates_seen);
+            core_cycles(offset);
+            tb_top.core_reset(4 + random_below(8));
+          end else begin
+            // reset released from about seven TCK clocks before Update-DR to seven after
+            tb_top.core_reset((40 + random_below(15)) * tck_cycles());
+          end
+        end
+      join
+      if (status === StatusDone) done_count++;
+      else if (status === StatusInReset) reset_count++;
+      else
+        check(0, $sformatf(
+              "write %0d cut by rst_ni: status %s, expected done or core in reset",
+              n,
+              status_name(
+                  status
+              )
+              ));
+      // a write that answered core in reset may still have been written; either is read back
+      settle_open_write(word, old_value, new_value, $sformatf("write %0d cut by rst_ni", n));
+      if (status === StatusDone && tb_top.iss.get_mem(word) !== new_value)
+        check(0, $sformatf("write %0d cut by rst_ni answered done but wrote nothing", n));
+      core_cycles(random_below(200));
+    end
+    $display("jtag_reset: %0d writes around rst_ni answered done, %0d core in reset", done_count,
+             reset_count);
+
+    // trst_ni in the middle of a write, after its Update-DR
+    for (int unsigned n = 0; n < 8; n++) begin
+      logic [ 2:0] before_status;
+      logic [15:0] before_data;
+      word = ResetScratch + 'h40 + n;
+      old_value = tb_top.model_word(word);
+      new_value = 16'(16'h7100 + n);
+      tb_top.u_jtag.command_scan(OpWriteMem, data_addr(word), new_value, before_status,
+                                 before_data);
+      core_cycles(random_below(2 * tck_cycles() + 4));
+      tb_top.u_jtag.assert_trst();
+      core_cycles(random_below(20));
+      tb_top.u_jtag.reset_trst(1 + random_below(3));
+      settle_open_write(word, old_value, new_value, $sformatf("write %0d cut by trst_ni", n));
+      check(tb_top.halted === 1'b0, "halted_o high after trst_ni");
+    end
+
+    // the first command after trst_ni, from the first TCK edge
+    tb_top.u_jtag.reset_trst(1);
+    word = ResetScratch + 'h80;
+    write_dtcm(word, 16'h4C4C);
+    read_dtcm(word, result);
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // jtag_run: halt, step, resume, registers, breakpoints, watchpoints, halt-on-reset
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RunWatch = 'h1680;
+
+  // Memory commands do not reach the core registers, which register commands serve
+  task automatic check_window(input string what);
+    logic [5:0] idx;
+    idx = random_reg();
+    expect_status(OpReadMem, data_addr(int'(MmrCoreBase) + 2 * idx), 16'h0000, StatusError,
+                  $sformatf("%s: memory read of %s in the window", what, reg_name(idx)));
+  endtask
+
+  // Last retired packets, seen one cycle after their W stage like the bench's monitor
+  initial begin
+    forever begin
+      @(negedge tb_top.clk);
+      if (tb_top.rst_n && tb_top.trace.valid) begin
+        last_pc = tb_top.trace.pc;
+        last_entry = tb_top.trace.entry;
+        last_wrote.delete();
+        for (int i = 0; i < TraceMemWrites; i++) begin
+          if (tb_top.trace.mems[i].valid) last_wrote[int'(tb_top.trace.mems[i].addr)] = 1;
+        end
+        if (!tb_top.trace.entry && tb_top.trace.fault == FaultNone) begin
+          recent_pc.push_back(tb_top.trace.pc);
+          if (recent_pc.size() > 16) void'(recent_pc.pop_front());
+        end
+      end
+    end
+  end
+
+  task automatic run_case();
+    logic            [ 2:0] status;
+    logic            [15:0] value;
+    logic            [23:0] bp_pc;
+    logic            [31:0] cycles_first;
+    logic            [31:0] cycles_second;
+    longint unsigned        at_first;
+    longint unsigned        at_second;
+    bit                     seen;
+
+    tb_top.u_jtag.reset_trst();
+    core_cycles(300);
+
+    // register access needs the core halted
+    read_reg(6'h04, 0, status, value);
+    check(status === StatusNotHalted, $sformatf(
+          "register read while running: status %s, expected not halted", status_name(status)));
+    expect_status(OpWriteReg, reg_addr(6'h04, 0), 16'h1234, StatusNotHalted,
+                  "register write while running");
+    expect_status(OpWriteReg, reg_addr(IdxDbgCtrl, 0), CtrlHaltOnReset, StatusNotHalted,
+                  "DBG_CTRL write while running");
+
+    // halt, every register part against the model, some written, steps, resume
+    halt_core(seen);
+    if (!seen) return;
+    expect_quiet(QuietCycles, "after halt");
+    for (int unsigned idx = 0; idx < 64; idx++) begin
+      if (!reg_exists(6'(idx))) continue;
+      for (int unsigned part = 0; part < 3; part++) check_reg_part(6'(idx), part, "halted");
+    end
+    expect_status(OpReadReg, reg_addr(6'h04, 3), 16'h0000, StatusError, "register part 3");
+    repeat (4) check_window("halted");
+
+    // the debug counters stand still while halted
+    read_counter(CycLo, cycles_first, at_first);
+    read_counter(CycLo, cycles_second, at_second);
+    check(cycles_second == cycles_first, $sformatf(
+          "CYC went from %0d to %0d while halted", cycles_first, cycles_second));
+
+    // debug registers hold their bits and read zero elsewhere
+    for (int unsigned idx = FirstDbg; idx <= LastDbg; idx++) check_dbg(6'(idx), "reset value");
+    write_dbg(IdxDbgCtrl, 0, 16'hFF80, "DBG_CTRL unheld bits");
+    for (int unsigned idx = FirstDbg + 1; idx <= LastDbg; idx++) begin
+      write_dbg(6'(idx), 0, 16'(random_below(1 << 16)), "debug register low part");
+      write_dbg(6'(idx), 1, 16'(random_below(1 << 16)), "debug register high part");
+    end
+    for (int unsigned idx = FirstDbg; idx <= LastDbg; idx++) check_dbg(6'(idx), "written");
+
+    write_reg16(6'h05, 16'h0F0F, "halted");
+    write_reg16(6'h06, 16'h2233, "halted");
+    for (int unsigned n = 0; n < 12; n++) begin
+      step_core($sformatf("step %0d", n));
+      check_reg(6'h04, $sformatf("step %0d", n));
+      check_reg(6'h05, $sformatf("step %0d", n));
+      check_reg(6'h06, $sformatf("step %0d", n));
+      check_reg(random_reg(), $sformatf("step %0d", n));
+    end
+    expect_status(OpHalt, '0, '0, StatusDone, "halt while halted");
+    expect_quiet(QuietCycles, "after a second halt");
+
+    // breakpoint at a loop packet that retired lately, other than the one the core halts at
+    bp_pc = tb_top.iss.pc;
+    foreach (recent_pc[i]) if (recent_pc[i] != tb_top.iss.pc) bp_pc = recent_pc[i];
+    write_dbg(IdxBp0, 0, bp_pc[15:0], "breakpoint");
+    write_dbg(IdxBp0, 1, 16'(bp_pc[23:16]), "breakpoint");
+    write_dbg(IdxDbgCtrl, 0, CtrlBp0, "breakpoint on");
+    resume_core_for_event("breakpoint", seen);
+    if (seen)
+      check(tb_top.iss.pc == bp_pc, $sformatf(
+            "breakpoint at %06h: halted with the next packet at %06h", bp_pc, tb_top.iss.pc));
+
+    // watchpoint on the word that one store of the loop writes, exact compare
+    write_dbg(IdxWp0, 0, 16'(RunWatch), "watchpoint");
+    write_dbg(IdxWp0, 1, 16'h0000, "watchpoint mask");
+    write_dbg(IdxDbgCtrl, 0, CtrlWp0, "watchpoint on");
+    resume_core_for_event("watchpoint", seen);
+    if (seen) begin
+      step_core("step after the watchpoint");
+      check(
+          last_wrote.exists(RunWatch), $sformatf(
+          "the packet at %06h after the watchpoint halt did not store word %04h", last_pc, RunWatch
+          ));
+    end
+
+    // halt-on-reset: the core halts before the first packet after rst_ni, and the debug
+    // registers keep their values through it
+    write_dbg(IdxDbgCtrl, 0, CtrlHaltOnReset, "halt-on-reset");
+    tb_top.core_reset(10);
+    core_cycles(100);
+    check(tb_top.halted === 1'b1, "halt-on-reset: halted_o low after rst_ni");
+    if (tb_top.halted === 1'b1) begin
+      expect_quiet(QuietCycles, "halt-on-reset");
+      for (int unsigned idx = FirstDbg; idx <= LastDbg; idx++) check_dbg(6'(idx), "after rst_ni");
+      step_core("first step after reset");
+      check(last_pc == 24'h000000, $sformatf(
+            "halt-on-reset: first packet at %06h, expected the boot address", last_pc));
+      write_dbg(IdxDbgCtrl, 0, 16'h0000, "halt-on-reset off");
+      resume_core();
+    end
+
+    // trst_ni clears the debug registers
+    tb_top.u_jtag.reset_trst();
+    halt_core(seen);
+    if (seen) begin
+      dbg_shadow = '{default: '0};
+      for (int unsigned idx = FirstDbg; idx <= LastDbg; idx++) check_dbg(6'(idx), "after trst_ni");
+      resume_core();
+    end
+    hold_watchdog = 0;
+    core_cycles(2000);
+    stop_program();
+  endtask
+
+  // Resumes and waits for a halt that a breakpoint or watchpoint causes
+  task automatic resume_core_for_event(input string what, output bit seen);
+    expect_status(OpResume, '0, '0, StatusDone, $sformatf("resume to the %s", what));
+    tb_top.last_retire = tb_top.cycle;
+    seen = 0;
+    for (int unsigned n = 0; n < 20000; n++) begin
+      @(negedge tb_top.clk);
+      if (tb_top.halted === 1'b1 && n > 8) begin
+        seen = 1;
+        break;
+      end
+    end
+    check(seen, $sformatf("%s: no halt within 20000 cycles of resuming", what));
+    if (seen) expect_quiet(QuietCycles, what);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // jtag_step: a random program stepped, with registers read over JTAG against the model
+  // ---------------------------------------------------------------------------
+  localparam int unsigned StepRounds = 6;
+  localparam int unsigned StepsPerRound = 8;
+
+  task automatic step_case();
+    bit seen;
+    tb_top.u_jtag.reset_trst();
+    for (int unsigned round = 0; round < StepRounds && !tb_top.finished; round++) begin
+      core_cycles(random_below(600));
+      if (tb_top.finished) break;
+      halt_core(seen);
+      if (!seen) return;
+      for (int unsigned n = 0; n < StepsPerRound && !tb_top.finished; n++) begin
+        step_core($sformatf("round %0d step %0d", round, n));
+        repeat (3) check_reg(random_reg(), $sformatf("round %0d step %0d", round, n));
+      end
+      resume_core();
+    end
+    hold_watchdog = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ENTRY
+  // ---------------------------------------------------------------------------
+  task automatic run(input string name);
+    rng_state = 32'h51C3_0A77 ^ (tb_top.seed * 32'h0101_0101);
+    tb_top.u_jtag.set_seed(tb_top.seed);
+    tb_top.u_jtag.start();
+    $display("JTAG case %s, TCK period %0d time units", name, tb_top.u_jtag.period);
+    case (name)
+      "jtag_tap": tap_case();
+      "jtag_mem": mem_case();
+      "jtag_dma": dma_case();
+      "jtag_reset": reset_case();
+      "jtag_run": run_case();
+      "jtag_step": step_case();
+      default: check(0, $sformatf("no JTAG case %s", name));
+    endcase
+    if (tb_top.u_jtag.errors_seen())
+      check(0, $sformatf("JTAG host: %s", tb_top.u_jtag.first_error));
+    $display("JTAG case %s: %0d commands, %0d checks failed", name, commands, failures);
+    if (failures != 0)
+      tb_top.finish_test(
+          0, $sformatf("%0d checks of JTAG case %s failed, first: %s", failures, name, first_failure
+          ));
+  endtask
+
+endmodule

@@ -1,0 +1,22 @@
+# Debug over JTAG: each program of this folder on the top-level bench beside its JTAG case of
+# tb_jtag_cases.sv, then random programs halted and stepped over JTAG.
+JTAG_TOP_DIR := $(BUILD)/jtag-top
+JTAG_SEEDS ?= 4
+JTAG_PACKETS ?= 200
+
+.PHONY: test-jtag-top
+
+# The top-level bench also compiles the JTAG cases of this folder
+$(BUILD)/tb/obj/Vtb_top: $(wildcard dv/jtag/*.sv)
+
+test-jtag-top: tb-build
+	@mkdir -p $(JTAG_TOP_DIR)
+	@rm -f $(JTAG_TOP_DIR)/status
+	@echo "test-jtag-top: running, log in $(JTAG_TOP_DIR)/test.log"
+	@code=0; \
+	{ test -x $(TB_BENCH) || { tail -n 30 $(TB_DIR)/build.log; echo "no testbench binary"; false; } && \
+	  RANDOM_SEEDS=$(JTAG_SEEDS) RANDOM_PACKETS=$(JTAG_PACKETS) \
+	    dv/jtag/run_jtag.sh $(TB_BENCH) $(JTAG_TOP_DIR) $(TEST_RUN_ARGS); \
+	} >$(JTAG_TOP_DIR)/test.log 2>&1 || code=$$?; \
+	grep -E '^jtag_[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(JTAG_TOP_DIR)/test.log || true; \
+	dv/test_result.sh record jtag-top $$code $(JTAG_TOP_DIR)/test.log $(JTAG_TOP_DIR)/status
