@@ -8,7 +8,13 @@ tb_upset.sv
 tb_cover.sv
 axi_checker.sv
 axi_mem_model.sv
+xmem_dev_pkg.sv
+xmem_monitor.sv
 axi_dma_host.sv
 adc_model.sv
+irq_source_model.sv
+tb_irq_check.sv
 ../dma/tb_dma_cases.sv
+jtag_host.sv
+../jtag/tb_jtag_cases.sv
 tb_top.sv

@@ -12,6 +12,11 @@ package tb_random_pkg;
     localparam int unsigned SubBase = 'h3000;
     localparam int unsigned TrapBase = 'h3100;
     localparam int unsigned IllegalBase = 'h3200;
+    localparam int unsigned MpuFixBase = 'h3300;
+    localparam logic [15:0] MpuBase = 16'h8180;
+    localparam int unsigned MpuFixDataOffset = 'h10;
+    localparam int MpuMapEvery = 4;
+    localparam int unsigned WindowEvery = 16;  // one absolute address in this many is external
 
     hii_iss checker_model;  // decodes candidate packets
     logic [7:0] code[$];
@@ -60,6 +65,10 @@ package tb_random_pkg;
         s = 8'hB0;
         if ($urandom_range(0, 9) == 0) k = 16'(rand_range('h8000, 'h8055)) & 16'hFFFF;
         else k = 16'(rand_range('h1000, 'h6FFF));
+        // Some DTCM words move to the external window, chosen by the address already drawn so
+        // that the random stream, and every other program of a seed, stays as it was
+        if (WindowEvery != 0 && k < 16'h7000 && 32'(k) % WindowEvery == 5)
+          k = 16'hC000 | (k & 16'h00FF);
       end else begin
         s = 8'hC0;
         k = 16'(rand_range(-64, 64));
@@ -183,7 +192,7 @@ package tb_random_pkg;
           endcase
           // stores into the register window only reach DU registers, so pointers stay put
           if ((op == 7'h41 || op == 7'h44 || op == 7'h42 || op == 7'h48) && s == 8'hB0 &&
-              k >= 16'h8000)
+              k >= 16'h8000 && k < 16'hC000)
             k = 16'h8000 + 16'(2 * pick(
                 '{8'h00, 8'h01, 8'h02, 8'h03, 8'h06, 8'h07, 8'h13, 8'h14}
             )) + 16'($urandom_range(
@@ -198,7 +207,7 @@ package tb_random_pkg;
         32: begin
           logic [15:0] v;
           smem_long(s, k);
-          if (s == 8'hB0 && k >= 16'h8000) k = 16'h2000;
+          if (s == 8'hB0 && k >= 16'h8000 && k < 16'hC000) k = 16'h2000;
           v = 16'($urandom());
           b = '{8'h51, s, k[7:0], k[15:8], v[7:0], v[15:8]};
         end
@@ -258,11 +267,67 @@ package tb_random_pkg;
       emit('{opcode, k[7:0], k[15:8]});
     endfunction
 
+    // MPU REGION MAPS
+    // Without a map, region 0 grants all execution and region 1 all data access. A map fills
+    // regions 0 to 5 at random over the code below the handlers and the data below the entry
+    // frames, so that handler code and frame pushes are never denied. An MPU fault enables the
+    // catch-all region of its space, 6 (program) or 7 (data), which reruns the packet, and a
+    // trap handler disables both again and rewrites one region.
+    bit mpu_map;
+
+    function void st_k(logic [15:0] addr, logic [15:0] k);
+      emit('{8'h51, 8'hB0, addr[7:0], addr[15:8], k[7:0], k[15:8]});
+    endfunction
+
+    function void mpu_region(int r, logic [23:0] first, logic [23:0] last, logic [15:0] attr);
+      st_k(MpuBase + 16'(4 * r), first[15:0]);
+      st_k(MpuBase + 16'(4 * r + 1), last[15:0]);
+      st_k(MpuBase + 16'(4 * r + 2), {last[23:16], first[23:16]});
+      st_k(MpuBase + 16'(4 * r + 3), attr);
+    endfunction
+
+    // Region edges near code and data that the program uses
+    function void random_region(int r);
+      logic [23:0] first, last;
+      logic [15:0] attr;
+      attr = 16'($urandom_range(0, 63));
+      if ($urandom_range(0, 99) < 85) attr[15] = 1'b1;
+      if ($urandom_range(0, 1) == 0) begin
+        // mostly the main code past the prologue, sometimes the subroutine. Queued code may
+        // keep the old check until the prologue's isync, so no region covers the prologue.
+        if ($urandom_range(0, 3) == 0) first = 24'(rand_range('h2E00, 'h30F0));
+        else first = 24'(rand_range('h100, 'h900));
+        last = first + 24'(rand_range(0, ($urandom_range(0, 3) == 0) ? 'h1000 : 'h100));
+        if (last > 24'h30FF) last = 24'h30FF;
+      end else begin
+        attr[14] = 1'b1;
+        first = 24'(rand_range('h0C00, 'h7000));
+        last = first + 24'(rand_range(0, ($urandom_range(0, 3) == 0) ? 'h2000 : 'h40));
+        if (last > 24'h7CFF) last = 24'h7CFF;
+        first[23:16] = 8'($urandom());  // ignored for data
+      end
+      mpu_region(r, first, last, attr);
+    endfunction
+
+    function void mpu_prologue();
+      if (mpu_map) begin
+        // catch-all bounds first, so that a fault while the map is written is served
+        mpu_region(6, 24'h000000, 24'hFFFFFF, 16'h0009);
+        mpu_region(7, 24'h000000, 24'h00FFFF, 16'h4036);
+        for (int r = 0; r < 6; r++) random_region(r);
+      end else begin
+        mpu_region(0, 24'h000000, 24'hFFFFFF, 16'h8009);
+        mpu_region(1, 24'h000000, 24'h00FFFF, 16'hC036);
+      end
+      emit('{8'h05});  // isync: queued code keeps the old check until then
+    endfunction
+
     function void prologue();
       logic [15:0] ptr;
       int bk;
       ld_k(RegSsp, 16'h7E00);
       ld_k(RegVbr, 16'(VectorBase));
+      mpu_prologue();
       ld_k(RegSp, 16'h7000);
       for (int n = 0; n < 9; n++) begin
         ptr = 16'(rand_range('h1000, 'h6000));
@@ -390,9 +455,16 @@ package tb_random_pkg;
     // Program of about `count` packets into image
     function void make(int count, tb_image image);
       logic [7:0] part[$];
+      int map_every;
+      int map_seed;
       code.delete();
       image_prog.delete();
       generated_packets = 0;
+
+      // +mpu_map=N gives a region map to every seed that N divides
+      if (!$value$plusargs("mpu_map=%d", map_every)) map_every = MpuMapEvery;
+      if (!$value$plusargs("seed=%d", map_seed)) map_seed = 1;
+      mpu_map = map_every > 0 && map_seed % map_every == 0;
 
       // subroutine
       for (int n = 0; n < 3; n++) packet();
@@ -402,8 +474,28 @@ package tb_random_pkg;
       // trap handler: a few packets, then reti
       code.delete();
       for (int n = 0; n < 2; n++) packet();
+      if (mpu_map) begin
+        int r;
+        r = $urandom_range(0, 5);
+        st_k(MpuBase + 16'd27, 16'h0000);
+        st_k(MpuBase + 16'd31, 16'h0000);
+        // disabled while rewritten, so that no mix of old and new fields covers this handler
+        st_k(MpuBase + 16'(4 * r + 3), 16'h0000);
+        random_region(r);
+        emit('{8'h05});
+      end
       emit('{8'h02});
       handler_code(TrapBase, code);
+
+      // MPU fault handlers: enable the catch-all region of the space and run the packet again
+      code.delete();
+      st_k(MpuBase + 16'd27, 16'h8009);
+      emit('{8'h05, 8'h02});
+      handler_code(MpuFixBase, code);
+      code.delete();
+      st_k(MpuBase + 16'd31, 16'hC036);
+      emit('{8'h02});
+      handler_code(MpuFixBase + MpuFixDataOffset, code);
 
       // illegal-instruction handler: return past the three-byte reserved opcode
       code.delete();
@@ -417,7 +509,7 @@ package tb_random_pkg;
       generated_packets = 0;
       prologue();
       user_tail = 0;
-      user_allowed = 1'($urandom_range(0, 1));
+      user_allowed = 1'($urandom_range(0, 1)) || mpu_map;
       while (generated_packets < count) begin
         // the last part of some programs runs in user mode
         if (!user_tail && generated_packets > (count * 7) / 10 && user_allowed) begin
@@ -425,6 +517,7 @@ package tb_random_pkg;
           user_tail = 1;
         end
         block(0, 1);
+        if (mpu_map && user_tail && $urandom_range(0, 7) == 0) emit('{8'h04});
       end
       emit('{8'h20, 8'h00, 8'h00});  // halt
       if (code.size() >= SubBase) $fatal(1, "random program does not fit below %0h", SubBase);
@@ -437,7 +530,11 @@ package tb_random_pkg;
       for (int slot = 1; slot < 16; slot++) begin
         int unsigned target;
         logic [15:0] k;
-        target = (slot == 11) ? TrapBase : ((slot == 2) ? IllegalBase : FaultHalt);
+        if (slot == 11) target = TrapBase;
+        else if (slot == 2) target = IllegalBase;
+        else if (slot == 4) target = MpuFixBase;
+        else if (slot == 5 || slot == 6) target = MpuFixBase + MpuFixDataOffset;
+        else target = FaultHalt;
         k = 16'(target - (VectorBase + 8 * slot));
         image_prog[VectorBase+8*slot] = 8'h20;
         image_prog[VectorBase+8*slot+1] = k[7:0];

@@ -35,6 +35,9 @@ module tb_top;
   logic   rst_n;
   logic   fetch_en;
   logic   irq_line0;
+  logic [IrqLines-1:0] irq_source;
+  logic [IrqLines-1:0] irq_lines;
+  pc_t                 boot_addr = '0;
   trace_t trace;
 
   initial begin
@@ -42,10 +45,13 @@ module tb_top;
     forever #5 clk = ~clk;
   end
 
-  // JTAG and status outputs, not used by these tests
+  // Status outputs, not used by these tests
   /* verilator lint_off UNUSEDSIGNAL */
-  logic tdo, tdo_oe, core_idle, halted, err_nmi, reset_req;
+  logic core_idle, halted, err_nmi, reset_req;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // JTAG pins, driven by the JTAG host
+  logic tck, tms, tdi, trst_n, tdo, tdo_oe;
 
   // AXI master, answered by the memory model
   logic m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready;
@@ -75,9 +81,9 @@ module tb_top;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .fetch_en_i     (fetch_en),
-      .boot_addr_i    (24'h000000),
+      .boot_addr_i    (boot_addr),
       .test_en_i      (1'b0),
-      .irq_i          ({{(IrqLines - 1) {1'b0}}, irq_line0}),
+      .irq_i          (irq_lines),
       .m_axi_awid_o   (m_axi_awid),
       .m_axi_awaddr_o (m_axi_awaddr),
       .m_axi_awlen_o  (m_axi_awlen),
@@ -144,10 +150,10 @@ module tb_top;
       .s_axi_rlast_o  (s_axi_rlast),
       .s_axi_rvalid_o (s_axi_rvalid),
       .s_axi_rready_i (s_axi_rready),
-      .tck_i          (1'b0),
-      .tms_i          (1'b1),
-      .tdi_i          (1'b0),
-      .trst_ni        (1'b0),
+      .tck_i          (tck),
+      .tms_i          (tms),
+      .tdi_i          (tdi),
+      .trst_ni        (trst_n),
       .tdo_o          (tdo),
       .tdo_oe_o       (tdo_oe),
       .core_idle_o    (core_idle),
@@ -325,11 +331,83 @@ module tb_top;
   );
 
   // ---------------------------------------------------------------------------
+  // EXTERNAL DATA WINDOW
+  // ---------------------------------------------------------------------------
+  xmem_monitor u_xmem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (m_axi_awid),
+      .awaddr_i (m_axi_awaddr),
+      .awlen_i  (m_axi_awlen),
+      .awsize_i (m_axi_awsize),
+      .awcache_i(m_axi_awcache),
+      .awprot_i (m_axi_awprot),
+      .awvalid_i(m_axi_awvalid),
+      .awready_i(m_axi_awready),
+      .wdata_i  (m_axi_wdata),
+      .wstrb_i  (m_axi_wstrb),
+      .wlast_i  (m_axi_wlast),
+      .wvalid_i (m_axi_wvalid),
+      .wready_i (m_axi_wready),
+      .bid_i    (m_axi_bid),
+      .bresp_i  (m_axi_bresp),
+      .bvalid_i (m_axi_bvalid),
+      .bready_i (m_axi_bready),
+      .arid_i   (m_axi_arid),
+      .araddr_i (m_axi_araddr),
+      .arlen_i  (m_axi_arlen),
+      .arsize_i (m_axi_arsize),
+      .arcache_i(m_axi_arcache),
+      .arprot_i (m_axi_arprot),
+      .arvalid_i(m_axi_arvalid),
+      .arready_i(m_axi_arready),
+      .rid_i    (m_axi_rid),
+      .rresp_i  (m_axi_rresp),
+      .rvalid_i (m_axi_rvalid),
+      .rready_i (m_axi_rready)
+  );
+
+  // ---------------------------------------------------------------------------
   // DMA CASES AND ADC
   // ---------------------------------------------------------------------------
   tb_dma_cases u_cases ();
 
   adc_model u_adc ();
+
+  // ---------------------------------------------------------------------------
+  // JTAG HOST AND DEBUG CASES
+  // ---------------------------------------------------------------------------
+  jtag_host u_jtag (
+      .tck_o   (tck),
+      .tms_o   (tms),
+      .tdi_o   (tdi),
+      .trst_no (trst_n),
+      .tdo_i   (tdo),
+      .tdo_oe_i(tdo_oe)
+  );
+
+  tb_jtag_cases u_jtag_cases ();
+
+  // ---------------------------------------------------------------------------
+  // INTERRUPT SOURCES AND ENTRY CHECKER
+  // ---------------------------------------------------------------------------
+  irq_source_model #(
+      .LINES(IrqLines)
+  ) u_irq_source (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .trace_i(trace),
+      .irq_o  (irq_source)
+  );
+
+  assign irq_lines = irq_source | IrqLines'(irq_line0);
+
+  tb_irq_check #(
+      .LINES(IrqLines)
+  ) u_irq_check (
+      .irq_i    (irq_lines),
+      .err_nmi_i(err_nmi)
+  );
 
   // ---------------------------------------------------------------------------
   // UPSET INJECTION
@@ -487,6 +565,7 @@ module tb_top;
 
   // After the final packet: let buffered stores drain, then compare the whole DTCM
   task automatic final_sweep();
+    u_xmem.drain();
     repeat (DrainCycles) @(posedge clk);
     sweep_go = 1'b1;
     wait (banks_swept == DtcmBanks);
@@ -555,6 +634,10 @@ module tb_top;
   task automatic finish_test(bit pass, string why);
     if (pass) begin
       why  = external_verdict();
+      pass = why == "";
+    end
+    if (pass) begin
+      why  = u_irq_check.verdict();
       pass = why == "";
     end
     finished = 1;
@@ -707,6 +790,7 @@ module tb_top;
       reload_pc = 24'(first);
       reload_armed = 1;
     end
+    if (!u_xmem.options()) return 0;
     return 1;
   endfunction
 
@@ -730,6 +814,9 @@ module tb_top;
 
   // Empty when the external checks of a passing program hold
   function automatic string external_verdict();
+    string window;
+    window = u_xmem.verdict();
+    if (window != "") return window;
     if (u_axi_mem.protocol_errors != 0)
       return $sformatf(
           "%0d AXI protocol errors seen by the memory model", u_axi_mem.protocol_errors
@@ -800,6 +887,7 @@ module tb_top;
     bit entry_pending;
     int unsigned entry_slot;
     logic [23:0] entry_return;
+    logic [15:0] mpu_words[MpuRegions*4];
   } model_state_t;
 
   localparam int unsigned HistoryDepth = 16;
@@ -914,6 +1002,7 @@ module tb_top;
     state.entry_pending = iss.entry_pending;
     state.entry_slot = iss.entry_slot;
     state.entry_return = iss.entry_return;
+    state.mpu_words = iss.mpu_words;
   endfunction
 
   // Back to the saved state, with the words a try wrote or applied set to the model's values
@@ -925,6 +1014,7 @@ module tb_top;
     iss.entry_pending = state.entry_pending;
     iss.entry_slot = state.entry_slot;
     iss.entry_return = state.entry_return;
+    iss.mpu_words = state.mpu_words;
     foreach (tried.mem_addr[i])
     if (int'(tried.mem_addr[i]) < DtcmWords)
       iss.load_word(int'(tried.mem_addr[i]), model_word(int'(tried.mem_addr[i])));
@@ -1043,6 +1133,7 @@ module tb_top;
     nmi_requests = 0;
     wake_at = 0;
     irq_line0 = 1'b0;
+    u_irq_check.restart();
     rst_n = 1'b1;
     last_retire = cycle;
     finished = 0;
@@ -1074,7 +1165,10 @@ module tb_top;
     end
 
     take_nmi_entry(tr);
+    reserved = {reserved, u_irq_check.take_entry(tr, iss, cycle)};
     rec = step_model(tr, diffs);
+    u_irq_check.retired(rec, iss, cycle);
+    diffs = {diffs, u_xmem.retired(rec)};
     if (!rec.entry && rec.fault == FaultNone) begin
       time_block(rec.pc);
       if (reload_armed && rec.pc == reload_pc) reload_external();
@@ -1579,6 +1673,7 @@ module tb_top;
 
   task automatic monitor_cycle();
     cycle++;
+    u_irq_check.sample(cycle);
     if (wake_at != 0 && cycle >= wake_at) begin
       irq_line0 <= 1'b1;
       wake_at = 0;
@@ -1586,7 +1681,7 @@ module tb_top;
     if (trace.valid) begin
       last_retire = cycle;
       check_packet(trace);
-    end else if (cycle - last_retire > IdleLimit) begin
+    end else if (cycle - last_retire > IdleLimit && !u_jtag_cases.hold_watchdog) begin
       finish_test(0, $sformatf(
                   "watchdog: no packet retired for %0d cycles at cycle %0d, model pc %06h",
                   IdleLimit,
@@ -1594,6 +1689,7 @@ module tb_top;
                   iss.pc
                   ));
     end
+    if (!finished && u_irq_check.failure != "") finish_test(0, u_irq_check.failure);
     if (!finished && cycle >= max_cycles)
       finish_test(0, $sformatf("cycle limit %0d reached, model pc %06h", max_cycles, iss.pc));
   endtask
@@ -1609,6 +1705,7 @@ module tb_top;
       default: ;
     endcase
     if (dma_case == "adc") u_adc.run();
+    else if (dma_case.substr(0, 4) == "jtag_") u_jtag_cases.run(dma_case);
     else u_cases.run(dma_case);
     wait (finished);
     u_dma.wait_idle();
@@ -1645,6 +1742,7 @@ module tb_top;
     end
     name = path.substr(start, stop - 1);
     if (name.len() > 4 && name.substr(0, 3) == "dma_") return name;
+    if (name.len() > 5 && name.substr(0, 4) == "jtag_") return name;
     return "";
   endfunction
 
@@ -1673,6 +1771,7 @@ module tb_top;
     if ($value$plusargs("random=%d", random_packets)) begin
       generator = new();
       generator.make(random_packets, image);
+      if ($test$plusargs("irq_random")) boot_addr = u_irq_check.random_setup(image);
       prog_path = $sformatf("random seed %0d", seed);
       if ($value$plusargs("dump=%s", dump_path)) write_image(dump_path);
     end else if (!$value$plusargs("prog=%s", prog_path)) begin
@@ -1691,6 +1790,8 @@ module tb_top;
 
     // reference model
     iss = new(ItcmBytes, DtcmWords);
+    u_xmem.install(iss);
+    iss.set_pc(boot_addr);
     foreach (image.prog[a]) begin
       if (a >= ItcmBytes && a < ExtProgBase)
         $display("note: program byte at %06h is outside every program region", a);
