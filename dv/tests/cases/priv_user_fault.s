@@ -16,6 +16,7 @@
         st #0, *(#0x7e01)
         st #0, *(#0x7e02)
         st #0xc000, *(#0x7e03)
+        isync                           ; program region in force before the user fetch
         reti
         .org 0x0100
 user:   ld #5, t0

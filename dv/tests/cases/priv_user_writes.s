@@ -11,6 +11,7 @@
         st #0, *(#0x7e01)
         st #0, *(#0x7e02)
         st #0x8000, *(#0x7e03)
+        isync                           ; program region in force before the user fetch
         reti
 user:   ld #0x0011, st1                 ; FRCT and SXMD change, INTM and UM do not
         mov st1, t0
