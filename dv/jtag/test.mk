@@ -1,6 +1,7 @@
 # Debug over JTAG: each program of this folder on the top-level bench beside its JTAG case of
 # tb_jtag_cases.sv, then random programs halted and stepped over JTAG.
 JTAG_TOP_DIR := $(BUILD)/jtag-top
+TESTS += jtag-top
 JTAG_SEEDS ?= 4
 JTAG_PACKETS ?= 200
 
