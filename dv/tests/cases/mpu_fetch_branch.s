@@ -42,15 +42,15 @@ after:  ld #0xbad, t3
         b h4
         .org VECTORS + 8 * 5
         ld #5, trn1
-        b stop
+        b halt
         .org VECTORS + 8 * 6
         ld #6, trn1
-        b stop
+        b halt
 
         .org 0x4100
 h4:     mov reta, a2
         b.l far                         ; supervisor: outside every region is allowed
-stop:   b stop
+halt:   b halt
         .org 0x3000
 far:    ld #0x600d, t1
-        b stop
+        b halt

@@ -43,8 +43,8 @@ next:   ld #0xbad, t3
 
         .org VECTORS + 8 * 4
         mov reta, a2
-        b stop
+        b halt
         .org VECTORS + 8 * 13
         ld #13, trn1
-        b stop
-stop:   b stop
+        b halt
+halt:   b halt

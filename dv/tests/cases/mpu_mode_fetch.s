@@ -48,14 +48,14 @@ super:  ld #0xbad, t3
         b h4
         .org VECTORS + 8 * 2
         ld #2, trn1
-        b stop
+        b halt
         .org VECTORS + 8 * 3
         ld #3, trn1
-        b stop
+        b halt
 
         .org 0x4100
 h4:     mov reta, a2
-        bcc.nz r6, stop
+        bcc.nz r6, halt
         ld #1, r6
         b.l user2                       ; user only: slot 4 in supervisor mode
-stop:   b stop
+halt:   b halt

@@ -2,6 +2,7 @@ lint.vlt
 +incdir+../../../rtl
 tb_lint.vlt
 ../../../rtl/hii_pkg.sv
+../../../rtl/hii_dbg_pkg.sv
 ../../../rtl/hii_core_pkg.sv
 ../../../rtl/hii_arith_pkg.sv
 ../../../rtl/hii_agu.sv
