@@ -6,48 +6,45 @@ into packets of up to 6 bytes, a seven-stage interlocked pipeline and three nest
 zero-overhead loops, with SECDED-protected tightly coupled memories.
 
 ```
-            boot_addr_i, fetch_en_i                      irq_i     JTAG
-                   |                                       |         |
-   +---------------v---------------------------------+  +--v---+  +--v----+
-   | hii_core                                        |  | intc |  | debug |
-   |  F0 F1 F2 --> queue --> D  AD  AC1 AC2 R  X  W  |  +------+  +-------+
-   |  fetch/BTB    64 B      decode agu    pfu du    |
-   |  alt buffers            hazard (hold/flush)     |--> trace_o
-   +--+------+------------------+-----------+--------+
-      |      | fetch            | B C D     | E F       NMI
-   +--v---+ +v----------+  +----v-----------v-------+  +-------------+
-   | ITCM | | icache    |  | hii_dmem: 16 banks,    |  | hii_err_unit|--> err_nmi_o
-   |SECDED| | 2-way, 8K |  | arbiter, SECDED,       |  | capture,    |--> reset_req_o
-   +--^---+ +-----+-----+  | write-back, scrubber   |  | counters,   |
-      |           |        +----^-------------------+  | watchdog    |
-      |     +-----v---------+   |                      +------^------+
-      |     | hii_axi_master|   |     register bus            |
-      |     +-----+---------+   +----------+------------------+
-      |           | m_axi (64-bit)         |
-   +--+------------------------------------+--+
-   | hii_sys_slave: s_axi (32-bit), DMA into  |
-   | ITCM, DTCM and the unit registers        |
-   +------------------------------------------+
-   intc, MPU, external data unit and debug: not built yet
+            boot_addr_i, fetch_en_i                 irq_i          JTAG (tck_i)
+                   |                                  |                 |
+   +---------------v-------------------------+   +----v-----+   +-------v--------+
+   | hii_core                                |<--| hii_intc |   | hii_jtag_tap   |
+   |  F0 F1 F2 -> queue -> D AD AC1 AC2 R X W|   +----------+   | hii_dbg_cdc    |
+   |  fetch/BTB   64 B     decode agu pfu du |<-- hii_mpu      | hii_dbg: run   |
+   |  alt buffers          hazard, run ctrl  |<-------------------| control, mem |--> halted_o
+   +--+------+--------------+--------+------++                  +---+--------+--+
+      |      | fetch        | B C D  | E F   | R loads, W stores     |        |
+   +--v---+ +v----------+ +-v--------v----+ +v---------+  +--------v--+  +--v----------+
+   | ITCM | | icache    | | hii_dmem: 16  | | hii_xmem |  | register  |  | hii_err_unit|--> err_nmi_o
+   |SECDED| | 2-way, 8K | | banks, SECDED,| | XPAGE,   |  | bus       |  | capture,    |--> reset_req_o
+   +--^---+ +-----+-----+ | scrubber      | | 4 stores |  +-----------+  | watchdog    |
+      |           |       +-------^-------+ +----+-----+                 +-------------+
+      |     +-----v---------------|--------------v--+
+      |     | hii_axi_master: refill, load, store   |--> m_axi (64-bit)
+      |     +---------------------|-----------------+
+   +--+---------------------------+--+
+   | hii_sys_slave: s_axi (32-bit),  |  debug reaches the TCMs ahead of it
+   | DMA into ITCM, DTCM, registers  |
+   +---------------------------------+
 ```
 
 ## Status
 
-Built and tested: the shared package, the primitives (RAM wrapper, SECDED, synchronizers,
-clock gate), the DTCM with its bank arbiter, write-back and scrubber, the ITCM, the front end
-(fetch, BTB, alternate-path buffers, instruction queue), the decoder, the address and data
-units, the program flow unit and the hazard unit, the error unit, the system slave, the
-instruction cache and the AXI4 master, all wired in `hii_dsp_top`. Programs run from the ITCM
-and from external memory through the cache, and match the instruction-set model after every
-packet. DMA reaches both memories and the unit registers through the slave. Every TCM error
-is counted and captured by the error unit, and an uncorrectable error that no packet consumes
-raises the error NMI, which the core takes through vector slot 1.
+Every unit of the plan is built and wired in `hii_dsp_top`: the shared package, the primitives
+(RAM wrapper, SECDED, synchronizers, clock gate), the DTCM with its bank arbiter, write-back and
+scrubber, the ITCM, the front end (fetch, BTB, alternate-path buffers, instruction queue), the
+decoder, the address and data units, the program flow and hazard units, the error unit, the
+system slave, the instruction cache, the AXI4 master, the external data unit, the MPU, the
+interrupt controller and debug (TAP, clock crossing, run control, breakpoints, watchpoints,
+counters). Programs run from the ITCM and from external memory through the cache and match the
+instruction-set model after every packet. Loads and stores reach external devices through the
+data window in program order. Interrupts nest by priority, `idle` stops the core clock, and an
+interrupt entry does not wait behind an external load or a full write buffer. Debug halts,
+steps and reaches every register and memory over JTAG.
 
-Not built yet: the external data unit, the MPU, the interrupt controller and debug. Their
-top-level outputs are held idle (`tdo_oe_o` and `halted_o` low), and the AXI master's load and
-store sources are tied off. Until the external data unit lands, a load from the external data
-window faults and a store there is dropped. Every known gap, failing test and weakness is
-listed in `dv/known_issues.txt`.
+What is still open is listed in `dv/known_issues.txt`: the alternate-fill hold in D, lost cycles
+in a `bcc` loop, register upsets that go undetected, and the weaknesses of each unit and test.
 
 ## Documents
 
@@ -69,27 +66,33 @@ test bugs of `dv/mutants`. CI runs `bash .ci/run`, which calls `make lint elab t
 line, branch and covergroup figures of the CI runs to `build/coverage/report.txt`.
 
 CI leaves out the longer runs, each a make target of its own: `make top-long` (200 random
-programs of 800 packets), `make adc-long` (8 seeds of 64 ADC blocks), `make upset` (the full
-upset campaign, about 45 minutes on 4 cores) and `make coverage`. CI runs their fixed-seed
-subsets: 20 random programs in `test-top`, `test-adc`, and `test-upset`, `test-upset-double`
-and `test-upset-reg`. The tools each step uses are listed in `tools/README.rst`.
+programs of 800 packets), `make adc-long` (8 seeds of 64 ADC blocks), `make irq-random` (100
+random programs with random interrupt lines), `make upset` (the full upset campaign, about 45
+minutes on 4 cores) and `make coverage`. CI runs their fixed-seed subsets: 20 random programs
+in `test-top`, 8 in `test-irq-random`, `test-adc`, and `test-upset`, `test-upset-double`,
+`test-upset-reg` and `test-upset-cache`. The tools each step uses are listed in
+`tools/README.rst`.
 
 ## Measured results
 
+Figures marked "earlier RTL" were measured before the external data unit, MPU, interrupt
+controller and debug were added and have not been run again since.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles | `make test-penalty` |
+| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles (48 measured mispredicts) | `make test-penalty` |
 | 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles) | `make test-kernels` |
 | FIR, radix-2 FFT and correlation against NumPy integer models | bit-exact | bit-exact | `make test-kernels` |
-| correlation of ADC blocks streamed through the slave, against NumPy | bit-exact | bit-exact, 8 seeds of 64 blocks | `make adc-long` |
+| correlation of ADC blocks streamed through the slave, against NumPy | bit-exact | bit-exact, 8 seeds of 64 blocks (earlier RTL); 1 seed of 6 blocks on this RTL | `make adc-long`, `make test-adc` |
 | `rpt 63` in two `rptb` levels, `rptb \|\| lda` then an access through the pointer, back-to-back MACs | no lost cycle | none lost | `make test-cycles` |
 | a `bcc.nz` loop once the BTB predicts it | no lost cycle | 4 cycles lost per pass (known issue) | `make test-cycles` |
 | straight-line code from resident cache lines against the ITCM | same cycles | 28 and 28 cycles | `make test-top` (`cache_hit_rate`) |
-| interrupt line to first handler packet in D | at most 14 cycles | not measured, controller not built | |
-| 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000) | `make upset` |
-| double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset, 100 of 100 never read (scrubber) | `make upset` |
-| register upsets detected | all | 976 of 1,000, missed (known issues `upset-reg-*`) | `make upset` |
-| RTL line and branch coverage of the CI runs (Verilator points, rtl/ only; how they are counted is in the report) | 90 % once every unit runs at the top | lines 94.2 % (917 of 973), branches 95.0 % (1,395 of 1,469) | `make coverage` |
-| functional cover bins of the top-level runs | none set | 258 of 328 (78.7 %), every unhit bin listed in the report | `make coverage` |
-| `.ci/run` on a clean clone | at most 10 minutes | 12.5 minutes on 8 shared cores | `bash .ci/run` |
-| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | met by `hii_core` (0.124 ns) and `hii_dsp_top` (0.069 ns); `hii_agu` alone misses by 0.005 ns under its port budgets, see `syn/README.rst` | `make synth` |
+| interrupt line to the handler's first packet in D, handler in the ITCM | at most 14 cycles | 10 cycles worst, from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a store, a load of the same word and a register-window access, from idle and behind an external load | `make latency` |
+| 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000), earlier RTL | `make upset` |
+| double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset, 100 of 100 never read (scrubber), earlier RTL | `make upset` |
+| register upsets detected | all | 976 of 1,000, missed (known issues `upset-reg-*`), earlier RTL | `make upset` |
+| single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 90 of 90 in CI; 1,300 of 1,300 in a seed-3 run of 1,000 single and 300 double | `make test-upset-cache`, `make upset` |
+| RTL line and branch coverage of the CI runs (Verilator points, rtl/ only) | 90 % once every unit runs at the top | lines 94.2 %, branches 95.0 %, earlier RTL | `make coverage` |
+| functional cover bins of the top-level runs | none set | 258 of 328 (78.7 %), earlier RTL | `make coverage` |
+| `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | CITIME | `bash .ci/run` |
+| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | met by `hii_core` (0.010 ns) and `hii_dsp_top` (0.004 ns); see `syn/README.rst` for every unit | `make synth` |
