@@ -89,8 +89,27 @@ programs of 300 packets, and compares every retired packet and the final DTCM wi
 instruction-set model. Their list and what each covers is in ``dv/tests/cases/README.rst``.
 They cover every instruction group, addressing mode, status mode, pairing rule (legal and
 illegal), interlock class of design review DR-5, bank conflicts, branches, calls, nested
-repeats and the mispredict cases of DR-1 and DR-3. ``idle_wake`` is known to fail until the
-interrupt controller exists.
+repeats and the mispredict cases of DR-1 and DR-3. Every fifth random program also programs a
+random MPU map, and about one absolute address in 16 goes to the external data window.
+
+The ``xmem_*`` programs run loads and stores through the external data window against device
+models on the AXI master port (a START/RESULT pair that must see a RESULT read only after the
+START write's response, and two FIFOs popped once per executed load) and a monitor of the bus
+order. The ``mpu_*`` programs cover region edges, overlaps, both spaces and modes, a pair whose
+second instruction faults after the first moved a pointer, and the MPU registers. The ``irq_*``
+programs run with an interrupt source model on ``irq_i`` and an entry checker that follows the
+controller's registers, the running priority and INTM, and accepts each entry only when the
+specification allows it. ``make test-irq-random`` runs random programs with random lines.
+
+``make latency`` measures the interrupt latency from an ``irq_i`` edge to the handler's first
+packet in D from the trace, from straight code, inside ``rpt`` in two ``rptb`` levels and on its
+last run, behind a store, a load of the same word and a register-window access, from ``idle``
+and behind an external load, and fails above 14 cycles.
+
+``make test-jtag-top`` drives the JTAG pins from a host model with a TCK period that is no
+multiple of the core clock: IDCODE and BYPASS, memory reads and writes while a program runs
+with the model following each write, debug against slave bursts on one bank, both resets alone
+in a command, and random programs halted and stepped with every register read over JTAG.
 
 The ``dma_*`` programs run with a DMA host model on the AXI4 slave port, random valid gaps and
 backpressure, an AXI4 protocol checker on the port, and a reference of the slave written from
@@ -158,18 +177,15 @@ a DMA write to the word the core reads that cycle               ``dma_race`` in 
 Review cases still open
 -----------------------
 
-These come from the second design review and wait for their units.
-
-- An external store to a device START register followed by a load of its RESULT register: the
-  device model checks that the load arrives after the store's response. An older packet that
-  faults at W after a younger external load was ready: the device sees no read.
-- A polling load flushed by an interrupt whose handler loads the same address, and nested
-  loads from two FIFOs flushed at two levels: each FIFO is popped exactly once and each load
-  gets its own data.
 - Upsets in reta, cfct, st1 and ssp before an exception: the entry goes to slot 14 and the
   handler runs. The case of ssp outside the DTCM runs as ``entry_fault_ssp``, and the reta and
-  ssp upsets as parity cases of test-core.
-- Interrupt latency with a store, a load of the same word and a register-window access in D
-  when the line rises: at most 14 cycles to the handler's first packet in D.
+  ssp upsets as parity cases of test-core. The register upsets of ``make upset`` that no check
+  finds are listed in ``dv/known_issues.txt``.
 - A reset after external code changes: no stale cache line hits. The ITCM part, DMA loading
-  new code behind a polling loop and then ``isync``, runs as ``dma_itcm`` in test-top.
+  new code behind a polling loop and then ``isync``, runs as ``dma_itcm`` in test-top, and
+  ``cache_isync`` runs new external code after ``isync``; a reset with stale lines is run only in
+  test-icache.
+
+The external device cases (START/RESULT behind a store and a faulting older packet, FIFO loads
+flushed by interrupts at one and two levels) run as the ``xmem_*`` programs, the interrupt
+latency cases as ``make latency`` and the debug cases as ``make test-jtag-top``.
