@@ -89,7 +89,7 @@ programs of 300 packets, and compares every retired packet and the final DTCM wi
 instruction-set model. Their list and what each covers is in ``dv/tests/cases/README.rst``.
 They cover every instruction group, addressing mode, status mode, pairing rule (legal and
 illegal), interlock class of design review DR-5, bank conflicts, branches, calls, nested
-repeats and the mispredict cases of DR-1 and DR-3. Every fifth random program also programs a
+repeats and the mispredict cases of DR-1 and DR-3. Every fourth random program also programs a
 random MPU map, and about one absolute address in 16 goes to the external data window.
 
 The ``xmem_*`` programs run loads and stores through the external data window against device
