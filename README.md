@@ -94,5 +94,5 @@ controller and debug were added and have not been run again since.
 | single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 90 of 90 in CI; 1,300 of 1,300 in a seed-3 run of 1,000 single and 300 double | `make test-upset-cache`, `make upset` |
 | RTL line and branch coverage of the CI runs (Verilator points, rtl/ only; how they are counted is in the report) | 90 % once every unit runs at the top | lines 95.6 % (1,149 of 1,202), branches 96.4 % (1,765 of 1,830) | `make coverage` |
 | functional cover bins of the top-level runs | none set | 262 of 327 (80.1 %), every unhit bin listed in the report | `make coverage` |
-| `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | CITIME | `bash .ci/run` |
+| `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 20 minutes on 8 cores (lint, elab, 48 tests, 51 mutants) | `bash .ci/run` |
 | core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | met by `hii_core` (0.010 ns) and `hii_dsp_top` (0.004 ns); see `syn/README.rst` for every unit | `make synth` |
