@@ -99,6 +99,15 @@ window is reachable by the AXI slave and by debug. The core's accesses are check
 like any data access, so supervisor mode reaches the window unless a region denies it, and in
 user mode an access faults unless a region allows it.
 
+A 32-bit core operand (Lmem, as in ``ldl`` and ``stl``) reaches two registers in one access,
+as it does in the DTCM: the register at the even address in bits 15:0 and the register above
+it in bits 31:16. A 32-bit load has the effects of two 16-bit loads in order, the even register
+first, so a 32-bit load of CYC_LO returns in bits 31:16 the counter bits that the same load
+latches into CYC_HI, and likewise for STALL_LO. A 32-bit store writes both registers in one
+cycle, and they end as after two 16-bit stores in that order. Each half otherwise behaves as
+a 16-bit access to its address, so an unlisted word reads as zero and a read-only register
+ignores its half of a store. The AXI slave and debug make 16-bit accesses only.
+
 Core registers
 ~~~~~~~~~~~~~~
 

@@ -38,7 +38,13 @@ module hii_agu
   typedef logic signed [SumWidth-1:0] sum_t;
 
   typedef struct packed {
+    logic legal;  // DTCM, register window or external window
+    logic mmr;    // register window
+  } addr_check_t;
+
+  typedef struct packed {
     daddr_t addr;
+    addr_check_t check;  // checks of addr
     word_t ptr_next;
     logic circ;  // update goes through the wrap
     logic reads_st2;  // update of r0..r7 or c that may be circular
@@ -105,6 +111,15 @@ module hii_agu
     return au_high == 2'b10;
   endfunction
 
+  function automatic addr_check_t check_addr(input daddr_t addr, input logic wide);
+    addr_check_t check;
+    daddr_t word;
+    word = {addr[WordWidth-1:1], addr[0] && !wide};
+    check.mmr = word >= MmrBase && word <= MmrLast;
+    check.legal = 32'(word) < DTCM_WORDS || check.mmr || word >= ExtDataBase;
+    return check;
+  endfunction
+
   // One memory operand: address and pointer after. The circ and step fields
   // are decided by the caller, and the address field is the output.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -112,19 +127,22 @@ module hii_agu
                                  input word_t t1, input logic circ_en, input word_t bsa,
                                  input word_t bk);
     agen_t result;
-    sum_t  base;
-    sum_t  step;
-    sum_t  sum;
-    sum_t  bsa_ext;
-    sum_t  bk_ext;
-    sum_t  below;
-    sum_t  beyond;
-    sum_t  wrap_down;
-    sum_t  wrap_up;
+    sum_t base;
+    sum_t step;
+    sum_t sum;
+    sum_t bsa_ext;
+    sum_t bk_ext;
+    sum_t below;
+    sum_t beyond;
+    sum_t wrap_down;
+    sum_t wrap_up;
     word_t wrapped;
     word_t aligned;
     word_t size;
-    logic  circular;
+    logic circular;
+
+    addr_check_t sum_check;
+    addr_check_t wrapped_check;
 
     base = sum_t'({4'b0000, ptr});
     aligned = op.wide ? {ptr[WordWidth-1:1], 1'b0} : ptr;
@@ -151,19 +169,28 @@ module hii_agu
     beyond = base + step - bsa_ext - bk_ext;
     wrap_down = base + step - bk_ext;
     wrap_up = base + step + bk_ext;
+
+    // The address checks run on each candidate beside the adds, and the mode
+    // picks a check as it picks the address, so no compare follows the select.
+    sum_check = check_addr(sum[WordWidth-1:0], op.wide);
     if (bk == '0) begin
       wrapped = sum[WordWidth-1:0];
+      wrapped_check = sum_check;
     end else if (!beyond[SumWidth-1]) begin
       wrapped = wrap_down[WordWidth-1:0];
+      wrapped_check = check_addr(wrap_down[WordWidth-1:0], op.wide);
     end else if (below[SumWidth-1]) begin
       wrapped = wrap_up[WordWidth-1:0];
+      wrapped_check = check_addr(wrap_up[WordWidth-1:0], op.wide);
     end else begin
       wrapped = sum[WordWidth-1:0];
+      wrapped_check = sum_check;
     end
 
     result.reads_ptr = op.valid && op.ptr != PtrAbs && op.mode != AmAbs;
     result.reads_st2 = 1'b0;
     result.addr = ptr;
+    result.check = check_addr(ptr, op.wide);
     result.ptr_next = ptr;
     unique case (op.mode)
       AmPostInc, AmPostDec, AmPostT0, AmPostSubT0, AmPostT1, AmPostSubT1, AmPostAdd: begin
@@ -174,23 +201,33 @@ module hii_agu
         circular = circ_en;
         result.ptr_next = circular ? wrapped : sum[WordWidth-1:0];
         result.addr = result.ptr_next;
+        result.check = circular ? wrapped_check : sum_check;
       end
       AmBitRev: result.ptr_next = bit_reverse(bit_reverse(ptr) + bit_reverse(t0));
-      AmOffset: result.addr = sum[WordWidth-1:0];
-      AmAbs: result.addr = op.k;
+      AmOffset: begin
+        result.addr  = sum[WordWidth-1:0];
+        result.check = sum_check;
+      end
+      AmAbs: begin
+        result.addr  = op.k;
+        result.check = check_addr(op.k, op.wide);
+      end
       AmPush: begin
         result.ptr_next = aligned - size;
         result.addr = result.ptr_next;
+        result.check = check_addr(result.addr, op.wide);
       end
       AmPop: begin
         result.addr = aligned;
+        result.check = check_addr(aligned, op.wide);
         result.ptr_next = aligned + size;
       end
       AmFrame: begin
         result.addr = {ptr[WordWidth-1:1], 1'b0} + op.k;
+        result.check = check_addr(result.addr, op.wide);
         result.ptr_next = result.addr;
       end
-      default: ;
+      default:  ;
     endcase
     if (op.wide) begin
       result.addr[0] = 1'b0;
@@ -201,10 +238,6 @@ module hii_agu
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic addr_legal(input daddr_t addr);
-    return 32'(addr) < DTCM_WORDS || (addr >= MmrBase && addr <= MmrLast) || addr >= ExtDataBase;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // OPERAND ADDRESSES
@@ -240,8 +273,8 @@ module hii_agu
           bsa_par_q[ring] != ^bsa_q[ring];
       bk_par_bad[op] = memops[op].valid && circ_reg[op] && agens[op].circ &&
           bk_par_q[ring] != ^bk_q[ring];
-      addr_bad[op] = memops[op].valid && !addr_legal(agens[op].addr);
-      addr_mmr[op] = memops[op].valid && agens[op].addr >= MmrBase && agens[op].addr <= MmrLast;
+      addr_bad[op] = memops[op].valid && !agens[op].check.legal;
+      addr_mmr[op] = memops[op].valid && agens[op].check.mmr;
     end
 
     // Read-modify-write stores back to the word read on C
@@ -595,5 +628,14 @@ module hii_agu
               ad_pkt_i.adop.dst[3:2]) && ad_pkt_i.adop.dst <= AuSp, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(AdAdvanceKnown_A, ad_advance_i, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(RestoreKnown_A, {flush_i, mispredict_i, w_commit_i}, clk_i, rst_ni)
+
+  for (genvar op = 0; op < NumMemops; op++) begin : gen_check
+    `HII_ASSERT(AddrCheckMatches_A,
+                ad_pkt_i.valid && memops[op].valid && !(op == 3 && ad_pkt_i.wr_e_is_rd_c) |->
+                    agens[op].check == check_addr(
+                    agens[op].addr, 1'b0
+                ),
+                clk_i, rst_ni)
+  end
 
 endmodule

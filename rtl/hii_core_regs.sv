@@ -289,7 +289,7 @@ module hii_core_regs
         mmr_rdata_o = {16'h0000, ac1_op.addr[0] ? ac1_value[31:16] : ac1_value[15:0]};
       end
     end else if (ac1_pkt_i.valid && ac1_op.valid) begin
-      mmr_rdata_o = {16'h0000, mmr_rsp_i.rdata};
+      mmr_rdata_o = {mmr_rsp_i.rdata_hi, mmr_rsp_i.rdata};
       mmr_error_o = mmr_rsp_i.error;
     end
   end
@@ -300,12 +300,16 @@ module hii_core_regs
     if (w_other_mmr && w_commit_i) begin
       mmr_req_o.valid = 1'b1;
       mmr_req_o.write = 1'b1;
-      mmr_req_o.addr  = w_op.addr;
+      mmr_req_o.pair = w_op.wide;
+      mmr_req_o.addr = w_op.addr;
       mmr_req_o.wdata = w_other_hi ? st_data_f_i[15:0] : st_data_e_i[15:0];
-      mmr_req_o.user  = w_pkt_i.user;
+      mmr_req_o.user = w_pkt_i.user;
+
+      mmr_req_o.wdata_hi = w_other_hi ? st_data_f_i[31:16] : st_data_e_i[31:16];
     end else if (ac1_pkt_i.valid && ac1_op.valid && !ac1_window && ac1_advance_i) begin
       mmr_req_o.valid = 1'b1;
       mmr_req_o.write = 1'b0;
+      mmr_req_o.pair  = ac1_op.wide;
       mmr_req_o.addr  = ac1_op.addr;
       mmr_req_o.user  = ac1_pkt_i.user;
     end

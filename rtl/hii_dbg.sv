@@ -377,6 +377,8 @@ module hii_dbg
     end
   end
 
+  // A pair read of CYC_LO or STALL_LO returns in its high half the bits that
+  // the read latches, as a read of the high register right after it would.
   always_comb begin
     cnt_rsp_o = '0;
     if (cnt_read) begin
@@ -386,10 +388,15 @@ module hii_dbg
         2'd2: cnt_rsp_o.rdata = stall_q[WordWidth-1:0];
         default: cnt_rsp_o.rdata = stall_hi_q;
       endcase
+      if (cnt_req_i.pair) begin
+        cnt_rsp_o.rdata_hi = cnt_offset[1] ? stall_q[CounterWidth-1:WordWidth] :
+            cyc_q[CounterWidth-1:WordWidth];
+      end
     end
   end
 
-  assign unused_cnt_req = ^{cnt_req_i.wdata, cnt_req_i.user, mmr_rsp_i.error};
+  assign unused_cnt_req = ^{cnt_req_i.wdata, cnt_req_i.wdata_hi, cnt_req_i.user, mmr_rsp_i.error,
+                            mmr_rsp_i.rdata_hi};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -67,6 +67,7 @@ module hii_dmem_scrub #(
   logic reg_write;
   logic fixed_inc;
   logic unused_user;
+  hii_pkg::word_t [1:0] rdata;
 
   // Privilege is checked by the MPU
   assign unused_user = mmr_req_i.user;
@@ -75,16 +76,28 @@ module hii_dmem_scrub #(
   assign offset    = mmr_req_i.addr[3:0];
   assign reg_write = selected && mmr_req_i.write;
 
+  function automatic logic reg_hit(input logic [3:0] at, input logic pair,
+                                   input int unsigned reg_offset);
+    return 32'(at[3:1]) == reg_offset >> 1 && (32'(at[0]) == (reg_offset & 1) || pair);
+  endfunction
+
+  // A pair reads and writes the even register and the odd one above it
   always_comb begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      unique case (32'(offset | 4'(half)))
+        RegCtrl:  rdata[half] = hii_pkg::word_t'(ctrl_q);
+        RegRate:  rdata[half] = rate_q;
+        RegAddr:  rdata[half] = hii_pkg::word_t'(addr_q);
+        RegFixed: rdata[half] = fixed_q;
+        default:  rdata[half] = '0;
+      endcase
+    end
     mmr_rsp_o = '0;
     if (selected) begin
-      unique case (32'(offset))
-        RegCtrl:  mmr_rsp_o.rdata = hii_pkg::word_t'(ctrl_q);
-        RegRate:  mmr_rsp_o.rdata = rate_q;
-        RegAddr:  mmr_rsp_o.rdata = hii_pkg::word_t'(addr_q);
-        RegFixed: mmr_rsp_o.rdata = fixed_q;
-        default:  mmr_rsp_o.rdata = '0;
-      endcase
+      mmr_rsp_o.rdata = rdata[0];
+      if (mmr_req_i.pair) begin
+        mmr_rsp_o.rdata_hi = rdata[1];
+      end
     end
   end
 
@@ -94,13 +107,13 @@ module hii_dmem_scrub #(
       rate_q  <= RateReset;
       fixed_q <= '0;
     end else begin
-      if (reg_write && 32'(offset) == RegCtrl) begin
+      if (reg_write && reg_hit(offset, mmr_req_i.pair, RegCtrl)) begin
         ctrl_q <= mmr_req_i.wdata[1:0];
       end
-      if (reg_write && 32'(offset) == RegRate) begin
-        rate_q <= mmr_req_i.wdata;
+      if (reg_write && reg_hit(offset, mmr_req_i.pair, RegRate)) begin
+        rate_q <= mmr_req_i.pair ? mmr_req_i.wdata_hi : mmr_req_i.wdata;
       end
-      if (reg_write && 32'(offset) == RegFixed) begin
+      if (reg_write && reg_hit(offset, mmr_req_i.pair, RegFixed)) begin
         fixed_q <= '0;
       end else if (fixed_inc && fixed_q != '1) begin
         fixed_q <= fixed_q + 1'b1;

@@ -495,6 +495,16 @@ module hii_dsp_top
     endcase
   end
 
+  // PAIR ACCESSES
+  // Only the core makes 32-bit accesses, and a pair stays in one block because every
+  // block starts at an even address.
+  `HII_ASSERT(MmrPairFromCore_A, unit_mmr_req.valid && unit_mmr_req.pair |-> core_mmr_req.valid,
+              clk_i, rst_n)
+  `HII_ASSERT(MmrPairEven_A, unit_mmr_req.valid && unit_mmr_req.pair |-> !unit_mmr_req.addr[0],
+              clk_i, rst_n)
+  `HII_ASSERT(MmrSingleHighZero_A,
+              unit_mmr_req.valid && !unit_mmr_req.pair |-> mmr_rsp.rdata_hi == '0, clk_i, rst_n)
+
   // ---------------------------------------------------------------------------
   // SYSTEM SLAVE
   // ---------------------------------------------------------------------------

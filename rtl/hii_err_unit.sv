@@ -73,10 +73,17 @@ module hii_err_unit
   // ---------------------------------------------------------------------------
   // REGISTER ACCESS
   // ---------------------------------------------------------------------------
+  // A pair access writes the even register from wdata and the odd one from
+  // wdata_hi in one cycle.
   offset_t offset;
   logic reg_write;
   logic reg_read;
+  word_t [1:0] half_wdata;  // data for an even and an odd offset
   logic unused_req;
+
+  function automatic logic reg_hit(input offset_t at, input logic pair, input offset_t reg_offset);
+    return at[OffsetWidth-1:1] == reg_offset[OffsetWidth-1:1] && (at[0] == reg_offset[0] || pair);
+  endfunction
 
   // The top selects the block, and privilege is checked by the MPU
   assign unused_req = ^{mmr_req_i.addr[DataAddrWidth-1:OffsetWidth], mmr_req_i.user};
@@ -84,6 +91,8 @@ module hii_err_unit
   assign offset = mmr_req_i.addr[OffsetWidth-1:0];
   assign reg_write = mmr_req_i.valid && mmr_req_i.write;
   assign reg_read = mmr_req_i.valid && !mmr_req_i.write;
+  assign half_wdata[0] = mmr_req_i.wdata;
+  assign half_wdata[1] = mmr_req_i.pair ? mmr_req_i.wdata_hi : mmr_req_i.wdata;
 
   // ---------------------------------------------------------------------------
   // FIRST-ERROR CAPTURE
@@ -114,7 +123,7 @@ module hii_err_unit
   end
 
   // A clear in the cycle of an event goes first, so the event is captured
-  assign fe_clear = reg_write && offset == OffFeClear && mmr_req_i.wdata[0];
+  assign fe_clear = reg_write && reg_hit(offset, mmr_req_i.pair, OffFeClear) && half_wdata[0][0];
   assign fe_held  = fe_q.valid && !fe_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,10 +177,11 @@ module hii_err_unit
     end
   end
 
-  // A write clears the old value and the events of its cycle still count
+  // A write clears the old value and the events of its cycle still count. The clear picks
+  // the bare increment after the add, so that the register write, which can arrive late
+  // through the bus arbitration, stays off the adder.
   for (genvar counter = 0; counter < Counters; counter++) begin : gen_counter
     logic [IncrementWidth-1:0] increment;
-    logic [CounterWidth-1:0] base;
     logic [CounterWidth:0] sum;
 
     always_comb begin
@@ -181,10 +191,12 @@ module hii_err_unit
       end
     end
 
-    assign count_clear[counter] = reg_write && offset == counter_offset(counter);
-    assign base = count_clear[counter] ? '0 : count_q[counter];
-    assign sum = {1'b0, base} + (CounterWidth + 1)'(increment);
-    assign count_d[counter] = sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
+    assign count_clear[counter] = reg_write && reg_hit(
+        offset, mmr_req_i.pair, counter_offset(counter)
+    );
+    assign sum = {1'b0, count_q[counter]} + (CounterWidth + 1)'(increment);
+    assign count_d[counter] = count_clear[counter] ? CounterWidth'(increment) :
+        sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
 
     `HII_ASSERT(Saturates_A,
                 count_q[counter] == '1 && !count_clear[counter] |=> count_q[counter] == '1, clk_i,
@@ -225,9 +237,9 @@ module hii_err_unit
   logic wdt_unit_end;
   logic wdt_timeout;
 
-  assign wdt_ctrl_write = reg_write && offset == OffWdtCtrl;
-  assign wdt_restart = wdt_ctrl_write && mmr_req_i.wdata == WdtRestart;
-  assign wdt_enable_d = wdt_ctrl_write && !wdt_restart ? mmr_req_i.wdata[0] : wdt_enable_q;
+  assign wdt_ctrl_write = reg_write && reg_hit(offset, mmr_req_i.pair, OffWdtCtrl);
+  assign wdt_restart = wdt_ctrl_write && half_wdata[0] == WdtRestart;
+  assign wdt_enable_d = wdt_ctrl_write && !wdt_restart ? half_wdata[0][0] : wdt_enable_q;
   assign wdt_reload = wdt_restart || (wdt_enable_d && !wdt_enable_q);
   assign wdt_running = wdt_enable_q && !halt_i;
   assign wdt_unit_end = wdt_running && prescale_q == '1;
@@ -265,8 +277,8 @@ module hii_err_unit
       reset_req_q  <= 1'b0;
     end else begin
       wdt_enable_q <= wdt_enable_d;
-      if (reg_write && offset == OffWdtLoad) begin
-        wdt_load_q <= mmr_req_i.wdata;
+      if (reg_write && reg_hit(offset, mmr_req_i.pair, OffWdtLoad)) begin
+        wdt_load_q <= half_wdata[1];
       end
       wdt_count_q <= wdt_count_d;
       prescale_q  <= prescale_d;
@@ -302,8 +314,10 @@ module hii_err_unit
     end
   end
 
-  assign nmi_clear = reg_write && offset == OffNmiStatus ? mmr_req_i.wdata[NmiBits-1:0] : '0;
-  assign nmi_new   = nmi_set & (~nmi_status_q | nmi_clear);
+  assign nmi_clear = reg_write && reg_hit(
+      offset, mmr_req_i.pair, OffNmiStatus
+  ) ? half_wdata[1][NmiBits-1:0] : '0;
+  assign nmi_new = nmi_set & (~nmi_status_q | nmi_clear);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,63 +335,72 @@ module hii_err_unit
   // ---------------------------------------------------------------------------
   // READ DATA
   // ---------------------------------------------------------------------------
-  // Every register read is a flop behind a two-level decode of the offset
-  logic [3:0] slot;
-  logic dtcm_slot;
-  word_t rdata;
+  // Every register read is a flop behind a two-level decode of the offset. The
+  // even and the odd register of a pair are read apart.
+  word_t [1:0] rdata;
 
-  assign slot = offset[3:0];
-  assign dtcm_slot = 32'(slot) < DTCM_BANKS;
+  for (genvar half = 0; half < 2; half++) begin : gen_read
+    offset_t at;
+    logic [3:0] slot;
+    logic dtcm_slot;
 
-  always_comb begin
-    rdata = '0;
-    unique case (offset[OffsetWidth-1:4])
-      3'h0: begin
-        unique case (slot)
-          OffFeStatus[3:0]: begin
-            rdata[15]   = fe_q.valid;
-            rdata[14]   = fe_overflow_q;
-            rdata[10:8] = fe_q.kind;
-            rdata[3:0]  = fe_q.array;
+    assign at = offset | offset_t'(half);
+    assign slot = at[3:0];
+    assign dtcm_slot = 32'(slot) < DTCM_BANKS;
+
+    always_comb begin
+      rdata[half] = '0;
+      unique case (at[OffsetWidth-1:4])
+        3'h0: begin
+          unique case (slot)
+            OffFeStatus[3:0]: begin
+              rdata[half][15]   = fe_q.valid;
+              rdata[half][14]   = fe_overflow_q;
+              rdata[half][10:8] = fe_q.kind;
+              rdata[half][3:0]  = fe_q.array;
+            end
+            OffFeAddrLo[3:0]: rdata[half] = fe_q.addr[15:0];
+            OffFeAddrHi[3:0]: rdata[half] = {3'b000, fe_q.bank, fe_q.addr[23:16]};
+            OffFeSynd[3:0]: rdata[half] = {9'h000, fe_q.syndrome};
+            default: ;
+          endcase
+        end
+        3'h1: begin
+          if (32'(slot) < FixedCounters) begin
+            rdata[half] = count_q[slot];
           end
-          OffFeAddrLo[3:0]: rdata = fe_q.addr[15:0];
-          OffFeAddrHi[3:0]: rdata = {3'b000, fe_q.bank, fe_q.addr[23:16]};
-          OffFeSynd[3:0]: rdata = {9'h000, fe_q.syndrome};
-          default: ;
-        endcase
-      end
-      3'h1: begin
-        if (32'(slot) < FixedCounters) begin
-          rdata = count_q[slot];
         end
-      end
-      3'h2: begin
-        if (dtcm_slot) begin
-          rdata = count_q[CntDtcmC+32'(slot[BankWidth-1:0])];
+        3'h2: begin
+          if (dtcm_slot) begin
+            rdata[half] = count_q[CntDtcmC+32'(slot[BankWidth-1:0])];
+          end
         end
-      end
-      3'h3: begin
-        if (dtcm_slot) begin
-          rdata = count_q[CntDtcmU+32'(slot[BankWidth-1:0])];
+        3'h3: begin
+          if (dtcm_slot) begin
+            rdata[half] = count_q[CntDtcmU+32'(slot[BankWidth-1:0])];
+          end
         end
-      end
-      3'h4: begin
-        unique case (slot)
-          OffWdtCtrl[3:0]: rdata = {15'h0000, wdt_enable_q};
-          OffWdtLoad[3:0]: rdata = wdt_load_q;
-          OffWdtCount[3:0]: rdata = wdt_count_q;
-          OffNmiStatus[3:0]: rdata = {{(WordWidth - NmiBits) {1'b0}}, nmi_status_q};
-          default: ;
-        endcase
-      end
-      default: ;
-    endcase
+        3'h4: begin
+          unique case (slot)
+            OffWdtCtrl[3:0]: rdata[half] = {15'h0000, wdt_enable_q};
+            OffWdtLoad[3:0]: rdata[half] = wdt_load_q;
+            OffWdtCount[3:0]: rdata[half] = wdt_count_q;
+            OffNmiStatus[3:0]: rdata[half] = {{(WordWidth - NmiBits) {1'b0}}, nmi_status_q};
+            default: ;
+          endcase
+        end
+        default: ;
+      endcase
+    end
   end
 
   always_comb begin
     mmr_rsp_o = '0;
     if (reg_read) begin
-      mmr_rsp_o.rdata = rdata;
+      mmr_rsp_o.rdata = rdata[0];
+      if (mmr_req_i.pair) begin
+        mmr_rsp_o.rdata_hi = rdata[1];
+      end
     end
   end
 
@@ -403,7 +426,8 @@ module hii_err_unit
   `HII_ASSERT(OverflowNeedsCapture_A, fe_overflow_q |-> fe_q.valid, clk_i, rst_ni)
   `HII_ASSERT(ErrorNeverSet_A, !mmr_rsp_o.error, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(OutputsKnown_A, {nmi_req_o, err_nmi_o, reset_req_o}, clk_i, rst_ni)
-  `HII_ASSERT(ReadDataKnown_A, reg_read |-> !$isunknown(mmr_rsp_o.rdata), clk_i, rst_ni)
+  `HII_ASSERT(ReadDataKnown_A, reg_read |-> !$isunknown({mmr_rsp_o.rdata, mmr_rsp_o.rdata_hi}),
+              clk_i, rst_ni)
 
   `HII_COVER(SameCycleOverflow_C, !fe_q.valid && event_lost, clk_i, rst_ni)
   `HII_COVER(ClearAndCapture_C, fe_clear && fe_q.valid && first_found, clk_i, rst_ni)

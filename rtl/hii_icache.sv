@@ -78,10 +78,10 @@ module hii_icache
   assign ctrl_selected = mmr_req_i.valid && mmr_req_i.addr[15:4] == MmrCacheBase[15:4] &&
       mmr_req_i.addr[3:0] == RegIcctrl;
 
-  // Privilege is checked by the MPU
+  // Privilege is checked by the MPU, and a pair finds nothing above ICCTRL
   logic unused_user;
 
-  assign unused_user = mmr_req_i.user;
+  assign unused_user = ^{mmr_req_i.user, mmr_req_i.pair, mmr_req_i.wdata_hi};
 
   always_comb begin
     mmr_rsp_o = '0;

@@ -64,19 +64,34 @@ module hii_intc
   // ---------------------------------------------------------------------------
   // REGISTER ACCESS
   // ---------------------------------------------------------------------------
-  logic [OffsetWidth-1:0] offset;
-  logic                   reg_write;
-  logic                   reg_read;
-  logic                   cfg_write;
-  logic [  PendWords-1:0] pend_write;
+  // A pair access writes the even register from wdata and the odd one from
+  // wdata_hi in one cycle.
+  logic   [OffsetWidth-1:0] offset;
+  logic                     reg_write;
+  logic                     reg_read;
+  word_t  [            1:0] half_wdata;  // data for an even and an odd offset
+  lines_t                   cfg_write;
+  logic   [  PendWords-1:0] pend_write;
+
+  function automatic logic reg_hit(input logic [OffsetWidth-1:0] at, input logic pair,
+                                   input logic [OffsetWidth-1:0] reg_offset);
+    return at[OffsetWidth-1:1] == reg_offset[OffsetWidth-1:1] && (at[0] == reg_offset[0] || pair);
+  endfunction
 
   assign offset = mmr_req_i.addr[OffsetWidth-1:0];
   assign reg_write = mmr_req_i.valid && mmr_req_i.write;
   assign reg_read = mmr_req_i.valid && !mmr_req_i.write;
-  assign cfg_write = reg_write && !offset[OffsetWidth-1];
+  assign half_wdata[0] = mmr_req_i.wdata;
+  assign half_wdata[1] = mmr_req_i.pair ? mmr_req_i.wdata_hi : mmr_req_i.wdata;
+
+  for (genvar line = 0; line < IRQ_LINES; line++) begin : gen_cfg_write
+    assign cfg_write[line] = reg_write && reg_hit(offset, mmr_req_i.pair, OffsetWidth'(line));
+  end
 
   for (genvar word = 0; word < PendWords; word++) begin : gen_pend_write
-    assign pend_write[word] = reg_write && offset == OffPend + OffsetWidth'(word);
+    assign pend_write[word] = reg_write && reg_hit(
+        offset, mmr_req_i.pair, OffPend + OffsetWidth'(word)
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -91,10 +106,14 @@ module hii_intc
       enable_q <= '0;
       edge_q   <= '0;
       prio_q   <= '0;
-    end else if (cfg_write && 32'(offset) < IRQ_LINES) begin
-      enable_q[offset[IndexWidth-1:0]] <= mmr_req_i.wdata[CfgEnable];
-      edge_q[offset[IndexWidth-1:0]]   <= mmr_req_i.wdata[CfgEdge];
-      prio_q[offset[IndexWidth-1:0]]   <= mmr_req_i.wdata[CfgPrioLsb+:3];
+    end else begin
+      for (int unsigned line = 0; line < IRQ_LINES; line++) begin
+        if (cfg_write[line]) begin
+          enable_q[line] <= half_wdata[line%2][CfgEnable];
+          edge_q[line]   <= half_wdata[line%2][CfgEdge];
+          prio_q[line]   <= half_wdata[line%2][CfgPrioLsb+:3];
+        end
+      end
     end
   end
 
@@ -115,7 +134,7 @@ module hii_intc
     pend_clear = '0;
     ack_line   = '0;
     for (int unsigned line = 0; line < IRQ_LINES; line++) begin
-      pend_clear[line] = pend_write[line/16] && mmr_req_i.wdata[line%16];
+      pend_clear[line] = pend_write[line/16] && half_wdata[line/16%2][line%16];
       ack_line[line]   = line_ack && 32'(answer_i.slot) == SlotFirstLine + line;
     end
     pend_d = (edge_q & ((pend_q & ~pend_clear & ~ack_line) | line_rise)) | (~edge_q & line_sync);
@@ -265,30 +284,38 @@ module hii_intc
   // ---------------------------------------------------------------------------
   // REGISTER READ
   // ---------------------------------------------------------------------------
+  // The even and the odd register of a pair are read apart
   logic  [PendWords*16-1:0] pend_words;
-  word_t                    rdata;
+  word_t [             1:0] rdata;
 
   assign pend_words = (PendWords * 16)'(pend_q);
 
   always_comb begin
-    rdata = '0;
-    if (!offset[OffsetWidth-1]) begin
-      if (32'(offset) < IRQ_LINES) begin
-        rdata[CfgEnable] = enable_q[offset[IndexWidth-1:0]];
-        rdata[CfgEdge] = edge_q[offset[IndexWidth-1:0]];
-        rdata[CfgPrioLsb+:3] = prio_q[offset[IndexWidth-1:0]];
+    for (int unsigned half = 0; half < 2; half++) begin
+      logic [OffsetWidth-1:0] at;
+      at = offset | OffsetWidth'(half);
+      rdata[half] = '0;
+      if (!at[OffsetWidth-1]) begin
+        if (32'(at) < IRQ_LINES) begin
+          rdata[half][CfgEnable] = enable_q[at[IndexWidth-1:0]];
+          rdata[half][CfgEdge] = edge_q[at[IndexWidth-1:0]];
+          rdata[half][CfgPrioLsb+:3] = prio_q[at[IndexWidth-1:0]];
+        end
+      end else if (at[OffsetWidth-2:2] == OffPend[OffsetWidth-2:2]) begin
+        rdata[half] = pend_words[16*at[1:0]+:16];
+      end else if (at == OffRun) begin
+        rdata[half] = {7'h00, nmi_active_q, run_q};
       end
-    end else if (offset[OffsetWidth-2:2] == OffPend[OffsetWidth-2:2]) begin
-      rdata = pend_words[16*offset[1:0]+:16];
-    end else if (offset == OffRun) begin
-      rdata = {7'h00, nmi_active_q, run_q};
     end
   end
 
   always_comb begin
     mmr_rsp_o = '0;
     if (reg_read) begin
-      mmr_rsp_o.rdata = rdata;
+      mmr_rsp_o.rdata = rdata[0];
+      if (mmr_req_i.pair) begin
+        mmr_rsp_o.rdata_hi = rdata[1];
+      end
     end
   end
 
@@ -297,8 +324,7 @@ module hii_intc
   // ---------------------------------------------------------------------------
   logic unused_req;
 
-  assign unused_req = ^{mmr_req_i.addr[DataAddrWidth-1:OffsetWidth], mmr_req_i.user,
-                        mmr_req_i.wdata[WordWidth-1:7], mmr_req_i.wdata[3:2]};
+  assign unused_req = ^{mmr_req_i.addr[DataAddrWidth-1:OffsetWidth], mmr_req_i.user};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -37,17 +37,25 @@ module hii_mpu
   // ---------------------------------------------------------------------------
   // DECODE
   // ---------------------------------------------------------------------------
+  // A pair access reaches two fields of one region, the even one from wdata
+  // and the odd one from wdata_hi.
   logic   [OffsetWidth-1:0] offset;
   logic                     mapped;
   logic   [RegionWidth-1:0] region;
-  field_e                   field;
+  field_e [            1:0] field;  // even and odd register of the access
+  word_t  [            1:0] half_wdata;
+  logic   [            1:0] half_used;
   logic                     reg_write;
   logic                     unused_req;
 
   assign offset = mmr_req_i.addr[OffsetWidth-1:0];
   assign mapped = offset[OffsetWidth-1:UsedWidth] == '0;
   assign region = offset[UsedWidth-1:FieldWidth];
-  assign field = field_e'(offset[FieldWidth-1:0]);
+  assign field[0] = field_e'(offset[FieldWidth-1:0]);
+  assign field[1] = field_e'(offset[FieldWidth-1:0] | FieldWidth'(1));
+  assign half_wdata[0] = mmr_req_i.wdata;
+  assign half_wdata[1] = mmr_req_i.wdata_hi;
+  assign half_used = {mmr_req_i.pair, 1'b1};
 
   // User-mode writes never reach here from the core, and are dropped if they do
   assign reg_write = mmr_req_i.valid && mmr_req_i.write && !mmr_req_i.user && mapped;
@@ -63,25 +71,27 @@ module hii_mpu
 
   always_comb begin
     cfg_d = cfg_q;
-    if (reg_write) begin
-      unique case (field)
-        FieldLo: cfg_d[region].start[15:0] = mmr_req_i.wdata;
-        FieldHi: cfg_d[region].last[15:0] = mmr_req_i.wdata;
-        FieldExt: begin
-          cfg_d[region].start[23:16] = mmr_req_i.wdata[7:0];
-          cfg_d[region].last[23:16]  = mmr_req_i.wdata[15:8];
-        end
-        default: begin
-          cfg_d[region].enable = mmr_req_i.wdata[AttrEnable];
-          cfg_d[region].data   = mmr_req_i.wdata[AttrData];
-          cfg_d[region].sr     = mmr_req_i.wdata[AttrSr];
-          cfg_d[region].sw     = mmr_req_i.wdata[AttrSw];
-          cfg_d[region].sx     = mmr_req_i.wdata[AttrSx];
-          cfg_d[region].ur     = mmr_req_i.wdata[AttrUr];
-          cfg_d[region].uw     = mmr_req_i.wdata[AttrUw];
-          cfg_d[region].ux     = mmr_req_i.wdata[AttrUx];
-        end
-      endcase
+    for (int unsigned half = 0; half < 2; half++) begin
+      if (reg_write && half_used[half]) begin
+        unique case (field[half])
+          FieldLo: cfg_d[region].start[15:0] = half_wdata[half];
+          FieldHi: cfg_d[region].last[15:0] = half_wdata[half];
+          FieldExt: begin
+            cfg_d[region].start[23:16] = half_wdata[half][7:0];
+            cfg_d[region].last[23:16]  = half_wdata[half][15:8];
+          end
+          default: begin
+            cfg_d[region].enable = half_wdata[half][AttrEnable];
+            cfg_d[region].data   = half_wdata[half][AttrData];
+            cfg_d[region].sr     = half_wdata[half][AttrSr];
+            cfg_d[region].sw     = half_wdata[half][AttrSw];
+            cfg_d[region].sx     = half_wdata[half][AttrSx];
+            cfg_d[region].ur     = half_wdata[half][AttrUr];
+            cfg_d[region].uw     = half_wdata[half][AttrUw];
+            cfg_d[region].ux     = half_wdata[half][AttrUx];
+          end
+        endcase
+      end
     end
   end
 
@@ -99,27 +109,38 @@ module hii_mpu
   // READ
   // ---------------------------------------------------------------------------
   mpu_region_t read_region;
+  word_t [1:0] rdata;
 
   assign read_region = cfg_q[region];
 
   always_comb begin
-    mmr_rsp_o = '0;
+    rdata = '0;
     if (mmr_req_i.valid && !mmr_req_i.write && !mmr_req_i.user && mapped) begin
-      unique case (field)
-        FieldLo:  mmr_rsp_o.rdata = read_region.start[15:0];
-        FieldHi:  mmr_rsp_o.rdata = read_region.last[15:0];
-        FieldExt: mmr_rsp_o.rdata = {read_region.last[23:16], read_region.start[23:16]};
-        default: begin
-          mmr_rsp_o.rdata[AttrEnable] = read_region.enable;
-          mmr_rsp_o.rdata[AttrData]   = read_region.data;
-          mmr_rsp_o.rdata[AttrSr]     = read_region.sr;
-          mmr_rsp_o.rdata[AttrSw]     = read_region.sw;
-          mmr_rsp_o.rdata[AttrSx]     = read_region.sx;
-          mmr_rsp_o.rdata[AttrUr]     = read_region.ur;
-          mmr_rsp_o.rdata[AttrUw]     = read_region.uw;
-          mmr_rsp_o.rdata[AttrUx]     = read_region.ux;
-        end
-      endcase
+      for (int unsigned half = 0; half < 2; half++) begin
+        unique case (field[half])
+          FieldLo:  rdata[half] = read_region.start[15:0];
+          FieldHi:  rdata[half] = read_region.last[15:0];
+          FieldExt: rdata[half] = {read_region.last[23:16], read_region.start[23:16]};
+          default: begin
+            rdata[half][AttrEnable] = read_region.enable;
+            rdata[half][AttrData]   = read_region.data;
+            rdata[half][AttrSr]     = read_region.sr;
+            rdata[half][AttrSw]     = read_region.sw;
+            rdata[half][AttrSx]     = read_region.sx;
+            rdata[half][AttrUr]     = read_region.ur;
+            rdata[half][AttrUw]     = read_region.uw;
+            rdata[half][AttrUx]     = read_region.ux;
+          end
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    mmr_rsp_o = '0;
+    mmr_rsp_o.rdata = rdata[0];
+    if (mmr_req_i.pair) begin
+      mmr_rsp_o.rdata_hi = rdata[1];
     end
   end
 

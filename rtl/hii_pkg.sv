@@ -700,18 +700,22 @@ package hii_pkg;
     fetch_err_e  err;
   } ifetch_rsp_t;
 
-  // Memory-mapped register bus inside the core complex
+  // Memory-mapped register bus inside the core complex. A pair access reaches
+  // the even register at addr and the odd one above it in the same cycle.
   typedef struct packed {
     logic   valid;
     logic   write;
+    logic   pair;      // 32-bit core access, addr even
     daddr_t addr;
     word_t  wdata;
+    word_t  wdata_hi;  // odd register of a pair
     logic   user;
   } mmr_req_t;
 
   typedef struct packed {
     word_t rdata;
-    logic  error;  // no register at the address
+    word_t rdata_hi;  // odd register of a pair, zero otherwise
+    logic  error;     // no register at the address
   } mmr_rsp_t;
 
   // Error event towards the error unit

@@ -285,7 +285,7 @@ module hii_sys_slave
   logic unused_inputs;
 
   assign unused_inputs = ^{s_axi_awcache_i, s_axi_awprot_i, s_axi_arcache_i, s_axi_arprot_i,
-                           s_axi_wlast_i, mmr_rsp_i.error};
+                           s_axi_wlast_i, mmr_rsp_i.error, mmr_rsp_i.rdata_hi};
 
   `HII_ASSERT_INIT(ItcmWords_A, ITCM_WORDS >= 2048)
   `HII_ASSERT_INIT(DtcmWords_A, DTCM_WORDS >= 8192)

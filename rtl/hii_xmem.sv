@@ -347,7 +347,7 @@ module hii_xmem
   // ---------------------------------------------------------------------------
   logic unused_inputs;
 
-  assign unused_inputs = ^{mmr_req_i.user, store_rsp_i.err};
+  assign unused_inputs = ^{mmr_req_i.user, mmr_req_i.pair, mmr_req_i.wdata_hi, store_rsp_i.err};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -255,7 +255,7 @@ module tb_dbg;
 
   always @(negedge clk) mmr_gnt <= mmr_req.valid && $urandom_range(99) >= mmr_busy_percent;
 
-  assign mmr_rsp = '{rdata: mmr_req.addr ^ MmrTwist, error: 1'b0};
+  assign mmr_rsp = '{rdata: mmr_req.addr ^ MmrTwist, rdata_hi: '0, error: 1'b0};
 
   always @(posedge clk) begin
     if (mmr_req.valid && mmr_gnt) begin
@@ -783,7 +783,15 @@ module tb_dbg;
 
   task automatic cnt_read(input daddr_t addr, output word_t data);
     @(negedge clk);
-    cnt_req = '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0, user: 1'b0};
+    cnt_req = '{
+        valid: 1'b1,
+        write: 1'b0,
+        pair: 1'b0,
+        addr: addr,
+        wdata: '0,
+        wdata_hi: '0,
+        user: 1'b0
+    };
     #1;
     data = cnt_rsp.rdata;
     @(negedge clk);
@@ -792,7 +800,15 @@ module tb_dbg;
 
   task automatic cnt_write(input daddr_t addr, input word_t data);
     @(negedge clk);
-    cnt_req = '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data, user: 1'b0};
+    cnt_req = '{
+        valid: 1'b1,
+        write: 1'b1,
+        pair: 1'b0,
+        addr: addr,
+        wdata: data,
+        wdata_hi: '0,
+        user: 1'b0
+    };
     @(negedge clk);
     cnt_req = '0;
   endtask
@@ -813,7 +829,15 @@ module tb_dbg;
     repeat (100000) @(posedge clk);
 
     @(negedge clk);
-    cnt_req = '{valid: 1'b1, write: 1'b0, addr: 16'h8280, wdata: '0, user: 1'b0};
+    cnt_req = '{
+        valid: 1'b1,
+        write: 1'b0,
+        pair: 1'b0,
+        addr: 16'h8280,
+        wdata: '0,
+        wdata_hi: '0,
+        user: 1'b0
+    };
     #1;
     low = cnt_rsp.rdata;
     expected_cycles = model_cycles;
@@ -825,7 +849,15 @@ module tb_dbg;
                 "CYC %h, expected %h", {high, low}, expected_cycles));
 
     @(negedge clk);
-    cnt_req = '{valid: 1'b1, write: 1'b0, addr: 16'h8282, wdata: '0, user: 1'b0};
+    cnt_req = '{
+        valid: 1'b1,
+        write: 1'b0,
+        pair: 1'b0,
+        addr: 16'h8282,
+        wdata: '0,
+        wdata_hi: '0,
+        user: 1'b0
+    };
     #1;
     low = cnt_rsp.rdata;
     expected_stalls = model_stalls;
@@ -837,6 +869,39 @@ module tb_dbg;
                 "STALL %h, expected %h", {high, low}, expected_stalls));
     expect_true(expected_stalls > 0 && expected_stalls < model_cycles,
                 "stall count between zero and the cycle count");
+
+    // A pair read returns the low half with the high bits it latches, as a read of the
+    // high register right after it would
+    for (int counter = 0; counter < 2; counter++) begin
+      word_t latched;
+      @(negedge clk);
+      cnt_req = '0;
+      cnt_req.valid = 1'b1;
+      cnt_req.pair = 1'b1;
+      cnt_req.addr = counter == 0 ? 16'h8280 : 16'h8282;
+      #1;
+      low = cnt_rsp.rdata;
+      high = cnt_rsp.rdata_hi;
+      expected_cycles = counter == 0 ? model_cycles : model_stalls;
+      @(negedge clk);
+      cnt_req = '0;
+      expect_true({high, low} == 32'(expected_cycles) && high != '0, $sformatf(
+                  "pair read of counter %0d %h, expected %h", counter, {high, low},
+                  expected_cycles));
+      repeat (70000) @(posedge clk);
+      cnt_read(counter == 0 ? 16'h8281 : 16'h8283, latched);
+      expect_true(latched == high, $sformatf(
+                  "pair read of counter %0d latched %h, high half %h", counter, latched, high));
+    end
+    @(negedge clk);
+    cnt_req = '0;
+    cnt_req.valid = 1'b1;
+    cnt_req.pair = 1'b1;
+    cnt_req.addr = 16'h8284;
+    #1;
+    expect_true(cnt_rsp.rdata == '0 && cnt_rsp.rdata_hi == '0, "unlisted pair reads zero");
+    @(negedge clk);
+    cnt_req = '0;
 
     // Writes change nothing, other addresses read zero
     cnt_write(16'h8280, 16'h0);

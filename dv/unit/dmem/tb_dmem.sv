@@ -799,8 +799,10 @@ module tb_dmem #(
     mmr_req = '{
         valid: 1'b1,
         write: write,
+        pair: 1'b0,
         addr: MmrDmemBase + daddr_t'(offset),
         wdata: wdata,
+        wdata_hi: '0,
         user: 1'b0
     };
     #3;

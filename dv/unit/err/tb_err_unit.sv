@@ -110,6 +110,8 @@ module tb_err_unit #(
   int seen_ack_with_new = 0;
   int seen_clear_with_event = 0;
   int seen_halted_running = 0;
+  int seen_pair_reads = 0;
+  int seen_pair_writes = 0;
 
   function automatic void model_reset();
     m_fe_valid = 0;
@@ -186,14 +188,20 @@ module tb_err_unit #(
     new_enable = m_wdt_enable;
     restart = 0;
 
-    // register writes, which go before the events of their cycle
-    if (write) begin
-      if (counter_listed(offset)) begin
-        m_count[offset] = 0;
+    // register writes, which go before the events of their cycle; a pair writes the
+    // register above from wdata_hi
+    for (int half = 0; half < (req.pair ? 2 : 1); half++) begin
+      int at;
+      logic [15:0] wdata;
+      at = offset + half;
+      wdata = half == 0 ? req.wdata : req.wdata_hi;
+      if (!write) break;
+      if (counter_listed(at)) begin
+        m_count[at] = 0;
       end
-      case (offset)
+      case (at)
         FeClear:
-        if (req.wdata[0]) begin
+        if (wdata[0]) begin
           if (m_fe_valid && (in_events[0].valid || in_events[1].valid || in_events[2].valid ||
                              in_events[3].valid || in_events[4].valid)) begin
             seen_clear_with_event++;
@@ -202,15 +210,15 @@ module tb_err_unit #(
           m_fe_overflow = 0;
         end
         WdtCtrl: begin
-          if (req.wdata == Restart) begin
+          if (wdata == Restart) begin
             restart = 1;
           end else begin
-            restart = req.wdata[0] && !m_wdt_enable;
-            new_enable = req.wdata[0];
+            restart = wdata[0] && !m_wdt_enable;
+            new_enable = wdata[0];
           end
         end
-        WdtLoad: new_load = int'(req.wdata);
-        NmiStatus: clear_bits = req.wdata[2:0];
+        WdtLoad: new_load = int'(wdata);
+        NmiStatus: clear_bits = wdata[2:0];
         default: ;
       endcase
     end
@@ -289,6 +297,7 @@ module tb_err_unit #(
   bit auto_ack = 0;
   int p_ack = 30;
   logic [15:0] last_rdata;
+  logic [15:0] last_rdata_hi;
 
   task automatic clear_next();
     foreach (ev_next[source]) ev_next[source] = '0;
@@ -319,11 +328,18 @@ module tb_err_unit #(
     if (mmr_req.valid && !mmr_req.write) begin
       int offset;
       logic [15:0] expected;
+      logic [15:0] expected_hi;
       offset = int'(mmr_req.addr) - int'(MmrErrBase);
       expected = model_read(offset);
+      expected_hi = mmr_req.pair ? model_read(offset + 1) : 16'h0000;
       last_rdata = mmr_rsp.rdata;
-      check(mmr_rsp.rdata === expected, $sformatf(
-            "read of 0x%04h: %h, expected %h", mmr_req.addr, mmr_rsp.rdata, expected));
+      last_rdata_hi = mmr_rsp.rdata_hi;
+      check(mmr_rsp.rdata === expected && mmr_rsp.rdata_hi === expected_hi, $sformatf(
+            "read of 0x%04h (pair %0d): %h %h, expected %h %h", mmr_req.addr, mmr_req.pair,
+            mmr_rsp.rdata, mmr_rsp.rdata_hi, expected, expected_hi));
+      if (mmr_req.pair) seen_pair_reads++;
+    end else if (mmr_req.valid && mmr_req.pair) begin
+      seen_pair_writes++;
     end
     model_step(in_events, mmr_req, halt, nmi_ack);
     clear_next();
@@ -360,6 +376,18 @@ module tb_err_unit #(
     req.addr = MmrErrBase + daddr_t'(offset);
     req.wdata = wdata;
     req.user = 1'b0;
+    req.pair = 1'b0;
+    req.wdata_hi = '0;
+    return req;
+  endfunction
+
+  // A 32-bit access: the even register of offset and the one above it
+  function automatic mmr_req_t pair_req(bit write, int offset, logic [15:0] wdata,
+                                        logic [15:0] wdata_hi);
+    mmr_req_t req;
+    req = reg_req(write, offset & ~1, wdata);
+    req.pair = 1'b1;
+    req.wdata_hi = write ? wdata_hi : '0;
     return req;
   endfunction
 
@@ -656,6 +684,74 @@ module tb_err_unit #(
     settle_nmi();
   endtask
 
+  // 32-bit accesses: the even register in bits 15:0 and the one above it in bits 31:16
+  task automatic pair_read(int offset, output logic [31:0] value);
+    req_next = pair_req(1'b0, offset, 16'h0000, 16'h0000);
+    tick();
+    value = {last_rdata_hi, last_rdata};
+  endtask
+
+  task automatic test_pairs();
+    logic [31:0] value;
+    begin_test("pairs");
+    write_reg(FeClear, 16'h0001);
+    write_reg(WdtCtrl, 16'h0000);
+    write_reg(WdtLoad, 16'hFFFF);
+    req_next = pair_req(1'b1, CntReg, 16'h0000, 16'h0000);
+    tick();
+    settle_nmi();
+
+    // capture: FE_STATUS with FE_ADDR_LO, FE_ADDR_HI with FE_SYND
+    ev_next[1] = make_event(ArrDtcm, ErrCorrected, 5, 24'h00_1234, 7'h2A);
+    tick();
+    pair_read(FeStatus, value);
+    check(value == 32'h1234_8001, $sformatf("FE_STATUS and FE_ADDR_LO %h", value));
+    pair_read(FeAddrHi, value);
+    check(value == 32'h002A_0500, $sformatf("FE_ADDR_HI and FE_SYND %h", value));
+
+    // FE_CLEAR through the low half, nothing above it
+    req_next = pair_req(1'b1, FeClear, 16'h0001, 16'hFFFF);
+    tick();
+    pair_read(FeStatus, value);
+    check(value[15] == 1'b0, $sformatf("FE_STATUS %h after a pair clear", value[15:0]));
+
+    // two counters read and cleared at once
+    ev_next[0] = make_event(ArrRegDu, ErrParity, 0, 24'h0, 7'h0);
+    ev_next[4] = make_event(ArrAxi, ErrLoadBus, 0, 24'h0, 7'h0);
+    tick();
+    ev_next[4] = make_event(ArrAxi, ErrLoadBus, 0, 24'h0, 7'h0);
+    tick();
+    pair_read(CntReg, value);
+    check(value == 32'h0002_0001, $sformatf("CNT_REG and CNT_AXI %h", value));
+    req_next = pair_req(1'b1, CntReg, 16'h0000, 16'h0000);
+    tick();
+    pair_read(CntReg, value);
+    check(value == 32'h0000_0000, $sformatf("CNT_REG and CNT_AXI %h after a pair write", value));
+
+    // WDT_LOAD written with WDT_CTRL: the enabling reload takes the old WDT_LOAD
+    req_next = pair_req(1'b1, WdtCtrl, 16'h0001, 16'h0003);
+    tick();
+    pair_read(WdtCtrl, value);
+    check(value == 32'h0003_0001, $sformatf("WDT_CTRL and WDT_LOAD %h", value));
+    pair_read(WdtCount, value);
+    check(value[15:0] == 16'hFFFF, $sformatf("WDT_COUNT %h after the enabling pair", value[15:0]));
+    write_reg(WdtCtrl, 16'h0000);
+
+    // NMI_STATUS is the odd register above the read-only WDT_COUNT
+    ev_next[4] = make_event(ArrAxi, ErrStoreBus, 0, 24'h0, 7'h0);
+    tick();
+    pair_read(WdtCount, value);
+    check(value[31:16] == 16'h0004, $sformatf("NMI_STATUS %h", value[31:16]));
+    req_next = pair_req(1'b1, WdtCount, 16'h0000, 16'h0004);
+    ack_next = m_nmi_req;
+    tick();
+    pair_read(WdtCount, value);
+    check(value == 32'h0000_FFFF, $sformatf("WDT_COUNT and NMI_STATUS %h after a pair write",
+                                             value));
+    write_reg(FeClear, 16'h0001);
+    settle_nmi();
+  endtask
+
   // NMI_STATUS bits, err_nmi_o and the request against the acknowledge
   task automatic test_nmi();
     logic [15:0] value;
@@ -938,6 +1034,11 @@ module tb_err_unit #(
           offset = random_offset(p_wdt);
           write = $urandom_range(99) < p_write;
           req_next = reg_req(write, offset, write ? random_wdata(offset) : 16'h0000);
+          if ($urandom_range(99) < 25) begin
+            offset = offset & ~1;
+            req_next = pair_req(write, offset, write ? random_wdata(offset) : 16'h0000,
+                                write ? random_wdata(offset + 1) : 16'h0000);
+          end
         end
         if ($urandom_range(999) < 10 * p_halt) begin
           halt_next = !halt_next;
@@ -955,8 +1056,9 @@ module tb_err_unit #(
              seen_halted_running);
     // saturation takes 65,535 events on one counter and is tested on its own
     check(seen_lost > 0 && seen_full > 0 && seen_first_timeout > 0 && seen_second_timeout > 0 &&
-          seen_ack_with_new > 0 && seen_clear_with_event > 0 && seen_halted_running > 0,
-          "a case was not reached");
+          seen_ack_with_new > 0 && seen_clear_with_event > 0 && seen_halted_running > 0 &&
+          seen_pair_reads > 100 && seen_pair_writes > 100, "a case was not reached");
+    $display("  %0d pair reads, %0d pair writes", seen_pair_reads, seen_pair_writes);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -976,6 +1078,7 @@ module tb_err_unit #(
     test_counters();
     test_nmi();
     test_watchdog();
+    test_pairs();
     test_random(100, 3000);
     $display("tb_err_unit DTCM_BANKS=%0d", DTCM_BANKS);
     $display("%0d passed, %0d failed", passed, failed);

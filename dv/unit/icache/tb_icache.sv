@@ -638,12 +638,22 @@ module tb_icache #(
     mmr_req = '{
         valid: 1'b1,
         write: 1'b1,
+        pair: 1'b0,
         addr: MmrCacheBase,
         wdata: word_t'(value),
+        wdata_hi: '0,
         user: 1'b0
     };
     @(negedge clk);
-    mmr_req = '{valid: 1'b1, write: 1'b0, addr: MmrCacheBase, wdata: '0, user: 1'b0};
+    mmr_req = '{
+        valid: 1'b1,
+        write: 1'b0,
+        pair: 1'b0,
+        addr: MmrCacheBase,
+        wdata: '0,
+        wdata_hi: '0,
+        user: 1'b0
+    };
     #1
       check(
           mmr_rsp.rdata == word_t'(value),

@@ -130,14 +130,22 @@ module tb_intc #(
     int offset;
     irq_offer_t next_offer;
     logic write;
+    int halves;  // registers written: two for a pair
+    int offsets[2];
+    word_t datas[2];
     write = mmr_req.valid && mmr_req.write;
     offset = int'(mmr_req.addr) - int'(MmrIntcBase);
+    halves = !write ? 0 : mmr_req.pair ? 2 : 1;
+    offsets = '{offset, offset + 1};
+    datas = '{mmr_req.wdata, mmr_req.wdata_hi};
     rise = m_sync & ~m_prev;
     clear = '0;
-    if (write && offset >= OffPend && offset < OffPend + 4) begin
-      for (int bit_index = 0; bit_index < 16; bit_index++) begin
-        if (16 * (offset - OffPend) + bit_index < IRQ_LINES && mmr_req.wdata[bit_index]) begin
-          clear[16*(offset-OffPend)+bit_index] = 1'b1;
+    for (int half = 0; half < halves; half++) begin
+      if (offsets[half] >= OffPend && offsets[half] < OffPend + 4) begin
+        for (int bit_index = 0; bit_index < 16; bit_index++) begin
+          if (16 * (offsets[half] - OffPend) + bit_index < IRQ_LINES && datas[half][bit_index]) begin
+            clear[16*(offsets[half]-OffPend)+bit_index] = 1'b1;
+          end
         end
       end
     end
@@ -180,10 +188,12 @@ module tb_intc #(
     end
 
     // configuration
-    if (write && offset < IRQ_LINES) begin
-      m_en[offset]   = mmr_req.wdata[0];
-      m_edge[offset] = mmr_req.wdata[1];
-      m_prio[offset] = int'(mmr_req.wdata[6:4]);
+    for (int half = 0; half < halves; half++) begin
+      if (offsets[half] < IRQ_LINES) begin
+        m_en[offsets[half]]   = datas[half][0];
+        m_edge[offsets[half]] = datas[half][1];
+        m_prio[offsets[half]] = int'(datas[half][6:4]);
+      end
     end
 
     m_pend = next_pend;
@@ -217,6 +227,9 @@ module tb_intc #(
   int unsigned nmi_over_line = 0;
   int unsigned dropped = 0;
   int unsigned reads = 0;
+  int unsigned pair_reads = 0;
+  int unsigned pair_writes = 0;
+  int unsigned pair_rate = 30;  // percent of register accesses made as pairs
 
   task automatic check(input logic ok, input string what);
     if (ok) begin
@@ -238,6 +251,25 @@ module tb_intc #(
     mmr_req.wdata[1] = 1'($urandom_range(1));
     mmr_req.wdata[6:4] = 3'($urandom_range(7));
     mmr_req.wdata[15:7] = 9'($urandom);  // reserved bits
+    if ($urandom_range(99) < pair_rate) begin
+      // two lines in one access
+      mmr_req.pair = 1'b1;
+      mmr_req.addr[0] = 1'b0;
+      mmr_req.wdata_hi = '0;
+      mmr_req.wdata_hi[0] = $urandom_range(99) < 85;
+      mmr_req.wdata_hi[1] = 1'($urandom_range(1));
+      mmr_req.wdata_hi[6:4] = 3'($urandom_range(7));
+      mmr_req.wdata_hi[15:7] = 9'($urandom);
+    end
+  endtask
+
+  // A 32-bit access at an even address: the even register and the one above it
+  task automatic make_pair(input int unsigned percent);
+    if (mmr_req.valid && $urandom_range(99) < percent) begin
+      mmr_req.pair = 1'b1;
+      mmr_req.addr[0] = 1'b0;
+      mmr_req.wdata_hi = mmr_req.write ? 16'($urandom) : '0;
+    end
   endtask
 
   task automatic drive_cycle();
@@ -299,6 +331,9 @@ module tb_intc #(
           mmr_req.write = 1'b1;
           mmr_req.addr = MmrIntcBase + daddr_t'(OffPend + line / 16);
           mmr_req.wdata = 16'hFFFF;
+          if (line / 16 % 2 == 0) begin
+            make_pair(pair_rate);
+          end
           clear_races++;
           break;
         end
@@ -310,18 +345,22 @@ module tb_intc #(
       mmr_req.write = 1'b1;
       mmr_req.addr = MmrIntcBase + daddr_t'(OffPend + $urandom_range(3));
       mmr_req.wdata = 16'($urandom);
+      make_pair(pair_rate);
     end else if ($urandom_range(99) < 2) begin
       // IRUN, ICTRL and empty addresses ignore writes
       mmr_req.valid = 1'b1;
       mmr_req.write = 1'b1;
       mmr_req.addr = MmrIntcBase + daddr_t'(OffRun + $urandom_range(BlockWords - OffRun - 1));
       mmr_req.wdata = 16'($urandom);
+      make_pair(pair_rate);
     end else if ($urandom_range(99) < 30) begin
       mmr_req.valid = 1'b1;
       mmr_req.write = 1'b0;
       mmr_req.addr  = MmrIntcBase + daddr_t'($urandom_range(BlockWords - 1));
       mmr_req.user  = 1'($urandom_range(1));
+      make_pair(pair_rate);
     end
+    if (mmr_req.valid && mmr_req.write && mmr_req.pair) pair_writes++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -367,15 +406,23 @@ module tb_intc #(
       drive_cycle();
       #1;
       if (mmr_req.valid && !mmr_req.write) begin
+        int offset;
+        word_t expected_hi;
+        offset = int'(mmr_req.addr) - int'(MmrIntcBase);
+        expected_hi = mmr_req.pair ? model_read(offset + 1) : '0;
         reads++;
-        check(mmr_rsp.rdata == model_read(int'(mmr_req.addr) - int'(MmrIntcBase)) &&
+        if (mmr_req.pair) pair_reads++;
+        check(mmr_rsp.rdata == model_read(offset) && mmr_rsp.rdata_hi == expected_hi &&
                   !mmr_rsp.error, $sformatf(
-              "read %04h: %04h, expected %04h",
+              "read %04h (pair %0d): %04h %04h, expected %04h %04h",
               mmr_req.addr,
+              mmr_req.pair,
               mmr_rsp.rdata,
+              mmr_rsp.rdata_hi,
               model_read(
-                  int'(mmr_req.addr) - int'(MmrIntcBase)
-              )
+                  offset
+              ),
+              expected_hi
               ));
       end else begin
         check(mmr_rsp == '0, "response without a read");
@@ -391,6 +438,7 @@ module tb_intc #(
              nmi_acks, retis, nested, nmi_over_line);
     $display("write-1-clear races %0d, acknowledge races %0d, dropped lines %0d, reads %0d",
              clear_races, ack_races, dropped, reads);
+    $display("pair reads %0d, pair writes %0d", pair_reads, pair_writes);
     check(acks > 100, "too few acknowledges");
     check(nmi_acks > 5, "too few NMI acknowledges");
     check(nested > 10, "no nesting");
@@ -398,6 +446,7 @@ module tb_intc #(
     check(clear_races > 0, "no write-1-clear race");
     check(ack_races > 0, "no acknowledge race");
     check(dropped > 0, "no line dropped before its acknowledge");
+    check(pair_reads > 100 && pair_writes > 100, "too few pair accesses");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_intc failed");
     $finish;

@@ -169,6 +169,40 @@ module tb_mpu;
     #1;
     value = mmr_rsp.rdata;
     check(!mmr_rsp.error, $sformatf("read of offset 0x%02x answers an error", offset));
+    check(mmr_rsp.rdata_hi == '0, $sformatf("16-bit read of offset 0x%02x returns a high half",
+                                            offset));
+    @(negedge clk);
+    mmr_req = '0;
+  endtask
+
+  // A 32-bit access: the even register in bits 15:0 and the one above it in bits 31:16
+  task automatic pair_write(int offset, logic [31:0] value, bit user = 1'b0);
+    mmr_req.valid = 1'b1;
+    mmr_req.write = 1'b1;
+    mmr_req.pair = 1'b1;
+    mmr_req.addr = BlockBase + 16'(offset & ~1);
+    mmr_req.wdata = value[15:0];
+    mmr_req.wdata_hi = value[31:16];
+    mmr_req.user = user;
+    @(negedge clk);
+    mmr_req = '0;
+    if (!user) begin
+      ref_write(offset & ~1, value[15:0]);
+      ref_write((offset & ~1) + 1, value[31:16]);
+    end
+  endtask
+
+  task automatic pair_read(int offset, output logic [31:0] value, input bit user = 1'b0);
+    mmr_req.valid = 1'b1;
+    mmr_req.write = 1'b0;
+    mmr_req.pair = 1'b1;
+    mmr_req.addr = BlockBase + 16'(offset & ~1);
+    mmr_req.wdata = 16'($urandom());
+    mmr_req.wdata_hi = 16'($urandom());
+    mmr_req.user = user;
+    #1;
+    value = {mmr_rsp.rdata_hi, mmr_rsp.rdata};
+    check(!mmr_rsp.error, $sformatf("pair read of offset 0x%02x answers an error", offset));
     @(negedge clk);
     mmr_req = '0;
   endtask
@@ -214,6 +248,37 @@ module tb_mpu;
     for (int offset = 0; offset < 4 * Regions; offset++) begin
       bus_read(offset, value, 1'b1);
       check(value == 16'h0000, $sformatf("user read of offset 0x%02x returns data", offset));
+    end
+    check_all_registers();
+  endtask
+
+  // Pairs mixed with 16-bit accesses, and user pairs that change nothing
+  task automatic test_pairs();
+    logic [31:0] value;
+    logic [31:0] expected;
+    test_name = "pairs";
+    for (int round = 0; round < 20; round++) begin
+      for (int step = 0; step < 64; step++) begin
+        if ($urandom_range(1) != 0) begin
+          pair_write($urandom_range(BlockWords - 1), $urandom());
+        end else begin
+          bus_write($urandom_range(BlockWords - 1), 16'($urandom()));
+        end
+      end
+      for (int offset = 0; offset < BlockWords; offset += 2) begin
+        pair_read(offset, value);
+        expected = {ref_read(offset + 1), ref_read(offset)};
+        check(value === expected, $sformatf(
+              "pair at offset 0x%02x reads 0x%08x, expected 0x%08x", offset, value, expected));
+      end
+    end
+    for (int step = 0; step < 100; step++) begin
+      mpu_cfg_t previous = cfg;
+      int offset = $urandom_range(4 * Regions - 1);
+      pair_write(offset, $urandom(), 1'b1);
+      check(cfg == previous, $sformatf("user pair write to offset 0x%02x changed the map", offset));
+      pair_read(offset, value, 1'b1);
+      check(value == 32'h0, $sformatf("user pair read of offset 0x%02x returns data", offset));
     end
     check_all_registers();
   endtask
@@ -447,6 +512,7 @@ module tb_mpu;
     test_reset_values();
     test_write_read();
     test_user_access();
+    test_pairs();
     test_reset_again();
     test_directed();
     test_checks(300, 200);
