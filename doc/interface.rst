@@ -554,6 +554,11 @@ The TAP follows IEEE 1149.1 with a 5-bit instruction register, which Test-Logic-
 trst_ni set to IDCODE. Capture-IR loads 0b00001. TDO changes on the falling edge of TCK, and
 ``tdo_oe_o`` is high only in Shift-IR and Shift-DR. Every code not listed selects BYPASS.
 
+trst_ni resets the TAP and the TCK side of the debug crossing directly, without a
+synchronizer, so the TAP follows TMS from the first rising edge of TCK after the release. The
+host must hold TCK low from before the release until at least 50 ns after it (half of the
+shortest TCK period), because the recovery and removal of this reset are not timed.
+
 ============ ======== =====================================================================
 Instruction  Code     Data register
 ============ ======== =====================================================================
@@ -702,8 +707,10 @@ debug command      the clk_i side runs to its end and its result is dropped, and
                    whose request has not is never run, so no access is half done.
 ================== =====================================================================
 
-Both resets are asserted asynchronously and released through a synchronizer. The first fetch
-after reset is from boot_addr_i once fetch_en_i is high.
+Both resets are asserted asynchronously. rst_ni is released through a synchronizer on clk_i,
+and so is trst_ni for the debug registers. The TAP and the TCK side of the crossing take the
+release of trst_ni directly, as described under JTAG. The first fetch after reset is from
+boot_addr_i once fetch_en_i is high.
 
 Requests that meet
 ------------------
@@ -722,12 +729,21 @@ core store and DMA write of one word, same      the core store is written first 
 cycle                                           so the DMA value is kept
 DMA or debug against the core on a bank         the core wins. A request that has waited 8 cycles
                                                 takes the bank, and the core's AC1 read waits one
-                                                cycle
+                                                cycle. When such a debug access goes ahead of a
+                                                waiting DMA request, the DMA request takes the
+                                                bank in the next cycle, so the AC1 read waits two
+                                                cycles
 DMA against fetch on the ITCM                   fetch wins, with the same starvation bound
 alternate-path fill against sequential fetch    the fill goes first
 debug against DMA                               debug first. A DMA request that loses holds and is
                                                 taken after the debug access. Debug makes one
-                                                access per command
+                                                access per command. The starvation count runs
+                                                from the first cycle that either request waits
+                                                and does not restart when debug is taken ahead of
+                                                DMA. A debug access waits at most 8 cycles, and a
+                                                DMA request at most 8 cycles plus the debug
+                                                access (9 cycles on the DTCM, plus the read,
+                                                merge and write of a debug write on the ITCM)
 slave read and write bursts on one word         the order is free. The read returns the old or
                                                 the new word, never a mix
 slave read and write channels on one memory or  they alternate, and a waiting request keeps the

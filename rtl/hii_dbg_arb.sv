@@ -16,7 +16,8 @@ module hii_dbg_arb
     output tcm_rsp_t dma_rsp_o,
     output tcm_req_t mem_req_o,
     input  logic     mem_ready_i,
-    input  tcm_rsp_t mem_rsp_i
+    input  tcm_rsp_t mem_rsp_i,
+    output logic     mem_keep_o
 );
 
   localparam int unsigned PtrWidth = $clog2(DEPTH);
@@ -24,13 +25,16 @@ module hii_dbg_arb
   // ---------------------------------------------------------------------------
   // REQUEST
   // ---------------------------------------------------------------------------
-  // A DMA request that loses stays valid at its own port and is taken later
+  // A DMA request that loses stays valid at its own port and is taken later. The memory
+  // keeps its starvation count while the DMA request waits, so the wait of a debug access
+  // that went ahead counts towards the DMA bound.
   logic take;
 
   assign mem_req_o   = dbg_req_i.valid ? dbg_req_i : dma_req_i;
   assign dbg_ready_o = mem_ready_i && dbg_req_i.valid;
   assign dma_ready_o = mem_ready_i && !dbg_req_i.valid;
   assign take        = mem_req_o.valid && mem_ready_i;
+  assign mem_keep_o  = dma_req_i.valid && !dma_ready_o;
 
   // ---------------------------------------------------------------------------
   // RESPONSE ROUTING

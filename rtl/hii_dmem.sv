@@ -11,7 +11,7 @@ module hii_dmem #(
     input  hii_pkg::dm_read_t   rd_b_i,
     input  hii_pkg::dm_read_t   rd_c_i,
     input  hii_pkg::dm_read_t   rd_d_i,
-    input  logic                ac1_valid_i,      // the packet in AC1 may read in this cycle
+    input  logic                ac1_valid_i,        // the packet in AC1 may read in this cycle
     input  logic                ac1_advance_i,
     output logic                ac1_hold_o,
     input  logic                ac2_advance_i,
@@ -28,6 +28,7 @@ module hii_dmem #(
     input  hii_pkg::tcm_req_t   ext_req_i,
     output logic                ext_ready_o,
     output hii_pkg::tcm_rsp_t   ext_rsp_o,
+    input  logic                ext_keep_i = 1'b0,  // a request waits behind the one taken
     // scrub registers
     input  hii_pkg::mmr_req_t   mmr_req_i,
     output hii_pkg::mmr_rsp_t   mmr_rsp_o,
@@ -356,7 +357,7 @@ module hii_dmem #(
       if (!ext_force) begin
         starve_q <= starve_q + 1'b1;
       end
-    end else begin
+    end else if (!ext_keep_i) begin
       starve_q <= '0;
     end
   end
@@ -647,5 +648,6 @@ module hii_dmem #(
   `HII_ASSERT_KNOWN(HoldKnown_A, {ac1_hold_o, w_hold_o, ext_ready_o}, clk_i, rst_ni)
   `HII_COVER(WriteBackDropped_C, wb_drop, clk_i, rst_ni)
   `HII_COVER(ExtForced_C, ext_force && ext_accept, clk_i, rst_ni)
+  `HII_COVER(ForcedCountKept_C, ext_force && ext_accept && ext_keep_i, clk_i, rst_ni)
 
 endmodule

@@ -246,10 +246,12 @@ module hii_dsp_top
   tcm_req_t   itcm_ext_req;
   logic       itcm_ext_ready;
   tcm_rsp_t   itcm_ext_rsp;
+  logic       itcm_ext_keep;
   err_event_t itcm_err;
   tcm_req_t   dmem_ext_req;
   logic       dmem_ext_ready;
   tcm_rsp_t   dmem_ext_rsp;
+  logic       dmem_ext_keep;
   tcm_req_t   itcm_dma_req;
   logic       itcm_dma_ready;
   tcm_rsp_t   itcm_dma_rsp;
@@ -271,6 +273,7 @@ module hii_dsp_top
       .ext_req_i  (itcm_ext_req),
       .ext_ready_o(itcm_ext_ready),
       .ext_rsp_o  (itcm_ext_rsp),
+      .ext_keep_i (itcm_ext_keep),
       .scrub_en_i (itcm_scrub_en),
       .err_event_o(itcm_err)
   );
@@ -299,6 +302,7 @@ module hii_dsp_top
       .ext_req_i      (dmem_ext_req),
       .ext_ready_o    (dmem_ext_ready),
       .ext_rsp_o      (dmem_ext_rsp),
+      .ext_keep_i     (dmem_ext_keep),
       .mmr_req_i      (dmem_mmr_req),
       .mmr_rsp_o      (dmem_mmr_rsp),
       .itcm_scrub_en_o(itcm_scrub_en),
@@ -621,7 +625,6 @@ module hii_dsp_top
   // ---------------------------------------------------------------------------
   // DEBUG
   // ---------------------------------------------------------------------------
-  logic                                                     tck_rst_n;
   logic                                                     dbg_rst_n;
   logic                                                     dbg_update;
   hii_dbg_pkg::dbg_cmd_t                                    dbg_tck_cmd;
@@ -644,21 +647,18 @@ module hii_dsp_top
   hii_dbg_pkg::dbg_wp_t      [hii_dbg_pkg::Watchpoints-1:0] dbg_wp;
   logic                                                     dbg_halt_on_reset;
 
-  hii_rst_sync u_tck_rst_sync (
-      .clk_i (tck_i),
-      .rst_ni(trst_ni),
-      .rst_no(tck_rst_n)
-  );
-
   hii_rst_sync u_dbg_rst_sync (
       .clk_i (clk_i),
       .rst_ni(trst_ni),
       .rst_no(dbg_rst_n)
   );
 
+  // The TAP and the TCK side of the crossing take trst_ni without a synchronizer, so the
+  // first TCK edge after its release moves the TAP. The host holds TCK still around the
+  // release, which is why the release is not timed.
   hii_jtag_tap u_jtag_tap (
       .tck_i        (tck_i),
-      .trst_ni      (tck_rst_n),
+      .trst_ni      (trst_ni),
       .tms_i        (tms_i),
       .tdi_i        (tdi_i),
       .tdo_o        (tdo_o),
@@ -670,7 +670,7 @@ module hii_dsp_top
 
   hii_dbg_cdc u_dbg_cdc (
       .tck_i      (tck_i),
-      .tck_rst_ni (tck_rst_n),
+      .tck_rst_ni (trst_ni),
       .update_i   (dbg_update),
       .cmd_i      (dbg_tck_cmd),
       .capture_o  (dbg_capture),
@@ -726,7 +726,8 @@ module hii_dsp_top
       .dma_rsp_o  (itcm_dma_rsp),
       .mem_req_o  (itcm_ext_req),
       .mem_ready_i(itcm_ext_ready),
-      .mem_rsp_i  (itcm_ext_rsp)
+      .mem_rsp_i  (itcm_ext_rsp),
+      .mem_keep_o (itcm_ext_keep)
   );
 
   hii_dbg_arb u_dmem_dbg_arb (
@@ -740,7 +741,8 @@ module hii_dsp_top
       .dma_rsp_o  (dmem_dma_rsp),
       .mem_req_o  (dmem_ext_req),
       .mem_ready_i(dmem_ext_ready),
-      .mem_rsp_i  (dmem_ext_rsp)
+      .mem_rsp_i  (dmem_ext_rsp),
+      .mem_keep_o (dmem_ext_keep)
   );
 
   // core run control

@@ -15,6 +15,7 @@ module hii_itcm #(
     input  hii_pkg::tcm_req_t    ext_req_i,
     output logic                 ext_ready_o,
     output hii_pkg::tcm_rsp_t    ext_rsp_o,
+    input  logic                 ext_keep_i = 1'b0,  // a request waits behind the one taken
     // scrubber
     input  logic                 scrub_en_i,
     // errors
@@ -204,7 +205,7 @@ module hii_itcm #(
       if (!ext_force) begin
         starve_q <= starve_q + 1'b1;
       end
-    end else begin
+    end else if (!ext_keep_i) begin
       starve_q <= '0;
     end
   end

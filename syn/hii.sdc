@@ -50,8 +50,11 @@ set_load 0.02 $data_outputs
 # ASYNCHRONOUS INPUTS OF THE TOP
 # At the top, rst_ni only reaches hii_rst_sync, whose output is the timed reset
 # of the clk_i domain, so the port itself needs no recovery check. The same
-# holds for trst_ni on the JTAG side and for irq_i, which enters through
+# holds for trst_ni on the clk_i side and for irq_i, which enters through
 # hii_sync. Inside the core rst_ni is the synchronized reset and stays timed.
+# trst_ni resets the TAP and the TCK side of the debug crossing directly. Its
+# recovery and removal against tck_i are left untimed, because the host holds
+# TCK low for at least half a period around the release.
 if {$jtag_top} {
   set_false_path -from [get_ports {rst_ni trst_ni}]
   set_false_path -from [get_ports irq_i*]

@@ -182,21 +182,37 @@ module tb_jtag_cases;
     end
   endtask
 
-  // Any value the word held from the command's Update-DR on is accepted
+  // Any value the word held from the start of the command to its result is accepted. The
+  // bench keeps only the last few changes of a word, and a word that the program stores every
+  // hundred cycles changes more often than that during one command, so the values are
+  // gathered every cycle while the command runs.
   task automatic read_dtcm(input int unsigned word, output logic [15:0] value);
     logic [2:0] status;
     logic [15:0] values[$];
+    bit held[logic [15:0]];
+    bit running;
     longint unsigned from;
     bit ok;
     tb_top.u_jtag.select(IrDebug);
     from = tb_top.bus_cycle;
-    command(OpReadMem, data_addr(word), 16'h0000, status, value);
+    running = 1;
+    fork
+      begin
+        command(OpReadMem, data_addr(word), 16'h0000, status, value);
+        running = 0;
+      end
+      while (running) begin
+        tb_top.dtcm_read_values(word, from, values);
+        foreach (values[v]) held[values[v]] = 1;
+        @(negedge tb_top.clk);
+      end
+    join
     check(status === StatusDone, $sformatf(
           "debug read of DTCM word %04h: status %s", word, status_name(status)));
     if (status !== StatusDone) return;
     tb_top.dtcm_read_values(word, from, values);
-    ok = 0;
-    foreach (values[v]) if (values[v] === value) ok = 1;
+    foreach (values[v]) held[values[v]] = 1;
+    ok = held.exists(value);
     if (!ok) $display("  this command: %s\n  the one before: %s", current, previous);
     check(ok, $sformatf(
           "debug read of DTCM word %04h gave %04h, model %04h (values since cycle %0d: %p)",
@@ -206,7 +222,7 @@ module tb_jtag_cases;
               word
           ),
           from,
-          values
+          held
           ));
   endtask
 

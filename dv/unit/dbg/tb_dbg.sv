@@ -27,7 +27,6 @@ module tb_dbg;
   logic dbg_rst_n;
   logic tck = 1'b0;
   logic trst_n_in;
-  logic tck_rst_n;
   logic tms = 1'b1;
   logic tdi = 1'b0;
   logic tdo;
@@ -78,12 +77,6 @@ module tb_dbg;
       .rst_no(rst_n)
   );
 
-  hii_rst_sync u_tck_rst_sync (
-      .clk_i (tck),
-      .rst_ni(trst_n_in),
-      .rst_no(tck_rst_n)
-  );
-
   hii_rst_sync u_dbg_rst_sync (
       .clk_i (clk),
       .rst_ni(trst_n_in),
@@ -92,7 +85,7 @@ module tb_dbg;
 
   hii_jtag_tap u_tap (
       .tck_i        (tck),
-      .trst_ni      (tck_rst_n),
+      .trst_ni      (trst_n_in),
       .tms_i        (tms),
       .tdi_i        (tdi),
       .tdo_o        (tdo),
@@ -104,7 +97,7 @@ module tb_dbg;
 
   hii_dbg_cdc u_cdc (
       .tck_i      (tck),
-      .tck_rst_ni (tck_rst_n),
+      .tck_rst_ni (trst_n_in),
       .update_i   (update),
       .cmd_i      (tck_cmd),
       .capture_o  (capture),
@@ -170,6 +163,7 @@ module tb_dbg;
   tcm_req_t dtcm_mem_req;
   logic dtcm_mem_ready;
   tcm_rsp_t dtcm_mem_rsp;
+  logic dtcm_keep;  // the bench memory has no starvation count
 
   hii_dbg_arb u_dtcm_arb (
       .clk_i      (clk),
@@ -182,7 +176,8 @@ module tb_dbg;
       .dma_rsp_o  (dma_rsp),
       .mem_req_o  (dtcm_mem_req),
       .mem_ready_i(dtcm_mem_ready),
-      .mem_rsp_i  (dtcm_mem_rsp)
+      .mem_rsp_i  (dtcm_mem_rsp),
+      .mem_keep_o (dtcm_keep)
   );
 
   tb_dbg_tcm #(

@@ -43,9 +43,11 @@ module tb_dbg_mem;
   tcm_req_t itcm_req;
   logic itcm_ready;
   tcm_rsp_t itcm_rsp;
+  logic itcm_keep;
   tcm_req_t dtcm_req;
   logic dtcm_ready;
   tcm_rsp_t dtcm_rsp;
+  logic dtcm_keep;
   mmr_req_t mmr_req;
   mmr_rsp_t unused_cnt_rsp;
   dbg_run_req_t unused_run_req;
@@ -109,7 +111,8 @@ module tb_dbg_mem;
       .dma_rsp_o  (dma_itcm_rsp),
       .mem_req_o  (itcm_req),
       .mem_ready_i(itcm_ready),
-      .mem_rsp_i  (itcm_rsp)
+      .mem_rsp_i  (itcm_rsp),
+      .mem_keep_o (itcm_keep)
   );
 
   hii_dbg_arb u_dtcm_arb (
@@ -123,7 +126,8 @@ module tb_dbg_mem;
       .dma_rsp_o  (dma_dtcm_rsp),
       .mem_req_o  (dtcm_req),
       .mem_ready_i(dtcm_ready),
-      .mem_rsp_i  (dtcm_rsp)
+      .mem_rsp_i  (dtcm_rsp),
+      .mem_keep_o (dtcm_keep)
   );
 
   hii_itcm #(
@@ -137,6 +141,7 @@ module tb_dbg_mem;
       .ext_req_i  (itcm_req),
       .ext_ready_o(itcm_ready),
       .ext_rsp_o  (itcm_rsp),
+      .ext_keep_i (itcm_keep),
       .scrub_en_i (1'b0),
       .err_event_o(itcm_err)
   );
@@ -165,6 +170,7 @@ module tb_dbg_mem;
       .ext_req_i      (dtcm_req),
       .ext_ready_o    (dtcm_ready),
       .ext_rsp_o      (dtcm_rsp),
+      .ext_keep_i     (dtcm_keep),
       .mmr_req_i      ('0),
       .mmr_rsp_o      (unused_dmem_mmr_rsp),
       .itcm_scrub_en_o(unused_itcm_scrub_en),

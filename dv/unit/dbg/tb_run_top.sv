@@ -40,7 +40,7 @@ module tb_run_top;
   logic fetch_en = 1'b0;
   logic [IrqLines-1:0] irq = '0;
   logic tck = 1'b0;
-  logic trst_n = 1'b0;
+  logic trst_n = 1'b1;
   logic tms = 1'b1;
   logic tdi = 1'b0;
   logic tdo;
@@ -646,8 +646,10 @@ module tb_run_top;
     // The design starts from random state, so its assertions wait for the reset
     $assertoff;
     iss = new(ItcmBytes, DtcmWords);
+    // trst_ni falls after time zero, because with TCK still only that edge resets the TAP
+    #1;
     trst_n = 1'b0;
-    rst_n = 1'b0;
+    rst_n  = 1'b0;
     repeat (4) @(posedge clk);
     $asserton;
     repeat (16) @(posedge clk);

@@ -26,6 +26,7 @@ module tb_dmem #(
   tcm_req_t ext_req;
   logic ext_ready;
   tcm_rsp_t ext_rsp;
+  logic ext_keep;
   mmr_req_t mmr_req;
   mmr_rsp_t mmr_rsp;
   logic itcm_scrub_en;
@@ -57,6 +58,7 @@ module tb_dmem #(
       .ext_req_i      (ext_req),
       .ext_ready_o    (ext_ready),
       .ext_rsp_o      (ext_rsp),
+      .ext_keep_i     (ext_keep),
       .mmr_req_i      (mmr_req),
       .mmr_rsp_o      (mmr_rsp),
       .itcm_scrub_en_o(itcm_scrub_en),
@@ -277,6 +279,7 @@ module tb_dmem #(
   bit dma_cur_valid = 0;
   int dma_wait = 0;
   int last_dma_wait = 0;
+  bit keep_on = 0;  // a due request behind the presented one keeps the starvation count
   int ac1_hold_count = 0;
   bit rs_first = 0;
   int core_flagged = 0;  // words flagged in the first cycle of R
@@ -404,6 +407,7 @@ module tb_dmem #(
     wr_e = '0;
     wr_f = '0;
     ext_req = '0;
+    ext_keep = 1'b0;
   endtask
 
   task automatic engine_clear();
@@ -607,7 +611,8 @@ module tb_dmem #(
           dma_wait = 0;
         end
       end
-      ext_req = dma_cur_valid ? dma_cur.req : '0;
+      ext_req  = dma_cur_valid ? dma_cur.req : '0;
+      ext_keep = keep_on && dma_cur_valid && dma_q.size() != 0 && dma_q[0].at <= cycle;
 
       // UPSETS
       if (random_on && p_flip != 0 && $urandom_range(999) < p_flip) begin
@@ -1023,6 +1028,34 @@ module tb_dmem #(
     push_dma(at, 1'b1, word & ~1, {16'h0F0F, 16'h0F0F}, word[0] ? 4'hC : 4'h3);
     drain();
     check(current(word).value == 16'h0F0F, "DMA write before the losing read");
+  endtask
+
+  // A debug access taken ahead of a waiting DMA request keeps the starvation count, so the
+  // DMA request is forced in the next cycle instead of waiting out the bound again
+  task automatic test_starve_kept();
+    int word;
+    int start_holds;
+    int at;
+    begin_test("starvation count kept");
+    word = word_at(3, 40);
+    fresh_word(word, 16'hAAAA);
+    keep_on = 1;
+    at = cycle + 2;
+    for (int index = 0; index < 24; index++) begin
+      push_packet(at, '0, read_of(word_at(3, 41 + index), 1'b0), '0);
+    end
+    push_dma(at, 1'b1, word & ~1, {16'h1111, 16'h1111}, word[0] ? 4'hC : 4'h3);
+    push_dma(at, 1'b1, word & ~1, {16'h2222, 16'h2222}, word[0] ? 4'hC : 4'h3);
+    start_holds = ac1_hold_count;
+    drain();
+    keep_on = 0;
+    check(last_dma_accept - at == 9, $sformatf(
+          "the request behind the first was taken %0d cycles after both arrived, expected 9",
+          last_dma_accept - at
+          ));
+    check(ac1_hold_count - start_holds == 2, $sformatf(
+          "core held %0d cycles by the two requests, expected 2", ac1_hold_count - start_holds));
+    check(current(word).value == 16'h2222, "second request written last");
   endtask
 
   task automatic expect_events(int start, int count, int word, bit uncorr);
@@ -1565,6 +1598,7 @@ module tb_dmem #(
     test_basic();
     test_conflicts();
     test_dma_race();
+    test_starve_kept();
     test_ecc();
     test_writeback_cancel();
     test_event_burst();
