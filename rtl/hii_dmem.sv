@@ -11,7 +11,7 @@ module hii_dmem #(
     input  hii_pkg::dm_read_t   rd_b_i,
     input  hii_pkg::dm_read_t   rd_c_i,
     input  hii_pkg::dm_read_t   rd_d_i,
-    input  logic                ac1_valid_i,        // the packet in AC1 may read in this cycle
+    input  logic                ac1_valid_i,      // the packet in AC1 may read in this cycle
     input  logic                ac1_advance_i,
     output logic                ac1_hold_o,
     input  logic                ac2_advance_i,
@@ -28,7 +28,7 @@ module hii_dmem #(
     input  hii_pkg::tcm_req_t   ext_req_i,
     output logic                ext_ready_o,
     output hii_pkg::tcm_rsp_t   ext_rsp_o,
-    input  logic                ext_keep_i = 1'b0,  // a request waits behind the one taken
+    input  logic                ext_keep_i,       // a request waits behind the one taken
     // scrub registers
     input  hii_pkg::mmr_req_t   mmr_req_i,
     output hii_pkg::mmr_rsp_t   mmr_rsp_o,

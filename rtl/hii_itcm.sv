@@ -15,7 +15,7 @@ module hii_itcm #(
     input  hii_pkg::tcm_req_t    ext_req_i,
     output logic                 ext_ready_o,
     output hii_pkg::tcm_rsp_t    ext_rsp_o,
-    input  logic                 ext_keep_i = 1'b0,  // a request waits behind the one taken
+    input  logic                 ext_keep_i,   // a request waits behind the one taken
     // scrubber
     input  logic                 scrub_en_i,
     // errors

@@ -94,6 +94,9 @@ module tb_irq_top;
   // ---------------------------------------------------------------------------
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  // JTAG stays in reset; it must fall after time zero to reset the TAP with TCK still
+  logic trst_n = 1'b1;
+  initial #1 trst_n = 1'b0;
   logic fetch_en = 1'b0;
   logic [IrqLines-1:0] irq = '0;
   logic core_idle;
@@ -184,7 +187,7 @@ module tb_irq_top;
       .tck_i          (1'b0),
       .tms_i          (1'b0),
       .tdi_i          (1'b0),
-      .trst_ni        (1'b0),
+      .trst_ni        (trst_n),
       .tdo_o          (tdo),
       .tdo_oe_o       (tdo_oe),
       .core_idle_o    (core_idle),

@@ -36,6 +36,7 @@ module tb_itcm #(
       .fetch_gnt_o(fetch_gnt),
       .fetch_rsp_o(fetch_rsp),
       .ext_req_i  (ext_req),
+      .ext_keep_i (1'b0),
       .ext_ready_o(ext_ready),
       .ext_rsp_o  (ext_rsp),
       .scrub_en_i (scrub_en),
