@@ -1,0 +1,16 @@
+-I../../rtl
+../../rtl/hii_pkg.sv
+../../rtl/hii_secded_pkg.sv
+../../rtl/hii_secded_enc.sv
+../../rtl/hii_sram_sp.sv
+../../rtl/hii_ecc_queue.sv
+../../rtl/hii_dmem_arb.sv
+../../rtl/hii_dmem_port.sv
+../../rtl/hii_dmem_wb.sv
+../../rtl/hii_dmem_scrub.sv
+../../rtl/hii_dmem.sv
+secded_dec_clean.sv
+../../rtl/hii_dbg_arb.sv
+formal_dbg.sv
+sva_dbg.sv
+tb_sva_dbg.sv

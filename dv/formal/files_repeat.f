@@ -1,0 +1,11 @@
+-I../../rtl
+../../rtl/hii_pkg.sv
+../../rtl/hii_dbg_pkg.sv
+../../rtl/hii_core_pkg.sv
+../../rtl/hii_pfu_dispatch.sv
+../../rtl/hii_pfu.sv
+repeat_program.sv
+repeat_reference.sv
+formal_repeat.sv
+sva_repeat.sv
+tb_sva_repeat.sv
