@@ -120,18 +120,6 @@ module hii_core
     stores_meet &= first.valid && second.valid && in_dtcm(first.addr) && in_dtcm(second.addr);
   endfunction
 
-  // Stores of a packet into the external window
-  function automatic xst_free_t ext_stores(input packet_t pkt);
-    return xst_free_t'(pkt.wr_e.valid && in_ext(pkt.wr_e.addr)) +
-        xst_free_t'(pkt.wr_f.valid && in_ext(pkt.wr_f.addr));
-  endfunction
-
-  // Read of a packet in the register window
-  function automatic logic window_read(input packet_t pkt);
-    return pkt.rd_b.valid && in_mmr(pkt.rd_b.addr) || pkt.rd_c.valid && in_mmr(pkt.rd_c.addr) ||
-        pkt.rd_d.valid && in_mmr(pkt.rd_d.addr);
-  endfunction
-
   // Store into the core window at ssp or vbr
   function automatic logic guarded_store(input memop_t op);
     return op.valid && op.addr >= MmrCoreBase && op.addr < MmrCoreBase + 16'h0080 &&
@@ -272,7 +260,7 @@ module hii_core
 
   // debug run control
   logic              run_stop;  // D keeps its program packet
-  logic              run_skip_q;  // the next program packet passes its breakpoint and watchpoints
+  logic              run_skip;  // the next program packet passes its breakpoint and watchpoints
   logic              run_reg_access;
   logic              w_watch;  // W drops a watched packet and restarts at it
   logic              ac1_watch;
@@ -345,7 +333,7 @@ module hii_core
     pkt_in[StAd] = d_pkt;
     pkt_in[StAd].valid = d_dispatch;
     side_in[StAd] = d_side;
-    side_in[StAd].nowatch = run_skip_q;
+    side_in[StAd].nowatch = run_skip;
   end
 
   // ---------------------------------------------------------------------------
@@ -548,97 +536,25 @@ module hii_core
       r_pkt_out.rd_d, dm_rdata_d_i
   );
 
-  // EXTERNAL LOADS
-  // The packet issues its external reads in b, c, d order once no older packet is in X or W
-  // and the write buffer is idle. The hold comes from the flops of what is still to load, so
-  // the last answer costs one cycle in R.
-  localparam int unsigned ReadPorts = 3;
-
-  logic   [ReadPorts-1:0]       r_ext_need;
-  logic   [ReadPorts-1:0]       r_ext_done_q;
-  logic   [ReadPorts-1:0]       r_ext_pending;
-  logic   [ReadPorts-1:0]       r_ext_next;
-  logic   [ReadPorts-1:0][31:0] r_ext_data_q;
-  logic                         r_ext_err_q;
-  logic                         r_ext_abort_q;
-  logic                         r_ext_wait;
-  logic                         r_ext_clean;
-  memop_t [ReadPorts-1:0]       r_reads;
-  daddr_t                       r_ext_addr;
-  logic                         r_ext_wide;
-
-  always_comb begin
-    r_reads = {pkt_q[StR].rd_d, pkt_q[StR].rd_c, pkt_q[StR].rd_b};
-    for (int unsigned port = 0; port < ReadPorts; port++) begin
-      r_ext_need[port] = pkt_q[StR].valid && pkt_q[StR].fault == FaultNone &&
-          r_reads[port].valid && in_ext(r_reads[port].addr);
-    end
-    r_ext_pending = r_ext_need & ~r_ext_done_q;
-    r_ext_next = r_ext_pending & (~r_ext_pending + ReadPorts'(1));
-    r_ext_addr = '0;
-    r_ext_wide = 1'b0;
-    for (int unsigned port = 0; port < ReadPorts; port++) begin
-      if (r_ext_next[port]) begin
-        r_ext_addr = r_reads[port].addr;
-        r_ext_wide = r_reads[port].wide;
-      end
-    end
-  end
-
-  assign r_ext_wait  = |r_ext_pending;
-  assign r_ext_clean = r_pkt_out.fault == FaultNone && !r_uncorrectable;
-
-  always_comb begin
-    xld_req_o = '0;
-    xld_req_o.valid = r_ext_wait && r_ext_clean && !pkt_q[StX].valid && !pkt_q[StW].valid &&
-        xmem_idle_i;
-    xld_req_o.pc = pkt_q[StR].pc;
-    xld_req_o.addr = r_ext_addr;
-    xld_req_o.wide = r_ext_wide;
-    xld_req_o.user = pkt_q[StR].user;
-  end
-
-  // A faulted packet stops loading, and an error answer ends the packet's loads. The stop
-  // is kept as a fault, because a DMA write can replace the uncorrectable word meanwhile.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_ext_done_q  <= '0;
-      r_ext_err_q   <= 1'b0;
-      r_ext_abort_q <= 1'b0;
-    end else if (!hold[StR] || flush[StR]) begin
-      r_ext_done_q  <= '0;
-      r_ext_err_q   <= 1'b0;
-      r_ext_abort_q <= 1'b0;
-    end else if (r_ext_wait && !r_ext_clean) begin
-      r_ext_done_q  <= r_ext_need;
-      r_ext_abort_q <= 1'b1;
-    end else if (xld_rsp_i.valid) begin
-      r_ext_done_q <= xld_rsp_i.err ? r_ext_need : r_ext_done_q | r_ext_next;
-      r_ext_err_q  <= xld_rsp_i.err;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned port = 0; port < ReadPorts; port++) begin
-      if (xld_rsp_i.valid && r_ext_next[port]) begin
-        r_ext_data_q[port] <= xld_rsp_i.data;
-      end
-    end
-  end
+  // external load answers
+  logic      r_ext_wait;
+  xld_data_t r_ext_data;
+  logic      r_ext_abort;
+  logic      r_ext_err;
 
   always_comb begin
     packet_t pkt;
     pkt = r_pkt_out;
     side_in[StX] = r_side_out;
-    side_in[StX].opnd_b = operand(pkt.rd_b, dm_rdata_b_i, side_q[StR].mmr_data, r_ext_data_q[0]);
-    side_in[StX].opnd_c = operand(pkt.rd_c, dm_rdata_c_i, side_q[StR].mmr_data, r_ext_data_q[1]);
-    side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i, side_q[StR].mmr_data, r_ext_data_q[2]);
+    side_in[StX].opnd_b = operand(pkt.rd_b, dm_rdata_b_i, side_q[StR].mmr_data, r_ext_data[0]);
+    side_in[StX].opnd_c = operand(pkt.rd_c, dm_rdata_c_i, side_q[StR].mmr_data, r_ext_data[1]);
+    side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i, side_q[StR].mmr_data, r_ext_data[2]);
     // A ccall pushes its frame only when taken, so a denied frame faults only then
     if (pkt.fault == FaultNone && side_q[StR].mpu_deny && (pkt.wr_e.valid || pkt.wr_f.valid)) begin
       pkt.fault = FaultMpuWrite;
-    end else if (pkt.fault == FaultNone && (r_uncorrectable || r_ext_abort_q)) begin
+    end else if (pkt.fault == FaultNone && (r_uncorrectable || r_ext_abort)) begin
       pkt.fault = FaultEcc;
-    end else if (pkt.fault == FaultNone && r_ext_err_q) begin
+    end else if (pkt.fault == FaultNone && r_ext_err) begin
       pkt.fault = FaultLoadBus;
     end
     pkt_in[StX] = pkt;
@@ -721,7 +637,7 @@ module hii_core
   logic x_split;
   logic w_split_q;
   logic w_split;
-  logic w_space_q;  // W waits for write-buffer space
+  logic w_space_wait;  // W waits for write-buffer space
 
   assign x_split = stores_meet(pkt_q[StX].wr_e, pkt_q[StX].wr_f);
   assign w_split = w_split_q && w_store;
@@ -731,43 +647,13 @@ module hii_core
     if (!rst_ni) begin
       w_split_q <= 1'b0;
     end else begin
-      w_split_q <= x_advance && x_split || w_split_q && w_space_q && !flush[StW];
-    end
-  end
-
-  // WRITE-BUFFER SPACE
-  // The X packet's external stores are counted against the free entries less what W may
-  // post in the same cycle, so the W hold starts from a flop. While W waits, the count is
-  // taken again every cycle. A packet that cannot post all its stores writes nothing.
-  logic      w_space_d;
-  xst_free_t x_ext_stores;
-  xst_free_t w_ext_stores;
-
-  assign x_ext_stores = ext_stores(pkt_q[StX]);
-  assign w_ext_stores = pkt_q[StW].valid ? ext_stores(pkt_q[StW]) : '0;
-
-  always_comb begin
-    w_space_d = 1'b0;
-    if (flush[StW]) begin
-      w_space_d = 1'b0;
-    end else if (x_advance) begin
-      w_space_d = x_ext_stores + w_ext_stores > xst_free_i;
-    end else if (hold[StW]) begin
-      w_space_d = w_ext_stores > xst_free_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_space_q <= 1'b0;
-    end else begin
-      w_space_q <= w_space_d;
+      w_split_q <= x_advance && x_split || w_split_q && w_space_wait && !flush[StW];
     end
   end
 
   assign w_leave = pkt_q[StW].valid && !hold[StW];
   assign w_store = pkt_q[StW].valid && w_fault == FaultNone && pkt_q[StW].flow.kind != FlowTrap &&
-      !w_space_q && !side_q[StW].watch;
+      !w_space_wait && !side_q[StW].watch;
   assign w_fault = pkt_q[StW].fault != FaultNone ? pkt_q[StW].fault :
                    parity_fault ? FaultParity : FaultNone;
 
@@ -846,6 +732,38 @@ module hii_core
   end
 
   // ---------------------------------------------------------------------------
+  // EXTERNAL LOADS AND WRITE-BUFFER SPACE
+  // ---------------------------------------------------------------------------
+  hii_core_xload u_xload (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .hold_i           (hold),
+      .flush_i          (flush),
+      .r_pkt_i          (pkt_q[StR]),
+      .x_pkt_i          (pkt_q[StX]),
+      .w_pkt_i          (pkt_q[StW]),
+      .r_fault_i        (r_pkt_out.fault),
+      .r_uncorrectable_i(r_uncorrectable),
+      .x_advance_i      (x_advance),
+      .xld_req_o        (xld_req_o),
+      .xld_rsp_i        (xld_rsp_i),
+      .xmem_idle_i      (xmem_idle_i),
+      .xst_free_i       (xst_free_i),
+      .xld_keep_o       (xld_keep_o),
+      .xld_keep_level_o (xld_keep_level_o),
+      .ext_wait_o       (r_ext_wait),
+      .ext_data_o       (r_ext_data),
+      .ext_abort_o      (r_ext_abort),
+      .ext_err_o        (r_ext_err),
+      .w_space_o        (w_space_wait),
+      .wait_take_i      (entry_wait_flush),
+      .wait_level_i     (entry_wait_level),
+      .wait_ready_o     (wait_ready),
+      .wait_pc_o        (wait_pc),
+      .wait_flush_o     (wait_flush)
+  );
+
+  // ---------------------------------------------------------------------------
   // INTERLOCKS
   // ---------------------------------------------------------------------------
   logic [NumStages-1:1] stage_mmr;
@@ -856,24 +774,6 @@ module hii_core
     end
     stage_mmr[StAd] = ad_mmr;
   end
-
-  // ENTRY FLUSH OF A WAITING PACKET
-  // An interrupt entry may flush a packet that waits in R for a load or in W for buffer
-  // space, with the level that keeps the load's answer. Only the oldest packet in flight
-  // counts. A packet that read the register window stays, because that read had effects.
-  logic wait_in_r;
-  logic wait_in_w;
-  logic x_w_empty;
-
-  assign x_w_empty = !pkt_q[StX].valid && !pkt_q[StW].valid;
-  assign wait_in_w = pkt_q[StW].valid && w_space_q && !window_read(pkt_q[StW]);
-  assign wait_in_r = r_ext_wait && x_w_empty && !window_read(pkt_q[StR]);
-  assign wait_ready = wait_in_w || wait_in_r;
-  assign wait_pc = wait_in_w ? pkt_q[StW].pc : pkt_q[StR].pc;
-
-  assign wait_flush = entry_wait_flush && (r_ext_wait || pkt_q[StW].valid && w_space_q);
-  assign xld_keep_o = wait_flush && r_ext_wait;
-  assign xld_keep_level_o = entry_wait_level;
 
   hii_hazard u_hazard (
       .clk_i         (clk_i),
@@ -888,7 +788,7 @@ module hii_core
       .dm_ac1_hold_i (dm_ac1_hold_i),
       .dm_w_hold_i   (w_split),
       .r_ext_wait_i  (r_ext_wait),
-      .w_space_wait_i(w_space_q),
+      .w_space_wait_i(w_space_wait),
       .wait_flush_i  (wait_flush),
       .w_flush_i     (w_flush),
       .r_mispredict_i(r_mispredict),
@@ -901,232 +801,57 @@ module hii_core
   );
 
   // ---------------------------------------------------------------------------
-  // DEBUG RUN CONTROL
+  // DEBUG RUN CONTROL AND SLEEP
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    RunFree,
-    RunHalting,
-    RunHalted,
-    RunStep,
-    RunStepDrain
-  } run_state_e;
+  hii_core_run u_run (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .run_req_i         (run_req_i),
+      .run_rsp_o         (run_rsp_o),
+      .reg_req_i         (reg_req_i),
+      .reg_rsp_o         (reg_rsp_o),
+      .bp_i              (bp_i),
+      .wp_i              (wp_i),
+      .halt_on_reset_i   (halt_on_reset_i),
+      .halted_o          (halted_o),
+      .irq_offer_i       (irq_offer_i),
+      .irq_offer_o       (run_irq_offer),
+      .window_pc_i       (window.pc),
+      .d_valid_i         (d_valid),
+      .d_entry_i         (d_entry),
+      .d_dispatch_i      (d_dispatch),
+      .pkt_i             (pkt_q),
+      .side_i            (side_q),
+      .preempt_i         (preempt),
+      .w_flush_i         (w_flush),
+      .r_mispredict_i    (r_mispredict),
+      .w_leave_i         (w_leave),
+      .w_fault_i         (w_fault),
+      .stop_o            (run_stop),
+      .skip_o            (run_skip),
+      .ac1_watch_o       (ac1_watch),
+      .w_watch_o         (w_watch),
+      .reg_access_o      (run_reg_access),
+      .dbg_write_o       (dbg_write),
+      .dbg_value_i       (dbg_value),
+      .dbg_exists_i      (dbg_exists),
+      .itcm_req_valid_i  (itcm_req_o.valid),
+      .itcm_gnt_i        (itcm_gnt_i),
+      .itcm_rsp_valid_i  (itcm_rsp_i.valid),
+      .icache_req_valid_i(icache_req_o.valid),
+      .icache_gnt_i      (icache_gnt_i),
+      .icache_rsp_valid_i(icache_rsp_i.valid),
+      .icache_inval_i    (icache_inval_o),
+      .trace_valid_i     (trace_o.valid),
+      .mmr_valid_i       (mmr_req_o.valid),
+      .pfu_idle_i        (pfu_idle),
+      .idle_o            (core_idle_o)
+  );
 
-  run_state_e run_state_d, run_state_q;
-  logic run_boot_q;  // first cycle after reset
-  logic run_skip_d;
-  logic run_bp_q;  // the halt comes from a breakpoint alone
-  logic run_bp_d;
-  logic run_drained;
-  logic run_bp_hit;
-  logic run_program;  // D holds a program packet, not an entry
-  logic run_halt_req;
-  logic [hii_dbg_pkg::Breakpoints-1:0] bp_match;
-
-  assign run_program  = d_valid && !d_entry;
-  assign run_halt_req = run_req_i.valid && run_req_i.op == hii_dbg_pkg::RunHalt;
-
-  always_comb begin
-    for (int unsigned bp = 0; bp < hii_dbg_pkg::Breakpoints; bp++) begin
-      bp_match[bp] = bp_i[bp].enable && bp_i[bp].addr == window.pc;
-    end
-  end
-
-  assign run_bp_hit = run_program && !run_skip_q && |bp_match;
-  assign run_drained = !(|{pkt_q[StW].valid, pkt_q[StX].valid, pkt_q[StR].valid,
-                           pkt_q[StAc2].valid, pkt_q[StAc1].valid, pkt_q[StAd].valid}) &&
-      !(d_valid && d_entry);
-
-  // Entries still dispatch while D is stopped, so that a halt never lands inside one
-  assign run_stop = run_program && (run_state_q inside {RunHalting, RunHalted, RunStepDrain} ||
-                                    run_bp_hit || run_boot_q && halt_on_reset_i);
-
-  // No interrupt is taken from the halt request until the core runs freely again
-  always_comb begin
-    run_irq_offer = irq_offer_i;
-    run_irq_offer.valid = irq_offer_i.valid && run_state_q == RunFree && !run_bp_hit &&
-        !(run_boot_q && halt_on_reset_i) && !run_halt_req;
-  end
-
-  always_comb begin
-    run_state_d = run_state_q;
-    run_skip_d = run_skip_q;
-    run_bp_d = run_bp_q;
-    run_rsp_o = '0;
-    if (d_dispatch && !d_entry || preempt) begin
-      run_skip_d = 1'b0;
-    end
-
-    unique case (run_state_q)
-      RunFree: begin
-        if (run_req_i.valid) begin
-          unique case (run_req_i.op)
-            hii_dbg_pkg::RunHalt: begin
-              run_state_d = RunHalting;
-              run_bp_d = 1'b0;
-            end
-            hii_dbg_pkg::RunResume: run_rsp_o.valid = 1'b1;
-            default: run_rsp_o = '{valid: 1'b1, error: 1'b1};
-          endcase
-        end else if (w_watch || run_boot_q && halt_on_reset_i) begin
-          run_state_d = RunHalting;
-          run_bp_d = 1'b0;
-        end else if (run_bp_hit && !w_flush && !r_mispredict) begin
-          run_state_d = RunHalting;
-          run_bp_d = 1'b1;
-        end
-      end
-      RunHalting: begin
-        if (run_drained) begin
-          run_state_d = RunHalted;
-          run_rsp_o.valid = run_halt_req;
-        end else if (w_watch) begin
-          run_bp_d = 1'b0;
-        end else if (run_bp_q && (w_flush || r_mispredict) && !run_halt_req) begin
-          // the breakpoint packet was on a path that an older packet left
-          run_state_d = RunFree;
-        end
-      end
-      RunHalted: begin
-        if (run_req_i.valid) begin
-          unique case (run_req_i.op)
-            hii_dbg_pkg::RunHalt: run_rsp_o.valid = 1'b1;
-            hii_dbg_pkg::RunResume: begin
-              run_rsp_o.valid = 1'b1;
-              run_state_d = RunFree;
-              run_skip_d = 1'b1;
-            end
-            default: begin
-              // a step has no packet to run while the core sleeps in idle
-              if (pfu_idle) begin
-                run_rsp_o = '{valid: 1'b1, error: 1'b1};
-              end else begin
-                run_state_d = RunStep;
-                run_skip_d  = 1'b1;
-              end
-            end
-          endcase
-        end
-      end
-      RunStep: begin
-        if (d_dispatch && !d_entry) begin
-          run_state_d = RunStepDrain;
-        end
-      end
-      RunStepDrain: begin
-        if (run_drained) begin
-          run_state_d = RunHalted;
-          run_rsp_o.valid = 1'b1;
-        end
-      end
-      default: run_state_d = RunHalting;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_state_q <= RunFree;
-      run_boot_q  <= 1'b1;
-      run_skip_q  <= 1'b0;
-      run_bp_q    <= 1'b0;
-    end else begin
-      run_state_q <= run_state_d;
-      run_boot_q  <= 1'b0;
-      run_skip_q  <= run_skip_d;
-      run_bp_q    <= run_bp_d;
-    end
-  end
-
-  assign halted_o = run_state_q == RunHalted;
   assign d_hold_o = d_valid && hold[StD];
-
-  // WATCHPOINTS
-  // AC1 compares the registered addresses of every operand and store, as the MPU does. An
-  // entry's frame push is not watched.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic watch_hit(input memop_t op, input hii_dbg_pkg::dbg_wp_t wp);
-    daddr_t care;
-    care = ~wp.mask & (op.wide ? 16'hFFFE : 16'hFFFF);
-    return wp.enable && op.valid && ((op.addr ^ wp.addr) & care) == '0;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    ac1_watch = 1'b0;
-    for (int unsigned wp = 0; wp < hii_dbg_pkg::Watchpoints; wp++) begin
-      ac1_watch |= watch_hit(pkt_q[StAc1].rd_b, wp_i[wp]) ||
-          watch_hit(pkt_q[StAc1].rd_c, wp_i[wp]) || watch_hit(pkt_q[StAc1].rd_d, wp_i[wp]) ||
-          watch_hit(pkt_q[StAc1].wr_e, wp_i[wp]) || watch_hit(pkt_q[StAc1].wr_f, wp_i[wp]);
-    end
-    ac1_watch &= pkt_q[StAc1].valid && !side_q[StAc1].nowatch && side_q[StAc1].entry == EntryNone;
-  end
-
-  // A fault or trap of the watched packet is taken as usual
-  assign w_watch = w_leave && side_q[StW].watch && w_fault == FaultNone &&
-      pkt_q[StW].flow.kind != FlowTrap;
-
-  // REGISTER ACCESS
-  // A write replaces one part of the committed value and goes out on the W bus, which no
-  // packet uses while the core is halted.
-  logic reg_refused;
-  acc_t reg_merged;
-  logic [hii_dbg_pkg::CmdDataWidth-1:0] reg_part_value;
-
-  assign run_reg_access = reg_req_i.valid && run_state_q == RunHalted;
-  assign reg_refused = !dbg_exists || reg_req_i.write && reg_req_i.index == RegRptc;
-
-  always_comb begin
-    reg_merged = dbg_value;
-    unique case (reg_req_i.part)
-      hii_dbg_pkg::PartLow: begin
-        reg_part_value   = dbg_value[15:0];
-        reg_merged[15:0] = reg_req_i.wdata;
-      end
-      hii_dbg_pkg::PartHigh: begin
-        reg_part_value = dbg_value[31:16];
-        reg_merged[31:16] = reg_req_i.wdata;
-      end
-      default: begin
-        reg_part_value = 16'(dbg_value[AccWidth-1:32]);
-        reg_merged[AccWidth-1:32] = reg_req_i.wdata[AccWidth-33:0];
-      end
-    endcase
-    dbg_write.valid = run_reg_access && reg_req_i.write && !reg_refused;
-    dbg_write.idx   = reg_idx_e'(reg_req_i.index);
-    dbg_write.value = reg_merged;
-    reg_rsp_o.valid = run_reg_access;
-    reg_rsp_o.error = reg_refused;
-    reg_rsp_o.rdata = reg_req_i.write || reg_refused ? '0 : reg_part_value;
-  end
 
   // The cache drops its lines in the cycle of the isync redirect, before any younger fetch
   assign icache_inval_o = redirect.valid && redirect.kind == RedirSync;
-
-  // ---------------------------------------------------------------------------
-  // SLEEP
-  // ---------------------------------------------------------------------------
-  // Every granted fetch word is answered, so counting grants against answers
-  // tells when no fetch response is due. The core reports sleep only when no
-  // request of it is open, so a stopped clock loses no answer.
-  localparam int unsigned FetchWaitWidth = 3;
-
-  logic [FetchWaitWidth-1:0] itcm_wait_q;
-  logic [FetchWaitWidth-1:0] icache_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      itcm_wait_q   <= '0;
-      icache_wait_q <= '0;
-    end else begin
-      itcm_wait_q <= itcm_wait_q + FetchWaitWidth'(itcm_req_o.valid && itcm_gnt_i) -
-          FetchWaitWidth'(itcm_rsp_i.valid);
-      icache_wait_q <= icache_wait_q + FetchWaitWidth'(icache_req_o.valid && icache_gnt_i) -
-          FetchWaitWidth'(icache_rsp_i.valid);
-    end
-  end
-
-  assign core_idle_o = pfu_idle && !itcm_req_o.valid && !icache_req_o.valid &&
-      itcm_wait_q == '0 && icache_wait_q == '0 && !icache_inval_o && !trace_o.valid &&
-      !mmr_req_o.valid;
 
   // ---------------------------------------------------------------------------
   // UNUSED
@@ -1156,7 +881,6 @@ module hii_core
       NoReadFromFaulted_A,
       !(dm_rd_b_o.valid || dm_rd_c_o.valid || dm_rd_d_o.valid) || pkt_q[StAc1].fault == FaultNone,
       clk_i, rst_ni)
-  `HII_ASSERT(ExtLoadNotFlushed_A, xld_req_o.valid && !xld_keep_o |-> !flush[StR], clk_i, rst_ni)
   `HII_ASSERT(ExtStoresFit_A, 32'(xst_req_o[0].valid) + 32'(xst_req_o[1].valid) <= 32'(xst_free_i),
               clk_i, rst_ni)
   `HII_ASSERT(ExtStoresClean_A, xst_req_o[0].valid || xst_req_o[1].valid |-> w_commit, clk_i,
@@ -1165,9 +889,6 @@ module hii_core
   `HII_ASSERT(MpuFaultNoStore_A,
               !w_mpu_fault || !(dm_wr_e_o.valid || dm_wr_f_o.valid || mmr_write), clk_i, rst_ni)
   `HII_ASSERT(WindowWriteCommits_A, !mmr_write || w_commit, clk_i, rst_ni)
-  `HII_ASSERT(FetchAnswerExpected_A, !itcm_rsp_i.valid || itcm_wait_q != '0, clk_i, rst_ni)
-  `HII_ASSERT(CacheAnswerExpected_A, !icache_rsp_i.valid || icache_wait_q != '0, clk_i, rst_ni)
-  `HII_ASSERT(FetchWaitBound_A, !(&itcm_wait_q) && !(&icache_wait_q), clk_i, rst_ni)
   logic core_busy;
 
   assign core_busy = dm_rd_b_o.valid || dm_rd_c_o.valid || dm_rd_d_o.valid || dm_wr_e_o.valid ||

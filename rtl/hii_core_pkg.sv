@@ -26,6 +26,7 @@ package hii_core_pkg;
   typedef logic [$clog2(KeptLevels)-1:0] kept_level_t;  // level that keeps a flushed load
   typedef logic [$clog2(WriteBufferEntries + 1)-1:0] xst_free_t;  // free write-buffer entries
   typedef xst_req_t [1:0] xst_pair_t;  // stores of write ports E and F
+  typedef logic [2:0][31:0] xld_data_t;  // load answers of read ports b, c and d
 
   // ---------------------------------------------------------------------------
   // DEBUG RUN CONTROL

@@ -31,6 +31,8 @@ hii_pfu_dispatch.sv
 hii_pfu.sv
 hii_core_regs.sv
 hii_mpu_check.sv
+hii_core_xload.sv
+hii_core_run.sv
 hii_core.sv
 hii_sys_slave_pkg.sv
 hii_sys_slave_addr.sv

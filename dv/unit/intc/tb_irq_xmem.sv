@@ -434,7 +434,7 @@ module tb_irq_xmem;
   endfunction
 
   function automatic take_e wait_kind();
-    if (u_dut.u_core.wait_in_w) return TakeStoreSpace;
+    if (u_dut.u_core.u_xload.wait_in_w) return TakeStoreSpace;
     if (u_dut.u_xmem.rsp_q.valid) return TakeLoadAnswer;
     if (u_dut.u_xmem.ld_busy_q && !u_dut.u_xmem.ld_orphan_q) return TakeLoadOnBus;
     return TakeLoadToIssue;
@@ -547,7 +547,7 @@ module tb_irq_xmem;
     end
     while (spent < 400 && cycle < CycleLimit) begin
       if (mode == 1 && u_dut.u_xmem.bus_req_q.valid) break;
-      if (mode == 2 && u_dut.u_core.w_space_q) break;
+      if (mode == 2 && u_dut.u_core.w_space_wait) break;
       if (mode == 3 && u_dut.u_core.r_ext_wait && !u_dut.u_xmem.idle_o) break;
       if (mode == 4 && m_axi_arvalid && m_axi_arready && m_axi_arid == LoadId) break;
       if (mode == 5 && u_dut.u_core.d_dispatch && u_dut.u_core.d_pkt.pc == LoopPc) break;
