@@ -53,6 +53,12 @@ A write of a narrower value to a wider register zero-extends it, except that a w
 accumulator extends by st1.SXMD (sign when set, zero when clear). A read of a register into a
 narrower destination takes the low bits.
 
+Every register holds a parity bit, which is checked wherever the register is read. A packet
+that reads a register with a parity error faults with slot 10. A write that replaces only part
+of a register reads the rest, so a register-window store of one half, a flag update of st0 and
+a step of a repeat count check the register too. Every packet reads the modes in st1, so an st1
+parity error faults the next packet.
+
 Status words
 ~~~~~~~~~~~~
 
@@ -496,10 +502,15 @@ after loop-back decisions.
 the whole of st1 from the frame at ssp and adds 4 to ssp. The new code is fetched in the mode
 of the restored st1.UM.
 
-When the frame push of an entry would itself fault (a parity error in reta, cfct, st1 or ssp,
-or an ssp outside the DTCM) the entry pushes nothing. It goes to slot 14 instead with
-reta = 0, cfct = 0, ssp set to the DTCM size in words (one above the last word) and
-st1 = 0x4000, so that a handler is always reached and the part keeps running.
+An entry reads reta, cfct, st1 and ssp for its frame, rptc and the repeat flags for the new
+cfct, and vbr for its vector. When one of these fails its parity check, or ssp is outside the
+DTCM, the entry pushes nothing. Note that the parity bit of a block-repeat level's flag also
+covers that level's rea, so an upset in rea0 or rea1 takes this path too. The entry goes to
+slot 14 instead with reta, cfct, rptc and every brc, rsa and rea cleared, ssp set to the DTCM
+size in words (one above the last word) and st1 = 0x4000, so that a handler is always reached
+and the part keeps running. If vbr failed its parity check, the entry uses vector base 0, so
+it goes to address 0x70, and vbr is cleared. A parity error found by an entry is reported to
+the error unit like that of a packet, with the entry's vector as the address.
 
 ==== ======================================================
 Slot Cause

@@ -245,7 +245,6 @@ module hii_core
   flow_par_t         com_par_bad;
   pc_t               vbr;
   logic              vbr_par_bad;
-  word_t             st1;
   acc_t        [3:0] acc_r;
   word_t       [3:0] t_r;
   word_t             st0_r;
@@ -316,7 +315,6 @@ module hii_core
       .com_par_bad_o  (com_par_bad),
       .vbr_o          (vbr),
       .vbr_par_bad_o  (vbr_par_bad),
-      .st1_o          (st1),
       .irq_offer_i    (run_irq_offer),
       .irq_wake_i     (irq_wake_i),
       .irq_answer_o   (irq_answer_o),
@@ -379,7 +377,7 @@ module hii_core
       .t0_i        (t0),
       .t1_i        (t1),
       .t_par_bad_i (t_par_bad),
-      .st1_i       (st1),
+      .st1_i       (side_q[StAd].state.st1),
       .w_bus_i     (w_bus),
       .w_commit_i  (w_commit || dbg_write.valid),
       .flush_i     (w_flush || wait_flush),
@@ -591,7 +589,7 @@ module hii_core
       .opnd_b_i        (side_q[StX].opnd_b),
       .opnd_c_i        (side_q[StX].opnd_c),
       .opnd_d_i        (side_q[StX].opnd_d),
-      .st1_i           (st1),
+      .st1_i           (side_q[StX].state.st1),
       .ext_src_i       (ext_src),
       .st_ext_e_i      (st_ext_e),
       .st_ext_f_i      (st_ext_f),

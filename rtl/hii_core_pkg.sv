@@ -290,9 +290,8 @@ package hii_core_pkg;
     return field;
   endfunction
 
-  // Fields the slot 14 entry reloads: st1, reta, cfct, the rpt state and each
-  // level's flag with its end
-  localparam flow_par_t FallbackFields = 10'b10_0100_1111;
+  // The slot 14 entry reloads every field
+  localparam flow_par_t FallbackFields = '1;
 
   // Register of the lowest field in a set
   function automatic reg_idx_e flow_field_reg(input flow_par_t fields);
@@ -330,6 +329,41 @@ package hii_core_pkg;
       any[6+3*level] = |{state.level[level].active, state.level[level].rea};
     end
     return any;
+  endfunction
+
+  // Bits of the fields in a set
+  function automatic flow_state_t field_bits(input flow_par_t fields);
+    flow_state_t bits;
+    bits = '0;
+    bits.st1 = {WordWidth{fields[0]}};
+    bits.reta = {PcWidth{fields[1]}};
+    bits.cfct = {WordWidth{fields[2]}};
+    bits.rpt_active = fields[3];
+    bits.rptc = {8{fields[3]}};
+    for (int unsigned level = 0; level < 2; level++) begin
+      bits.level[level].brc = {WordWidth{fields[4+3*level]}};
+      bits.level[level].rsa = {PcWidth{fields[5+3*level]}};
+      bits.level[level].active = fields[6+3*level];
+      bits.level[level].rea = {PcWidth{fields[6+3*level]}};
+    end
+    return bits;
+  endfunction
+
+  // Whole fields of the snapshot where the packet changed any bit, the rest
+  // from the base. A field is never assembled from two copies, so a bad bit
+  // of the base cannot reach a field that is given fresh parity.
+  function automatic flow_state_t merge_fields(input flow_state_t base, input flow_state_t snapshot,
+                                               input flow_par_t fields);
+    flow_state_t bits;
+    bits = field_bits(fields);
+    return (base & ~bits) | (snapshot & bits);
+  endfunction
+
+  // Parity after an update that replaced some fields whole. Every other field
+  // keeps the error it had, also where some of its bits changed.
+  function automatic flow_par_t carry_parity(input flow_par_t bad, input flow_state_t after,
+                                             input flow_par_t replaced);
+    return flow_parity(after) ^ (bad & ~replaced);
   endfunction
 
   // Parity after an update: fields that changed or were written get fresh

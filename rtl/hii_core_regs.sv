@@ -150,12 +150,15 @@ module hii_core_regs
   memop_t   ac1_op;
   logic     ac1_window;
   memop_t   w_op;
+  memop_t   x_op;
   // verilator lint_on UNUSEDSIGNAL
   logic     w_window;
   logic     w_other_mmr;
   logic     w_other_hi;
+  logic     x_window;
   reg_idx_e ac1_idx;
   reg_idx_e w_idx;
+  reg_idx_e x_idx;
 
   always_comb begin
     ac1_op = '0;
@@ -180,6 +183,15 @@ module hii_core_regs
     w_window = w_pkt_i.valid && w_op.valid && in_core_window(w_op.addr);
     w_other_mmr = w_pkt_i.valid && w_op.valid && !in_core_window(w_op.addr);
     w_idx = reg_idx_e'(w_op.addr[6:1]);
+
+    x_op = '0;
+    if (x_pkt_i.wr_e.valid && in_mmr(x_pkt_i.wr_e.addr)) begin
+      x_op = x_pkt_i.wr_e;
+    end else if (x_pkt_i.wr_f.valid && in_mmr(x_pkt_i.wr_f.addr)) begin
+      x_op = x_pkt_i.wr_f;
+    end
+    x_window = x_pkt_i.valid && x_op.valid && in_core_window(x_op.addr);
+    x_idx = reg_idx_e'(x_op.addr[6:1]);
   end
 
   // Copy of the committed circular registers and st2 for X-stage sources, with
@@ -252,7 +264,7 @@ module hii_core_regs
 
   reg_idx_e rd_idx;
 
-  assign rd_idx       = dbg_sel_i ? dbg_idx_i : w_window ? w_idx : ac1_idx;
+  assign rd_idx       = dbg_sel_i ? dbg_idx_i : x_window ? x_idx : ac1_idx;
   assign agu_rd_idx_o = rd_idx;
   assign du_rd_idx_o  = rd_idx;
 
@@ -330,6 +342,15 @@ module hii_core_regs
     return result;
   endfunction
 
+  function automatic logic on_bus(input reg_idx_e idx, input reg_write_t [TraceRegWrites-1:0] bus);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned index = 0; index < TraceRegWrites; index++) begin
+      hit |= bus[index].valid && bus[index].idx == idx;
+    end
+    return hit;
+  endfunction
+
   function automatic acc_t x_value(input reg_idx_e idx, input acc_t circ, input flow_state_t state,
                                    input pc_t vbr, input reg_write_t [TraceRegWrites-1:0] bus);
     acc_t value;
@@ -379,6 +400,36 @@ module hii_core_regs
     return |(flow_field(idx) & flow_bad) || idx == RegVbr && vbr_bad || circ_bad[idx];
   endfunction
 
+  // A store into the core window that writes part of a register reads the
+  // rest in X, where it is checked, and W merges that copy. Reading it again
+  // in W would give an upset of the last cycle fresh parity.
+  acc_t x_merge_value;
+  logic x_merge_read;
+  logic x_merge_fail;
+  acc_t merge_q;
+
+  always_comb begin
+    x_merge_value =
+        bypass(x_idx, window_value(x_idx, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i), w_bus_o);
+    x_merge_read = x_window && (!x_op.wide || x_idx <= RegA3) && !on_bus(x_idx, w_bus_o);
+    if (is_du_reg(x_idx)) begin
+      x_merge_fail = du_rd_par_bad_i;
+    end else if (is_agu_reg(x_idx)) begin
+      x_merge_fail = agu_rd_par_bad_i;
+    end else begin
+      x_merge_fail = |(flow_field(x_idx) & com_par_bad_i) || x_idx == RegVbr && vbr_par_bad_i;
+    end
+    x_merge_fail = x_merge_fail && x_merge_read;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_q <= '0;
+    end else if (x_window) begin
+      merge_q <= x_merge_value;
+    end
+  end
+
   reg_mask_t x_fail;
   logic      ac1_fail;
 
@@ -398,6 +449,7 @@ module hii_core_regs
       x_fail[x_pkt_i.st_f.src] |=
           outside_bad(x_pkt_i.st_f.src, com_par_bad_i, vbr_par_bad_i, circ_par_bad);
     end
+    x_fail[x_idx] |= x_merge_fail;
 
     if (is_du_reg(ac1_idx)) begin
       ac1_fail = du_rd_par_bad_i;
@@ -429,23 +481,19 @@ module hii_core_regs
     return result;
   endfunction
 
-  acc_t w_value;
-
-  assign w_value = window_value(w_idx, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i);
-
   always_comb begin
     reg_write_t window_write;
     for (int unsigned index = 0; index < 6; index++) begin
       w_ext_o[index] = '0;
       if (w_commit_i) begin
-        w_ext_o[index] = normalize(du_writes_i[index], w_pkt_i.user, com_state_i.st1);
+        w_ext_o[index] = normalize(du_writes_i[index], w_pkt_i.user, w_side_i.state.st1);
       end
     end
 
     // a store into the core window writes one half, or both for a pair
     window_write.valid = w_commit_i && w_window;
     window_write.idx   = w_idx;
-    window_write.value = w_value;
+    window_write.value = merge_q;
     if (w_op.wide) begin
       window_write.value[31:0] = w_other_hi ? st_data_f_i : st_data_e_i;
     end else if (w_op.addr[0]) begin
@@ -453,7 +501,7 @@ module hii_core_regs
     end else begin
       window_write.value[15:0] = w_other_hi ? st_data_f_i[15:0] : st_data_e_i[15:0];
     end
-    w_ext_o[6] = normalize(window_write, w_pkt_i.user, com_state_i.st1);
+    w_ext_o[6] = normalize(window_write, w_pkt_i.user, w_side_i.state.st1);
 
     // the slot 14 entry puts ssp back at the top of the DTCM
     if (w_commit_i && w_side_i.entry == EntryFallback) begin
@@ -463,7 +511,7 @@ module hii_core_regs
     end
 
     if (dbg_write_i.valid) begin
-      w_ext_o[6] = normalize(dbg_write_i, 1'b0, com_state_i.st1);
+      w_ext_o[6] = normalize(dbg_write_i, 1'b0, w_side_i.state.st1);
     end
   end
 
@@ -616,10 +664,11 @@ module hii_core_regs
   // ---------------------------------------------------------------------------
   `HII_ASSERT(BusFits_A, cand_count <= TraceRegWrites, clk_i, rst_ni)
   `HII_ASSERT(WindowAlone_A, !(w_window && ac1_window), clk_i, rst_ni)
+  `HII_ASSERT(MergeReadAlone_A, !(x_window && (ac1_window || w_window)), clk_i, rst_ni)
   `HII_ASSERT(NoWriteUnlessCommit_A, w_commit_i || dbg_write_i.valid || !(|w_bus_o), clk_i, rst_ni)
   `HII_ASSERT(DebugWriteAlone_A, !(dbg_write_i.valid && (w_pkt_i.valid || ac1_pkt_i.valid)), clk_i,
               rst_ni)
-  `HII_ASSERT(DebugReadAlone_A, !(dbg_sel_i && (w_window || ac1_window)), clk_i, rst_ni)
+  `HII_ASSERT(DebugReadAlone_A, !(dbg_sel_i && (x_window || w_window || ac1_window)), clk_i, rst_ni)
   `HII_ASSERT(StoreOnlyClean_A, w_store_i || !(dm_wr_e_o.valid || dm_wr_f_o.valid), clk_i, rst_ni)
 
 endmodule

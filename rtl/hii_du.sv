@@ -585,12 +585,19 @@ module hii_du
   // Own registers read in X are checked here, the offsets t0 and t1 in AD and
   // condition operands in R. A value bypassed from the X/W register never came
   // from the file, so its stored parity does not matter.
+  // A flag update keeps the other st0 bits, so it reads st0.
   reg_mask_t cur_par_bad;
+  reg_mask_t x_reads;
   logic parity_fault;
   logic compute;
 
+  always_comb begin
+    x_reads = x_pkt_i.regs.rd_x;
+    x_reads[RegSt0] |= st0_write || alu_carry_write || alu_tc_write;
+  end
+
   assign cur_par_bad = parity_bad & ~xw_covers;
-  assign parity_fault = |(x_pkt_i.regs.rd_x & cur_par_bad);
+  assign parity_fault = |(x_reads & cur_par_bad);
   assign compute = x_pkt_i.valid && x_pkt_i.fault == FaultNone;
 
   // ---------------------------------------------------------------------------
@@ -614,7 +621,7 @@ module hii_du
       xw_st_e_q   <= st_data_e;
       xw_st_f_q   <= st_data_f;
       xw_parity_q <= compute && parity_fault;
-      xw_parity_reg_q <= first_reg(x_pkt_i.regs.rd_x & cur_par_bad);
+      xw_parity_reg_q <= first_reg(x_reads & cur_par_bad);
     end else if (w_commit_i) begin
       xw_own_q.acc_valid <= '0;
       xw_own_q.t_valid   <= '0;

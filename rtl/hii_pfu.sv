@@ -57,7 +57,6 @@ module hii_pfu
     output flow_par_t                   com_par_bad_o,    // committed copies failing parity
     output pc_t                         vbr_o,
     output logic                        vbr_par_bad_o,
-    output word_t                       st1_o,
     // interrupts and idle
     input  irq_offer_t                  irq_offer_i,
     input  logic                        irq_wake_i,
@@ -114,6 +113,9 @@ module hii_pfu
   pc_t               vbr_d;
   logic              vbr_par;
   logic              vbr_par_d;
+  flow_par_t         com_bad;  // committed fields failing parity
+  logic              vbr_bad;
+  pc_t               entry_base;  // vector base of entries
   pc_t               npc_q;  // address of the packet D dispatches next
   pc_t               npc_d;
   logic              npc_known_q;
@@ -161,6 +163,14 @@ module hii_pfu
   assign com_par  = com_par_q[0];
   assign vbr      = vbr_q[0];
   assign vbr_par  = vbr_par_q[0];
+
+  // An entry that finds vbr failing parity uses base 0, and the slot 14 entry
+  // that follows clears vbr.
+  always_comb begin
+    com_bad = flow_parity(com) ^ com_par;
+    vbr_bad = ^{vbr_par, vbr};
+    entry_base = vbr_bad ? '0 : vbr;
+  end
 
   // ---------------------------------------------------------------------------
   // IN-FLIGHT SUMMARY
@@ -218,26 +228,40 @@ module hii_pfu
   assign w_except = w_leave && !w_commit && !w_watch_i;
   assign w_st1_write = written(w_ext_i, RegSt1);
 
-  // The committed copy takes only the D-state bits the packet wrote, because
+  // The committed copy takes only the D-state fields the packet wrote, because
   // its snapshot can predate an older packet's W write of the others.
   function automatic flow_state_t merge(input flow_state_t base, input flow_state_t snapshot,
                                         input flow_state_t changed);
-    return (base & ~changed) | (snapshot & changed);
+    return merge_fields(base, snapshot, flow_parity_any(changed));
   endfunction
+
+  // Fields the packet replaced whole, which take fresh parity
+  localparam flow_par_t RetFields = flow_field(RegReta) | flow_field(RegCfct);
+  localparam flow_par_t RetiFields = RetFields | flow_field(RegSt1) | flow_field(RegRptc);
+
+  flow_par_t w_fields;
+  flow_par_t w_replaced;
 
   always_comb begin
     flow_state_t after;
-    after = merge(com, w_side.state, w_side.changed);
+    w_fields = flow_parity_any(w_side.changed);
+    if (w_side.entry == EntryFallback) begin
+      w_fields = FallbackFields;
+    end
+    after = merge_fields(com, w_side.state, w_fields);
+    w_replaced = w_fields;
     unique case (w_pkt.flow.kind)
       FlowRet: begin
         after.reta = w_side.opnd_c[23:0];
         after.cfct = w_side.opnd_d[15:0];
+        w_replaced |= RetFields;
       end
       FlowReti: begin
-        after = restore_flags(after, after.cfct);
+        after = restore_flags(after, w_side.state.cfct);
         after.reta = w_side.opnd_c[23:0];
         after.cfct = w_side.opnd_d[15:0];
         after.st1 = w_side.opnd_d[31:16] & St1WriteMask;
+        w_replaced |= RetiFields;
       end
       default: ;
     endcase
@@ -267,7 +291,7 @@ module hii_pfu
       end
       w_redirect.valid  = 1'b1;
       w_redirect.kind   = RedirFlush;
-      w_redirect.target = vector_of(vbr, w_entry.slot);
+      w_redirect.target = vector_of(entry_base, w_entry.slot);
       w_redirect.user   = 1'b0;
     end else if (w_watch_i) begin
       // the core halts with the watched packet next, which runs again from D
@@ -305,6 +329,8 @@ module hii_pfu
 
   // flow registers changed by the packet, unless an X result already names them
   always_comb begin
+    reg_idx_e idx;
+    idx = RegA0;
     w_pfu_o = '0;
     if (w_commit) begin
       w_pfu_o[0] =
@@ -325,6 +351,11 @@ module hii_pfu
                           written(w_ext_i, RegRsa1));
       w_pfu_o[9] = change(RegRea1, acc_t'(w_after.level[1].rea), acc_t'(com.level[1].rea),
                           written(w_ext_i, RegRea1));
+      // a field that replaces an upset copy is written, also where the values agree
+      for (int unsigned index = 0; index < 10; index++) begin
+        idx = w_pfu_o[index].idx;
+        w_pfu_o[index].valid |= |(flow_field(idx) & com_bad & w_replaced) && !written(w_ext_i, idx);
+      end
     end
   end
 
@@ -508,7 +539,7 @@ module hii_pfu
       .dec_pkt_i      (dec_pkt_i),
       .dec_btb_taken_i(dec_btb_taken_i),
       .spec_i         (spec),
-      .vbr_i          (vbr),
+      .vbr_i          (entry_base),
       .entry_i        (cand_entry),
       .entry_req_i    (cand_req),
       .window_ready_i (win_ready),
@@ -542,9 +573,13 @@ module hii_pfu
 
   // Parity of the speculative state the packet reads in D: the modes and the
   // rpt state always, each level's flag and end, its count and start while it
-  // is active, and reta and cfct for calls, returns and entries.
+  // is active, and reta and cfct for calls, returns and entries. The
+  // committed st1 is checked too, because the interrupt take reads its INTM.
+  // An entry saves only the flags and reads vbr.
   flow_par_t spec_par_bad;
   flow_par_t spec_par_read;
+  logic      com_st1_fail;
+  logic      vbr_fail;
   packet_t   d_pkt;
   reg_idx_e  d_par_reg;
 
@@ -555,21 +590,34 @@ module hii_pfu
     spec_par_read[3] = 1'b1;
     for (int unsigned level = 0; level < 2; level++) begin
       spec_par_read[6+3*level] = 1'b1;
-      spec_par_read[4+3*level] = spec.level[level].active;
-      spec_par_read[5+3*level] = spec.level[level].active;
+      spec_par_read[4+3*level] = spec.level[level].active && !cand_entry;
+      spec_par_read[5+3*level] = spec.level[level].active && !cand_entry;
     end
-    if (cand_entry || cand_pkt.flow.kind inside {FlowCall, FlowCcall, FlowRet}) begin
+    if (cand_entry || cand_pkt.flow.kind inside {FlowCall, FlowCcall, FlowRet, FlowReti}) begin
       spec_par_read[1] = 1'b1;
       spec_par_read[2] = 1'b1;
     end
+    com_st1_fail = com_bad[0];
+    vbr_fail = cand_entry && vbr_bad;
     // The slot 14 entry reads none of them and must never fault, or a bad
     // register would send it back to itself.
     if (cand_entry && cand_req.kind == EntryFallback) begin
       spec_par_read = '0;
+      com_st1_fail = 1'b0;
+      vbr_fail = 1'b0;
     end
     d_pkt = cand_pkt;
-    d_par_reg = flow_field_reg(spec_par_bad & spec_par_read);
-    if (cand_pkt.fault == FaultNone && |(spec_par_bad & spec_par_read)) begin
+    if (|(spec_par_bad & spec_par_read)) begin
+      d_par_reg = flow_field_reg(spec_par_bad & spec_par_read);
+    end else if (com_st1_fail) begin
+      d_par_reg = RegSt1;
+    end else begin
+      d_par_reg = RegVbr;
+    end
+    // The repeat-state faults of dispatch come from the state checked here,
+    // so parity outranks them. Decode faults keep their rank.
+    if ((cand_entry || dec_pkt_i.fault == FaultNone) &&
+        (|(spec_par_bad & spec_par_read) || com_st1_fail || vbr_fail)) begin
       d_pkt.fault = FaultParity;
     end
   end
@@ -716,6 +764,10 @@ module hii_pfu
         end
       end
     end
+    if (w_commit && w_side.entry == EntryFallback && vbr_bad) begin
+      vbr_d = '0;
+      vbr_par_d = 1'b0;
+    end
     // An interrupt taken before idle commits ends the sleep too, even if its
     // line has dropped since.
     if (irq_wake_i || preempt || entry_q.valid) begin
@@ -805,13 +857,8 @@ module hii_pfu
     // parity follows every update, and a restore takes the committed bits
     // The slot 14 entry gives fresh parity to every field it reloads, also
     // where the value stays the same, which ends an upset there.
-    com_par_d = next_parity(
-      com_par,
-      com,
-      com_d,
-      (w_commit || dbg_write_i ? ext_fields : '0) |
-                            (w_commit && w_side.entry == EntryFallback ? FallbackFields : '0)
-    );
+    com_par_d = carry_parity(com_bad, com_d,
+                             w_commit ? w_replaced | ext_fields : dbg_write_i ? ext_fields : '0);
     if (w_restart || wait_take) begin
       spec_par_d = com_par_d;
     end else if (r_mispredict || preempt) begin
@@ -916,7 +963,6 @@ module hii_pfu
   assign com_par_bad_o = flow_parity(com) ^ com_par;
   assign vbr_o = vbr;
   assign vbr_par_bad_o = ^{vbr_par, vbr};
-  assign st1_o = com.st1;
   always_comb begin
     irq_answer_o = '0;
     if (w_commit && w_side.entry == EntryIrq) begin

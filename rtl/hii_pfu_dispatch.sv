@@ -9,7 +9,7 @@ module hii_pfu_dispatch
     input  packet_t     dec_pkt_i,
     input  logic        dec_btb_taken_i,
     input  flow_state_t spec_i,           // speculative D state
-    input  pc_t         vbr_i,
+    input  pc_t         vbr_i,            // vector base, 0 while vbr fails parity
     input  logic        entry_i,          // inject an entry instead of the decoded packet
     // verilator lint_off UNUSEDSIGNAL
     input  entry_req_t  entry_req_i,      // valid is entry_i
@@ -77,9 +77,7 @@ module hii_pfu_dispatch
         pkt.regs.wr_w[RegReta] = 1'b1;
         pkt.regs.wr_w[RegCfct] = 1'b1;
         pkt.regs.wr_w[RegSt1] = 1'b1;
-        state = clear_levels(spec_i);
-        state.reta = '0;
-        state.cfct = '0;
+        state = '0;
         state.st1 = St1ResetValue;
       end else begin
         pkt.wr_e = '{

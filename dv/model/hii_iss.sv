@@ -1866,6 +1866,13 @@ package hii_iss_pkg;
         regs[RegCfct] = '0;
         regs[RegSsp] = 40'(16'(dtcm_words));
         regs[RegSt1] = 40'(St1ResetValue);
+        regs[RegRptc] = '0;
+        regs[RegBrc0] = '0;
+        regs[RegBrc1] = '0;
+        regs[RegRsa0] = '0;
+        regs[RegRsa1] = '0;
+        regs[RegRea0] = '0;
+        regs[RegRea1] = '0;
       end else begin
         dmem[base]   = regs[RegReta][15:0];
         dmem[base+1] = {8'h00, regs[RegReta][23:16]};
