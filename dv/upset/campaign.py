@@ -92,7 +92,11 @@ REGISTER_INDEX = dict(
        ("st1", 0x16), ("st2", 0x17), ("reta", 0x18), ("cfct", 0x19), ("brc0", 0x1A), ("brc1", 0x1B),
        ("rsa0", 0x1C), ("rea0", 0x1D), ("rsa1", 0x1E), ("rea1", 0x1F), ("bkc", 0x28), ("vbr", 0x29),
        ("rptc", 0x2A), ("bsac", 0x38)])
-ENTRY_FAULT_REGISTERS = ("reta", "cfct", "st1", "ssp")
+ENTRY_FAULT_REGISTERS = ("reta", "cfct", "st1", "ssp", "vbr", "rptc", "rpt", "rea0", "rea1", "rptb0",
+                         "rptb1")
+# Program-flow registers report source 6 wherever they are kept (Interface, Error unit)
+FLOW_REGISTERS = ("st0", "st1", "reta", "cfct", "vbr", "rptc", "brc0", "brc1", "rsa0", "rsa1", "rea0",
+                  "rea1")
 # The slot 14 entry is traced as an entry record without a fault code, and is known by the
 # registers it sets (Instruction set, Entries and returns)
 ENTRY_FAULT_STATE = {"ssp": "%010x" % ARRAY["dtcm"].words, "st1": "0000004000"}
@@ -773,7 +777,8 @@ def check_readout(trial, run, fault_slot, fault_pc):
                 name = run.register.split(" ")[1] if " " in run.register else ""
                 if end.kind != KIND_PARITY:
                     problems.append("kind %d" % end.kind)
-                if end.source != SOURCE.get(file, -1):
+                source = 6 if name in FLOW_REGISTERS else SOURCE.get(file, -1)
+                if end.source != source:
                     problems.append("source %d for %s" % (end.source, file))
                 if end.address != fault_pc:
                     problems.append("FE_ADDR %06x, packet %06x" % (end.address, fault_pc))

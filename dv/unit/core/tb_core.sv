@@ -586,7 +586,16 @@ module tb_core;
       @(negedge clk);
       flip(section);
       broken = section;
-      if (section <= 9) begin
+      if (section == 8) begin
+        // the entry after the fault reads vbr too, so vbr is repaired while the reader is in W
+        while (!(u_core.pkt_q[StW].valid && u_core.pkt_q[StW].pc == cases[7].reader) &&
+               cycle < CycleLimit + Phase2Limit) begin
+          @(negedge clk);
+        end
+        flip(section);
+        wait_fault(cases[section-1].reader);
+        broken = 0;
+      end else if (section <= 9) begin
         wait_fault(cases[section-1].reader);
         @(negedge clk);
         flip(section);
