@@ -50,7 +50,6 @@ module formal_repeat
   flow_state_t com_state;
   flow_par_t com_par_bad;
   pc_t vbr;
-  word_t st1;
   irq_answer_t irq_answer;
   kept_level_t wait_level;
   // verilator lint_on UNUSEDSIGNAL
@@ -104,7 +103,6 @@ module formal_repeat
       .com_par_bad_o  (com_par_bad),
       .vbr_o          (vbr),
       .vbr_par_bad_o  (vbr_par_bad),
-      .st1_o          (st1),
       .irq_offer_i    ('0),
       .irq_wake_i     (1'b0),
       .irq_answer_o   (irq_answer),
