@@ -20,10 +20,11 @@ DR-1  mispredict restored pointers and repeat      high     keep everything up t
 DR-2  one interrupt entered twice while its entry  high     entry-in-flight flag with the entry's level;         test-core (two entries, each taken       passes
       was in flight                                         running priority raised at injection, rolled back    once), test-intc-top,
                                                             on flush, acknowledge at commit                      ``irq_entry_flushed``
-DR-3  one alternate buffer could not hold the      medium   targets in D, two tagged alternate buffers, D hold   test-penalty (24 programs, 5 cycles),    partial
+DR-3  one alternate buffer could not hold the      medium   targets in D, two tagged alternate buffers, D hold   test-penalty (24 programs, 5 cycles),    passes
       5-cycle mispredict bound                              when a fill cannot finish, fills first on the port,  ``branch_close_two``, ``branch_close_
                                                             fetch not frozen by execution holds                  three``, ``mispredict_hold_fill``,
-                                                                                                                 test-fe; the D hold is not built
+                                                                                                                 test-fe, ``bcc_pair`` and ``bcc_dma``
+                                                                                                                 in test-cycles
 DR-4  loop-back split between D and fetch drifted  high     D alone decides loop-back; fetch's jump is a         ``rptb_*``, ``rpt_single``,              passes
                                                             prediction reloaded from D; queue replacement        ``call_in_loop``,
                                                             clears retention                                     ``mispredict_in_loop_body``, test-fe

@@ -638,12 +638,43 @@ and the exit from the loop
 taken branch predicted by the BTB, up to the second packet at    0
 its target
 conditional branch mispredicted                                  at most 5
+conditional branch right after another conditional branch        1
+(alternate fill, below)
 ================================================================ ==============
 
 The queue holds a block-repeat body whose last packet starts at most 50 bytes after its first
 byte, so that the body takes at most 56 bytes. From the second pass of such a body on, no fetch
 request is made until D dispatches the last packet of the loop. A body that is longer is
 fetched again on every pass, and fetch jumps to its start as a prediction.
+
+A loop closed by a backward branch that the BTB predicts taken is kept in the same way when the
+branch starts at most 50 bytes after the loop's first byte. When D dispatches the predicted
+branch and the queue already holds the first word at its target, the queue keeps the loop from
+that word on. From the next pass on, the queue head returns to the loop's start in the cycle D
+dispatches the branch, and fetch stops once the queue is full. The retention ends when the head
+leaves the loop, when a block-repeat level becomes active, or at a redirect the queue does not
+hold.
+
+Fetch follows the BTB. D predicts a ``bcc`` that has no BTB entry as taken when it jumps
+backward and as not taken otherwise, and a ``ccall`` always as not taken. When a ``bcc`` or
+``ccall`` reaches the head of the queue, fetch reads the first three words of the path that is
+not predicted into one of two alternate buffers, one word per cycle, ahead of sequential fetch
+and after the words of an older fill. A mispredict restarts the queue from that buffer. A buffer
+keeps its words after its branch has left, and a later fill of the same path, such as the exit
+of a loop, takes them and makes only its first request. ``isync`` and any slave or debug access
+to the ITCM drop the kept words.
+
+D holds a conditional branch while more than four words of its own fill and of an older fill are
+still to be read, so that the last word arrives by the time the branch resolves in R. The limit
+is one lower when the branch itself redirects fetch from D (a backward branch without a BTB
+entry), and one lower again when a slave or debug access to the ITCM was present in the cycle
+before, because each can take one of those fetch cycles. A ``b``, ``bcc``, ``call`` or ``ret``
+behind the branch waits in D in the same way while the branch is in AD or AC1 and its fill has
+no fetch cycle to spare, because its redirect would restart fetch ahead of the fill. A
+conditional branch that reaches the head while both buffers belong to older branches waits in D
+until one of them resolves. The second of two adjacent conditional branches therefore waits 1
+cycle, or 2 when it is a backward branch without a BTB entry, and none when one packet lies
+between the two.
 
 Examples
 --------

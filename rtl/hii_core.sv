@@ -17,6 +17,7 @@ module hii_core
     output ifetch_req_t itcm_req_o,
     input  logic        itcm_gnt_i,
     input  ifetch_rsp_t itcm_rsp_i,
+    input  logic        itcm_ext_i,        // a slave or debug access to the ITCM is present
     // instruction cache port
     output ifetch_req_t icache_req_o,
     output logic        icache_user_o,
@@ -175,6 +176,8 @@ module hii_core
   logic        [3:0] consume;
   logic              fetch_alt;
   logic        [1:0] alt_done;
+  logic        [3:0] alt_left;  // words each fill has still to request
+  logic              alt_older;
   pc_t               mpu_addr;
   logic              mpu_user;
   logic              mpu_fetch_ok;
@@ -193,6 +196,7 @@ module hii_core
       .icache_gnt_i  (icache_gnt_i),
       .icache_rsp_i  (icache_rsp_i),
       .fetch_alt_o   (fetch_alt),
+      .itcm_ext_i    (itcm_ext_i),
       .mpu_addr_o    (mpu_addr),
       .mpu_user_o    (mpu_user),
       .mpu_fetch_ok_i(mpu_fetch_ok),
@@ -200,6 +204,8 @@ module hii_core
       .alt_fill_i    (alt_fill),
       .alt_free_o    (alt_free),
       .alt_done_o    (alt_done),
+      .alt_left_o    (alt_left),
+      .alt_older_o   (alt_older),
       .alt_release_i (alt_release),
       .loop_i        (loop),
       .loop_load_i   (loop_load),
@@ -283,6 +289,9 @@ module hii_core
       .d_regs_o       (d_regs),
       .d_alt_block_o  (d_alt_block),
       .alt_free_i     (alt_free),
+      .alt_left_i     (alt_left),
+      .alt_older_i    (alt_older),
+      .itcm_ext_i     (itcm_ext_i),
       .alt_release_o  (alt_release),
       .hold_i         (hold),
       .d_dispatch_o   (d_dispatch),

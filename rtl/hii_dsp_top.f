@@ -28,6 +28,8 @@ hii_du_shift.sv
 hii_du.sv
 hii_hazard.sv
 hii_pfu_dispatch.sv
+hii_pfu_alt.sv
+hii_pfu_irq.sv
 hii_pfu.sv
 hii_core_regs.sv
 hii_mpu_check.sv

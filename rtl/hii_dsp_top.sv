@@ -169,6 +169,7 @@ module hii_dsp_top
   xst_free_t   xst_free;
   logic        xmem_idle;
   mpu_cfg_t    mpu_cfg;
+  logic        itcm_ext_busy;  // a slave or debug access to the ITCM is present
 
   // The core's clock stops while it sleeps with nothing outstanding. The wake
   // comes from flops on clk_i, so the gate opens for the edge that sees it. A
@@ -192,6 +193,7 @@ module hii_dsp_top
       .itcm_req_o      (itcm_req),
       .itcm_gnt_i      (itcm_gnt),
       .itcm_rsp_i      (itcm_rsp),
+      .itcm_ext_i      (itcm_ext_busy),
       .icache_req_o    (icache_req),
       .icache_user_o   (icache_user),
       .icache_inval_o  (icache_inval),
@@ -277,6 +279,8 @@ module hii_dsp_top
       .scrub_en_i (itcm_scrub_en),
       .err_event_o(itcm_err)
   );
+
+  assign itcm_ext_busy = itcm_ext_req.valid;
 
   hii_dmem #(
       .DTCM_WORDS(DtcmWords),

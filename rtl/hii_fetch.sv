@@ -22,6 +22,7 @@ module hii_fetch
     input  ifetch_rsp_t icache_rsp_i,
 
     output logic fetch_alt_o,  // the request is an alternate-path fill
+    input  logic itcm_ext_i,   // a slave or debug access to the ITCM is present
 
     // MPU check of the word in F2
     output pc_t  mpu_addr_o,
@@ -29,15 +30,17 @@ module hii_fetch
     input  logic mpu_fetch_ok_i,
 
     // program flow
-    input  redirect_t         redirect_i,
-    input  alt_fill_t         alt_fill_i,
-    output logic        [1:0] alt_free_o,
-    output logic        [1:0] alt_done_o,
-    input  logic        [1:0] alt_release_i,
-    input  loop_level_t [1:0] loop_i,
-    input  logic              loop_load_i,
-    output logic              loop_back_o,
-    input  btb_update_t       btb_update_i,
+    input  redirect_t              redirect_i,
+    input  alt_fill_t              alt_fill_i,
+    output logic        [1:0]      alt_free_o,
+    output logic        [1:0]      alt_done_o,
+    output logic        [1:0][1:0] alt_left_o,     // words each fill has still to request
+    output logic                   alt_older_o,    // buffer whose fill goes first
+    input  logic        [1:0]      alt_release_i,
+    input  loop_level_t [1:0]      loop_i,
+    input  logic                   loop_load_i,
+    output logic                   loop_back_o,
+    input  btb_update_t            btb_update_i,
 
     // decode
     output iq_window_t       window_o,
@@ -50,6 +53,7 @@ module hii_fetch
   localparam int unsigned QueueCountWidth = $clog2(QueueEntries + 1);
   localparam int unsigned RetainBytes = 56;
   localparam int unsigned AltWords = 3;
+  localparam int unsigned WriteSettle = 16;  // cycles for a partial ITCM write to land
   localparam int unsigned FlightDepth = 4;
   localparam int unsigned FlightIndexWidth = $clog2(FlightDepth);
   localparam int unsigned FlightPtrWidth = FlightIndexWidth + 1;
@@ -60,6 +64,7 @@ module hii_fetch
   typedef logic [WordAddrWidth-1:0] word_addr_t;
   typedef logic [FlightIndexWidth-1:0] flight_index_t;
   typedef logic [FlightPtrWidth-1:0] flight_ptr_t;
+  typedef logic [$clog2(WriteSettle+1)-1:0] settle_t;
 
   typedef enum logic [1:0] {
     SrcItcm  = 2'd0,
@@ -228,22 +233,53 @@ module hii_fetch
   // A redirect the queue misses restarts fetch first, then alternate fills, then the
   // sequential path. A use_alt redirect continues after the words its buffer fetched.
   alt_state_t [1:0] alt_now;
-  logic [1:0] fill_kill;
-  logic [1:0] fill_pending;
-  logic older_now;
-  logic fill_tag;
-  logic restart;
-  logic alt_taken;
-  logic use_alt;
-  logic alt_tag;
-  logic want;
-  logic to_alt;
-  logic f0_user;
-  logic [1:0] f0_slot;
-  source_e f0_source;
-  logic blocked;
-  logic granted;
-  logic issue;
+  logic       [1:0] fill_kill;
+  logic       [1:0] fill_pending;
+  logic             older_now;
+  logic             fill_tag;
+  logic             restart;
+  logic             alt_taken;
+  logic             use_alt;
+  logic             alt_tag;
+  logic             want;
+  logic             to_alt;
+  logic             f0_user;
+  logic       [1:0] f0_slot;
+  source_e          f0_source;
+  logic             blocked;
+  logic             granted;
+  logic             issue;
+
+  // KEPT WORDS
+  // A buffer keeps its words after its branch has left. A new fill of the same path takes
+  // them from either buffer instead of fetching them again, which is what a loop branch
+  // does on every pass. The match stays off the path to the fetch port: the fill's first
+  // request is made anyway and dropped. Only complete fills without a BTB mark are kept, and
+  // isync drops them. A slave or debug access to the ITCM drops them too, and no fill is
+  // kept that starts before a partial write has had time to land, so that kept words are
+  // never older than the words a redirect outside the queue fetches.
+  settle_t          quiet_q;
+  settle_t          quiet_d;
+  logic       [1:0] kept_q;
+  logic       [1:0] kept_d;
+  logic             quiet;
+  logic       [1:0] alt_whole;
+  logic       [1:0] alt_match;
+  logic             reuse;
+  logic             reuse_from;
+
+  assign quiet = 32'(quiet_q) == WriteSettle && !itcm_ext_i;
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      alt_whole[g] = kept_q[g] && alt_q[g].words == 2'(AltWords) &&
+          alt_q[g].done == alt_q[g].words && alt_mark_q[g] == '0;
+      alt_match[g] = alt_whole[g] && alt_q[g].target == alt_fill_i.target &&
+          alt_q[g].user == alt_fill_i.user;
+    end
+    reuse = alt_fill_i.valid && |alt_match;
+    reuse_from = alt_match[alt_fill_i.tag] ? alt_fill_i.tag : !alt_fill_i.tag;
+  end
 
   always_comb begin
     restart   = redirect_i.valid && !iq_hit;
@@ -255,9 +291,10 @@ module hii_fetch
     for (int g = 0; g < 2; g++) begin
       alt_now[g]   = alt_q[g];
       fill_kill[g] = 1'b0;
+      // A released buffer stops requesting, and its words in flight still land, so that it
+      // can be kept
       if (alt_release_i[g]) begin
         alt_now[g].busy = 1'b0;
-        fill_kill[g] = 1'b1;
       end
       if (alt_fill_i.valid && alt_fill_i.tag == 1'(g)) begin
         alt_now[g] = '{
@@ -525,6 +562,9 @@ module hii_fetch
     end
     if (issue) begin
       flight_d[flight_index_t'(tail_q)] = issued_entry;
+      if (to_alt && reuse && fill_tag == alt_fill_i.tag) begin
+        flight_d[flight_index_t'(tail_q)].live = 1'b0;
+      end
     end
 
     if (issue && to_alt) begin
@@ -534,9 +574,20 @@ module hii_fetch
         alt_d[fill_tag].after = btb_target;
       end
     end
-    if (pop && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag] &&
-        alt_now[head_entry.tag].busy) begin
+    if (pop && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
       alt_d[head_entry.tag].done = alt_now[head_entry.tag].done + 2'd1;
+    end
+    if (reuse) begin
+      alt_d[alt_fill_i.tag] = alt_q[reuse_from];
+      alt_d[alt_fill_i.tag].busy = 1'b1;
+    end
+
+    quiet_d = itcm_ext_i ? '0 : quiet_q + (32'(quiet_q) != WriteSettle);
+    for (int g = 0; g < 2; g++) begin
+      kept_d[g] = kept_q[g] && quiet && !btb_flush;
+      if (alt_fill_i.valid && alt_fill_i.tag == 1'(g)) begin
+        kept_d[g] = (reuse ? kept_q[reuse_from] : 1'b1) && quiet && !btb_flush;
+      end
     end
   end
 
@@ -544,8 +595,11 @@ module hii_fetch
     for (int g = 0; g < 2; g++) begin
       alt_free_o[g] = !alt_q[g].busy;
       alt_done_o[g] = alt_q[g].busy && alt_q[g].done == alt_q[g].words;
+      alt_left_o[g] = alt_q[g].busy ? alt_q[g].words - alt_q[g].issued : 2'd0;
     end
   end
+
+  assign alt_older_o = older_q;
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -561,6 +615,8 @@ module hii_fetch
       hole_q        <= '0;
       alt_q         <= '0;
       older_q       <= 1'b0;
+      quiet_q       <= '0;
+      kept_q        <= '0;
     end else begin
       pc_q          <= pc_d;
       passed_last_q <= passed_last_d;
@@ -573,10 +629,18 @@ module hii_fetch
       hole_q        <= hole_d;
       alt_q         <= alt_d;
       older_q       <= older_d;
+      quiet_q       <= quiet_d;
+      kept_q        <= kept_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (reuse && reuse_from != alt_fill_i.tag) begin
+      alt_data_q[alt_fill_i.tag] <= alt_data_q[reuse_from];
+      alt_err_q[alt_fill_i.tag] <= alt_err_q[reuse_from];
+      alt_mark_q[alt_fill_i.tag] <= alt_mark_q[reuse_from];
+      alt_mark_offset_q[alt_fill_i.tag] <= alt_mark_offset_q[reuse_from];
+    end
     if (pop && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
       alt_data_q[head_entry.tag][head_entry.slot] <= rsp_data;
       alt_err_q[head_entry.tag][head_entry.slot] <= rsp_err;
@@ -612,6 +676,8 @@ module hii_fetch
   `HII_ASSERT_KNOWN(FetchCacheValidKnown, icache_req_o.valid, clk_i, rst_ni)
   `HII_COVER(FetchUseAltWithLateWord, use_alt && alt_q[alt_tag].done != alt_q[alt_tag].words,
              clk_i, rst_ni)
+  `HII_COVER(FetchAltReuse, reuse, clk_i, rst_ni)
+  `HII_COVER(FetchAltReuseOther, reuse && reuse_from != alt_fill_i.tag, clk_i, rst_ni)
   `HII_COVER(FetchLoopJump, issue && |loop_jump && !btb_predict, clk_i, rst_ni)
 
 endmodule

@@ -85,6 +85,12 @@ module hii_iq
   logic [1:0] mark_q;  // start of each level kept at mark_ptr_q
   ptr_t mark_ptr_q[2];
   pc_t mark_start_q[2];
+  logic branch_q;  // a loop closed by a predicted branch is kept
+  ptr_t branch_ptr_q;  // its start
+  pc_t branch_start_q;
+  pc_t branch_pc_q;  // the packet that closes it
+  logic jump_q;  // the head has just followed a taken mark
+  pc_t jump_pc_q;  // from this packet
 
   ptr_t wr_d;
   ptr_t rd_d;
@@ -100,6 +106,11 @@ module hii_iq
   logic [1:0] mark_d;
   ptr_t mark_ptr_d[2];
   pc_t mark_start_d[2];
+  logic branch_d;
+  ptr_t branch_ptr_d;
+  pc_t branch_start_d;
+  pc_t branch_pc_d;
+  logic jump_d;
 
   ptr_t ahead;
   ptr_t live;
@@ -215,6 +226,7 @@ module hii_iq
   // and the window is too short for D to size the next packet, which only a predicted path
   // that leaves and re-enters the body can cause.
   logic [1:0] level_short;
+  logic [1:0] level_active;
   logic arm_level;
   logic arm;
   logic release_retain;
@@ -224,6 +236,7 @@ module hii_iq
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
+      level_active[l] = loop_i[l].active;
       level_short[l] = loop_i[l].active && loop_i[l].last >= loop_i[l].start &&
           loop_i[l].last - loop_i[l].start <= RetainSpan;
     end
@@ -259,6 +272,28 @@ module hii_iq
     loop_back_o = |level_back && mark_q[back_level] &&
         back_start == loop_i[back_level].start && !pending_q && !overrun_q;
     loop_back = loop_back_o && consume && !overrun_now;
+  end
+
+  // BRANCH LOOP
+  // A backward taken branch predicted by the BTB makes fetch follow the loop, so each pass
+  // arrives as a new copy of the body. In the cycle after the head has followed such a
+  // branch to a start at most RetainSpan bytes back, that copy is kept and marked, and from
+  // the next pass on the head returns to the mark as D consumes the branch, in the same
+  // cycle. The copies fetched meanwhile fill the queue, after which fetch waits. The
+  // retention ends when the head leaves the body, when a block-repeat level is active,
+  // or on the same full-queue condition as a block-repeat body.
+  logic branch_arm;
+  logic branch_back;
+  logic branch_release;
+
+  always_comb begin
+    branch_arm = jump_q && !retain_q && !branch_q && !(|level_active) && !pending_q &&
+        !overrun_q && window_o.bytes[0].valid && window_o.bytes[0].err == FetchOk &&
+        pc_q <= jump_pc_q && jump_pc_q - pc_q <= RetainSpan;
+    branch_back = branch_q && consume && jump && pc_q == branch_pc_q;
+    branch_release = branch_q && (|level_active ||
+        (!pending_q && !overrun_q && (pc_q < branch_start_q || pc_q > branch_pc_q)) ||
+        (live == ptr_t'(Entries) && window_count < 4'(DecideBytes) && !window_ends_taken));
   end
 
   // NEXT HEAD
@@ -330,6 +365,18 @@ module hii_iq
           next_valid[j] = 1'b1;
         end
       end
+    end else if (branch_back) begin
+      rd_d = branch_ptr_q;
+      offset_d = branch_start_q[1:0];
+      pc_d = branch_start_q;
+      for (int j = 0; j < HeadWords; j++) begin
+        next_word[j]  = entry_q[index_t'(branch_ptr_q+ptr_t'(j))];
+        next_valid[j] = ptr_t'(j) < wr_q - branch_ptr_q;
+        if (fill_valid_i && wr_q - branch_ptr_q == ptr_t'(j)) begin
+          next_word[j]  = fill_entry;
+          next_valid[j] = 1'b1;
+        end
+      end
     end else if (overrun_now) begin
       overrun_d = 1'b1;
     end else if (consume) begin
@@ -356,7 +403,20 @@ module hii_iq
     retain_d = !restart && (arm || (retain_q && !release_retain));
     retain_level_d = arm ? arm_level : retain_level_q;
     retain_start_d = arm ? loop_i[arm_level].start : retain_start_q;
-    base_d = retain_d ? base_q : rd_d;
+    branch_d = !restart && !hit && !loop_back && (branch_arm || (branch_q && !branch_release));
+    branch_ptr_d = branch_arm ? rd_q : branch_ptr_q;
+    branch_start_d = branch_arm ? pc_q : branch_start_q;
+    branch_pc_d = branch_arm ? jump_pc_q : branch_pc_q;
+    jump_d = consume && jump && !restart && !hit && !loop_back && !branch_back;
+
+    // A body is kept from the head that arms it
+    if (!retain_d && !branch_d) begin
+      base_d = rd_d;
+    end else if (arm || branch_arm) begin
+      base_d = rd_q;
+    end else begin
+      base_d = base_q;
+    end
 
     // A mark lasts while the kept bytes do
     for (int l = 0; l < 2; l++) begin
@@ -403,6 +463,12 @@ module hii_iq
       mark_q         <= '0;
       mark_ptr_q     <= '{default: '0};
       mark_start_q   <= '{default: '0};
+      branch_q       <= 1'b0;
+      branch_ptr_q   <= '0;
+      branch_start_q <= '0;
+      branch_pc_q    <= '0;
+      jump_q         <= 1'b0;
+      jump_pc_q      <= '0;
     end else begin
       wr_q           <= wr_d;
       rd_q           <= rd_d;
@@ -418,6 +484,12 @@ module hii_iq
       mark_q         <= mark_d;
       mark_ptr_q     <= mark_ptr_d;
       mark_start_q   <= mark_start_d;
+      branch_q       <= branch_d;
+      branch_ptr_q   <= branch_ptr_d;
+      branch_start_q <= branch_start_d;
+      branch_pc_q    <= branch_pc_d;
+      jump_q         <= jump_d;
+      jump_pc_q      <= pc_q;
     end
   end
 
@@ -439,7 +511,10 @@ module hii_iq
   `HII_ASSERT(IqNoOverflow, fill_valid_i && !restart |-> live < ptr_t'(Entries), clk_i, rst_ni)
   `HII_ASSERT(IqNoFillOnRestart, restart |-> !fill_valid_i, clk_i, rst_ni)
   `HII_ASSERT(IqReadInside, rd_q - base_q <= wr_q - base_q, clk_i, rst_ni)
-  `HII_ASSERT(IqBaseFollowsRead, !retain_q |-> base_q == rd_q, clk_i, rst_ni)
+  `HII_ASSERT(IqBaseFollowsRead, !retain_q && !branch_q |-> base_q == rd_q, clk_i, rst_ni)
+  `HII_ASSERT(IqBranchOne, !(branch_q && retain_q), clk_i, rst_ni)
+  `HII_ASSERT(IqBranchInside, branch_q |-> branch_ptr_q - base_q < wr_q - base_q, clk_i, rst_ni)
+  `HII_COVER(IqBranchBack, branch_back, clk_i, rst_ni)
   `HII_ASSERT(IqPendingEmpty, pending_q |-> wr_q == rd_q, clk_i, rst_ni)
   `HII_ASSERT(IqConsumeLength, consume_i |-> consume_len_i inside {[4'd1 : 4'd12]}, clk_i, rst_ni)
   `HII_ASSERT(IqAltPrefix, alt_valid_i inside {3'b000, 3'b001, 3'b011, 3'b111}, clk_i, rst_ni)

@@ -21,6 +21,9 @@ module hii_pfu
     output reg_use_t                    d_regs_o,
     output logic                        d_alt_block_o,
     input  logic        [          1:0] alt_free_i,       // alternate buffers idle in fetch
+    input  logic        [          3:0] alt_left_i,       // words each fill has to request
+    input  logic                        alt_older_i,      // buffer whose fill goes first
+    input  logic                        itcm_ext_i,       // slave or debug access to the ITCM
     output logic        [          1:0] alt_release_o,    // owner resolved or flushed
     input  stage_vec_t                  hold_i,
     output logic                        d_dispatch_o,
@@ -132,9 +135,6 @@ module hii_pfu
   logic              idle_d;
   logic        [2:0] irq_level_q;
   logic              started_q;
-  logic              fill_valid_q;  // alternate fill for the queue head
-  logic              fill_tag_q;
-  pc_t               fill_pc_q;
 
   entry_req_t        entry_q;
   entry_req_t        entry_d;
@@ -419,7 +419,6 @@ module hii_pfu
   // ---------------------------------------------------------------------------
   // D: CANDIDATE
   // ---------------------------------------------------------------------------
-  logic       irq_take;
   logic       win_valid;
   logic       win_match;
   logic       win_ready;
@@ -443,96 +442,48 @@ module hii_pfu
   assign win_ready = !idle_q && !redirect_q.valid && win_match && dec_pkt_i.valid;
 
   // INTERRUPT TAKE
-  // An offered interrupt is taken in two steps. In the first cycle the
-  // packets in AD and AC1 are flushed, their pointer and repeat-state changes
-  // undone, and the entry is stored with the oldest flushed packet as its
-  // return address. The second injects it at D like an exception entry. A
-  // packet in AC1 whose DTCM read has started is kept, because the read port
-  // cannot drop it.
-  logic        [NumStages-1:1] keep;  // packets the entry leaves in place
-  flow_state_t                 keep_state;  // D state after the youngest of them
-  flow_state_t                 keep_changed;
-  flow_state_t                 keep_changed_held;  // without a W packet that leaves now
-  logic                        keep_intm;  // st1.INTM once the flush is done
-  logic                        entry_near;  // an entry sits in AD or AC1
-  logic                        ac1_flush;
-  pc_t                         take_pc;
-  logic                        preempt;
+  flow_state_t keep_state;  // D state after the packets an entry leaves in place
+  flow_state_t keep_changed_held;
+  logic        ac1_flush;
+  pc_t         take_pc;
+  logic        preempt;
+  logic        wait_take;
+  entry_req_t  wait_entry;
 
-  assign ac1_flush = pkt_i[StAc1].valid && !ac1_keep_i;
-
-  always_comb begin
-    keep = '0;
-    for (int unsigned stage = 32'(StAc2); stage < NumStages; stage++) begin
-      keep[stage] = pkt_i[stage].valid;
-    end
-    keep[StAc1] = pkt_i[StAc1].valid && ac1_keep_i;
-    keep_state = com;
-    keep_changed = '0;
-    keep_changed_held = '0;
-    for (int stage = NumStages - 1; stage >= 32'(StAc1); stage--) begin
-      if (keep[stage]) begin
-        keep_state = stage == 32'(StR) ? r_side_o.state : side_i[stage].state;
-        keep_changed |= stage == 32'(StR) ? r_side_o.changed : side_i[stage].changed;
-        if (stage != 32'(StW) || hold_i[StW]) begin
-          keep_changed_held |= stage == 32'(StR) ? r_side_o.changed : side_i[stage].changed;
-        end
-      end
-    end
-    keep_intm = keep_changed.st1[St1Intm] ? keep_state.st1[St1Intm] : com.st1[St1Intm];
-    entry_near = pkt_i[StAd].valid && side_i[StAd].entry != EntryNone ||
-        pkt_i[StAc1].valid && side_i[StAc1].entry != EntryNone;
-    if (ac1_flush) begin
-      take_pc = pkt_i[StAc1].pc;
-    end else if (pkt_i[StAd].valid) begin
-      take_pc = pkt_i[StAd].pc;
-    end else begin
-      take_pc = npc_q;
-    end
-  end
-
-  // The error NMI ignores INTM and ranks above every line's level
-  assign irq_take = irq_offer_i.valid && (irq_offer_i.nmi || !keep_intm) && npc_known_q &&
-                    !entry_q.valid && !redirect_q.valid && !nmi_in_flight && !entry_near &&
-                    (irq_offer_i.nmi || !irq_in_flight || irq_offer_i.level > irq_level_q);
-  assign preempt = irq_take && !w_restart && !r_mispredict;
-
-  // TAKE AT A WAITING PACKET
-  // The waiting packet holds D, so this take never meets a dispatch and stays off the D
-  // paths. It flushes every packet in flight, and an entry among them or waiting for
-  // injection is offered again, so only the committed INTM counts.
-  logic       wait_take;
-  entry_req_t wait_entry;
-
-  assign wait_take = irq_offer_i.valid && (irq_offer_i.nmi || !com.st1[St1Intm]) && wait_ready_i;
-
-  always_comb begin
-    wait_entry = '0;
-    wait_entry.valid = 1'b1;
-    wait_entry.kind = EntryIrq;
-    wait_entry.nmi = irq_offer_i.nmi;
-    wait_entry.slot = irq_offer_i.slot;
-    wait_entry.level = irq_offer_i.level;
-    wait_entry.ret_pc = wait_pc_i;
-  end
+  hii_pfu_irq u_irq (
+      .pkt_i          (pkt_i),
+      .side_i         (side_i),
+      .hold_w_i       (hold_i[StW]),
+      .r_state_i      (r_side_o.state),
+      .r_changed_i    (r_side_o.changed),
+      .com_i          (com),
+      .ac1_keep_i     (ac1_keep_i),
+      .npc_i          (npc_q),
+      .npc_known_i    (npc_known_q),
+      .busy_i         (entry_q.valid || redirect_q.valid),
+      .restart_i      (w_restart || r_mispredict),
+      .irq_offer_i    (irq_offer_i),
+      .irq_in_flight_i(irq_in_flight),
+      .nmi_in_flight_i(nmi_in_flight),
+      .irq_level_i    (irq_level_q),
+      .wait_ready_i   (wait_ready_i),
+      .wait_pc_i      (wait_pc_i),
+      .preempt_o      (preempt),
+      .ac1_flush_o    (ac1_flush),
+      .take_pc_o      (take_pc),
+      .keep_state_o   (keep_state),
+      .keep_changed_o (keep_changed_held),
+      .wait_take_o    (wait_take),
+      .wait_entry_o   (wait_entry),
+      .wait_level_o   (wait_level_o)
+  );
 
   assign wait_take_o = wait_take;
-  assign wait_level_o = irq_offer_i.nmi ? kept_level_t'(NmiLevel) : kept_level_t'(wait_entry.level);
 
   always_comb begin
     cand_entry = entry_q.valid;
     cand_req   = entry_q;
   end
-
-  logic [1:0] alt_free;
-
-  always_comb begin
-    for (int unsigned tag = 0; tag < 2; tag++) begin
-      alt_free[tag] = alt_free_i[tag] && !alt_busy[tag] && !(fill_valid_q && fill_tag_q == 1'(tag));
-    end
-  end
-
-  assign alt_tag = !alt_free[0];
 
   hii_pfu_dispatch u_dispatch (
       .pc_i           (window_i.pc),
@@ -625,69 +576,63 @@ module hii_pfu
   assign d_valid_o = cand_valid;
   assign d_entry_o = cand_entry;
   assign d_regs_o  = cand_pkt.regs;
+
+  // ---------------------------------------------------------------------------
   // ALTERNATE FILL
-  // A conditional branch at the queue head starts its fill before the
-  // interlocks decide its dispatch, which keeps them off the path to the fetch
-  // port and gets the last word in before the branch reaches R. The buffer
-  // stays with the head while it waits and is released if the head changes.
-  logic            head_branch;
-  logic            fill_own;
-  logic            fill_new;
-  alt_fill_t       alt_fill_d;
-  side_t           d_side;
-  logic            fill_taken;  // the buffer leaves with the dispatched branch
+  // ---------------------------------------------------------------------------
+  logic        fill_head_ok;
+  logic        fill_own;
+  logic        fill_tag;
+  logic  [1:0] fill_release;
+  logic  [2:1] flight_alt;  // AD and AC1 own a buffer
+  logic  [2:1] flight_tag;
+  logic        cand_jump;  // a kind that D can redirect for
+  side_t       d_side;
 
-  // The head is recognized from the window bytes alone: bcc and ccall are
-  // four bytes, condition then k16, and never the second of a pair.
-  logic      [6:0] head_opcode;
-  word_t           head_offset;
-  logic            head_backward;
-  pc_t             head_target;
+  assign fill_head_ok = !cand_entry && !idle_q && !redirect_q.valid && win_match;
+  assign cand_jump = cand_pkt.flow.kind inside {FlowB, FlowBcc, FlowCall, FlowRet};
 
-  assign head_opcode = window_i.bytes[0].data[6:0];
-  assign head_offset = {window_i.bytes[3].data, window_i.bytes[2].data};
-  assign head_backward = head_offset[WordWidth-1] && head_opcode == OpBcc;
-  assign head_target = window_i.pc + pc_t'(signed'(head_offset));
-  assign head_branch = !cand_entry && !idle_q && !redirect_q.valid && win_match &&
-                       window_i.bytes[3].valid && !window_i.bytes[0].data[7] &&
-                       (head_opcode == OpBcc || head_opcode == OpCcall);
-  assign fill_own = fill_valid_q && head_branch && window_i.pc == fill_pc_q;
-  assign fill_new = head_branch && !fill_own && |alt_free;
+  for (genvar stage = 1; stage <= 2; stage++) begin : gen_flight_alt
+    assign flight_alt[stage] = pkt_i[stage].valid && side_i[stage].alt;
+    assign flight_tag[stage] = side_i[stage].alt_tag;
+  end
+
+  hii_pfu_alt u_alt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .window_i    (window_i),
+      .head_ok_i   (fill_head_ok),
+      .user_i      (spec.st1[St1Um]),
+      .alt_idle_i  (alt_free_i),
+      .alt_busy_i  (alt_busy),
+      .alt_left_i  (alt_left_i),
+      .alt_older_i (alt_older_i),
+      .itcm_ext_i  (itcm_ext_i),
+      .cand_valid_i(cand_valid),
+      .cand_alt_i  (cand_side.alt && !cand_entry),
+      .cand_jump_i (cand_jump),
+      .flight_alt_i(flight_alt),
+      .flight_tag_i(flight_tag),
+      .dispatch_i  (dispatch),
+      .alt_fill_o  (alt_fill_o),
+      .alt_tag_o   (alt_tag),
+      .own_o       (fill_own),
+      .own_tag_o   (fill_tag),
+      .block_o     (d_alt_block_o),
+      .release_o   (fill_release)
+  );
 
   always_comb begin
-    alt_fill_d = '0;
-    if (fill_new) begin
-      alt_fill_d.valid = 1'b1;
-      alt_fill_d.tag = alt_tag;
-      alt_fill_d.target = head_backward || window_i.bytes[3].btb_taken && head_opcode == OpBcc ?
-          window_i.pc + pc_t'(4) : head_target;
-      alt_fill_d.user = spec.st1[St1Um];
-    end
     d_side = cand_side;
     d_side.par_reg = d_par_reg;
     if (fill_own) begin
-      d_side.alt_tag = fill_tag_q;
+      d_side.alt_tag = fill_tag;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_valid_q <= 1'b0;
-      fill_tag_q <= 1'b0;
-      fill_pc_q <= '0;
-    end else if (fill_new && !fill_taken) begin
-      fill_valid_q <= 1'b1;
-      fill_tag_q <= alt_tag;
-      fill_pc_q <= window_i.pc;
-    end else if (!fill_own || fill_taken) begin
-      fill_valid_q <= 1'b0;
-    end
-  end
-
-  // A faulting packet takes no buffer: the fill stays pending and is released
-  // once the head moves on.
-  assign fill_taken = dispatch && !cand_entry && cand_side.alt;
-  assign d_alt_block_o = cand_valid && cand_side.alt && !fill_own && !fill_new;
+  // ---------------------------------------------------------------------------
+  // D: DISPATCH
+  // ---------------------------------------------------------------------------
   assign dispatch = cand_valid && !hold_i[StD] && !w_restart && !r_mispredict && !preempt;
   assign d_dispatch_o = dispatch;
   assign d_pkt_o = d_pkt;
@@ -935,15 +880,11 @@ module hii_pfu
   // OUTPUTS
   // ---------------------------------------------------------------------------
   assign redirect_o = redirect_q;
-  assign alt_fill_o = alt_fill_d;
 
   // Release a buffer when its branch resolves as predicted or is flushed. A
   // mispredict that takes its buffer frees it inside fetch.
   always_comb begin
-    alt_release_o = '0;
-    if (fill_valid_q && !fill_own) begin
-      alt_release_o[fill_tag_q] = 1'b1;
-    end
+    alt_release_o = fill_release;
     if (r_pkt.valid && !hold_i[StR] && r_side.alt && !w_restart &&
         (!r_mispredict || r_ccall_skip)) begin
       alt_release_o[r_side.alt_tag] = 1'b1;
@@ -1009,7 +950,6 @@ module hii_pfu
   `HII_ASSERT(NoDispatchOnRedirect_A, !(dispatch && !cand_entry && redirect_q.valid), clk_i, rst_ni)
   `HII_ASSERT(ConsumeFits_A, consume_o <= 4'(MaxPacketBytes) || cand_pkt.fault != FaultNone, clk_i,
               rst_ni)
-  `HII_ASSERT(AltFillFree_A, !alt_fill_d.valid || !alt_busy[alt_fill_d.tag], clk_i, rst_ni)
   `HII_ASSERT(FaultCommitsNothing_A, !(w_commit && w_fault_i != FaultNone), clk_i, rst_ni)
   `HII_ASSERT(OneRestart_A, !(w_restart && r_mispredict), clk_i, rst_ni)
   `HII_ASSERT(OneAnswer_A, !(irq_answer_o.ack && irq_answer_o.reti), clk_i, rst_ni)

@@ -17,6 +17,13 @@ MISPREDICT_LIMIT = 5  # cycles
 DISPATCH_TO_RETIRE = 6  # cycles from D to W
 RETIRED = re.compile(r"^(\d+): pc=([0-9a-f]+) ", re.M)
 FETCHED = re.compile(r"^fetch (\d+): addr=([0-9a-f]+)", re.M)
+DMA_BURST = re.compile(r"^itcm dma (\d+): burst", re.M)
+# Cycles the second of two conditional branches waits in D for its alternate fill, from the
+# Timing section's rule, in the cases of bcc_pair.s
+PAIR_HOLD = {"adj": 1, "gap": 0, "jump": 1, "back": 2}
+# With a slave access to the ITCM present, adjacent branches wait 2 cycles, and 3 when DMA took
+# one of the first branch's fill cycles
+DMA_PAIR_HOLD = 3
 
 
 class Run:
@@ -38,6 +45,7 @@ class Run:
         self.retired = [(int(m.group(1)), int(m.group(2), 16))
                         for m in RETIRED.finditer(run.stdout)]
         self.fetched = [int(m.group(1)) for m in FETCHED.finditer(run.stdout)]
+        self.dma_bursts = [int(m.group(1)) for m in DMA_BURST.finditer(run.stdout)]
 
     def indices(self, label):
         pc = self.labels[label]
@@ -105,12 +113,50 @@ def bcc_loop(run):
                 f"fall-through mispredicted: {exit_cost} cycles, limit {MISPREDICT_LIMIT}")
 
 
+def branch_pair(run, first_label, second_label):
+    """Cycles the second branch waits after the first, and the cost of its mispredict."""
+    first, second = run.indices(first_label)[0], run.indices(second_label)[0]
+    held = run.retired[second][0] - run.retired[first][0] - (second - first)
+    penalty = run.retired[second + 1][0] - run.retired[second][0] - 1
+    return held, penalty, run.retired[second + 1][1]
+
+
+def bcc_pair(run):
+    ok = True
+    texts = []
+    for name, expected in PAIR_HOLD.items():
+        held, penalty, after = branch_pair(run, name + "_first", name + "_second")
+        ok = (ok and held == expected and penalty <= MISPREDICT_LIMIT
+              and after == run.labels[name + "_target"])
+        texts.append(f"{name} held {held} (expected {expected}), mispredict {penalty}")
+    return ok, "; ".join(texts) + f"; limit {MISPREDICT_LIMIT}"
+
+
+def bcc_dma(run):
+    held, penalties = [], []
+    ok = True
+    for k in range(12):
+        wait, penalty, after = branch_pair(run, f"first{k}", f"second{k}")
+        held.append(wait)
+        penalties.append(penalty)
+        ok = ok and after == run.labels[f"target{k}"]
+    start, end = run.retired[run.indices("first0")[0]][0], run.retired[run.indices("halt")[0]][0]
+    bursts = [cycle for cycle in run.dma_bursts if start <= cycle <= end]
+    ok = (ok and max(penalties) <= MISPREDICT_LIMIT and max(held) <= DMA_PAIR_HOLD
+          and len(bursts) > 0)
+    return ok, (f"second branch held {sorted(set(held))} (at most {DMA_PAIR_HOLD}), mispredicts "
+                f"{sorted(set(penalties))} (limit {MISPREDICT_LIMIT}), {len(bursts)} DMA bursts "
+                f"ended meanwhile")
+
+
 CASES = [
     ("rpt_nested", rpt_nested),
     ("rptb_lda", rptb_lda),
     ("mac_chain", mac_chain),
     ("store_split", store_split),
     ("bcc_loop", bcc_loop),
+    ("bcc_pair", bcc_pair),
+    ("bcc_dma", bcc_dma, "+itcm_dma"),
 ]
 
 
@@ -131,9 +177,9 @@ def main():
     bench, out, plusargs = sys.argv[1], sys.argv[2], sys.argv[3:]
     os.makedirs(out, exist_ok=True)
     passed = failed = known = 0
-    for name, check in CASES:
+    for name, check, *extra in CASES:
         try:
-            run = Run(bench, out, name, plusargs)
+            run = Run(bench, out, name, plusargs + extra)
             ok, text = check(run)
             if not run.passed:
                 ok, text = False, "run did not pass against the model; " + text

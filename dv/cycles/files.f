@@ -1,2 +1,3 @@
 -F ../tb/files.f
 fetch_monitor.sv
+itcm_dma.sv

@@ -3,7 +3,7 @@
 CYCLES_DIR := $(BUILD)/cycles
 CYCLES_BENCH := $(CYCLES_DIR)/obj/Vtb_top
 CYCLES_SOURCES := dv/model/hii_iss.sv $(wildcard dv/tb/*.sv dv/dma/*.sv) dv/tb/files.f \
-  dv/tb/lint.vlt dv/cycles/files.f dv/cycles/fetch_monitor.sv
+  dv/tb/lint.vlt dv/cycles/files.f $(wildcard dv/cycles/*.sv)
 TESTS += cycles
 
 .PHONY: test-cycles cycles-build

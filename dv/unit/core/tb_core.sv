@@ -240,6 +240,7 @@ module tb_core;
       .itcm_req_o      (itcm_req),
       .itcm_gnt_i      (itcm_gnt),
       .itcm_rsp_i      (itcm_rsp),
+      .itcm_ext_i     (1'b0),
       .icache_req_o    (icache_req),
       .icache_user_o   (),
       .icache_inval_o  (),
