@@ -3,6 +3,8 @@
 ../../rtl/hii_dbg_pkg.sv
 ../../rtl/hii_core_pkg.sv
 ../../rtl/hii_pfu_dispatch.sv
+../../rtl/hii_pfu_alt.sv
+../../rtl/hii_pfu_irq.sv
 ../../rtl/hii_pfu.sv
 repeat_program.sv
 repeat_reference.sv
