@@ -84,13 +84,14 @@ assembler                            test-asm              every opcode and fiel
 Top-level tests
 ---------------
 
-``make test-top`` assembles and runs every program in ``dv/tests/cases`` and 20 random
-programs of 300 packets, and compares every retired packet and the final DTCM with the
-instruction-set model. Their list and what each covers is in ``dv/tests/cases/README.rst``.
-They cover every instruction group, addressing mode, status mode, pairing rule (legal and
-illegal), interlock class of design review DR-5, bank conflicts, branches, calls, nested
-repeats and the mispredict cases of DR-1 and DR-3. Every fourth random program also programs a
-random MPU map, and about one absolute address in 16 goes to the external data window.
+``make test-top`` assembles and runs every program in ``dv/tests/cases``, 20 random programs of
+300 packets and 8 more whose code and subroutine run from 0x100000 through the cache, and
+compares every retired packet and the final DTCM with the instruction-set model. Their list and
+what each covers is in ``dv/tests/cases/README.rst``. They cover every instruction group,
+addressing mode, status mode, pairing rule (legal and illegal), interlock class of design review
+DR-5, bank conflicts, branches, calls, nested repeats and the mispredict cases of DR-1 and DR-3.
+Every fourth random program also programs a random MPU map, and about one absolute address in 16
+goes to the external data window.
 
 The ``xmem_*`` programs run loads and stores through the external data window against device
 models on the AXI master port (a START/RESULT pair that must see a RESULT read only after the
@@ -128,7 +129,24 @@ port. They cover runs and loops with the cache on and off, calls across the ITCM
 kernel kept in the locked way, new code after ``isync``, a straddling target with a bus error on
 its second line (slot 7 only when taken) and hit throughput, which must equal the ITCM's.
 
-``make top-long`` runs 200 random programs of 800 packets (outside CI).
+Design review case R2-5 runs at the top as ``cache_reset_stale``. A routine runs from resident
+lines, the bench rewrites it in the AXI memory model and in the model and asserts rst_ni, and
+after reset the new version must run. ``cache_reset_refill`` asserts rst_ni between the two
+beats of a refill and ``cache_reset_refill_end`` as the line is installed, both with the
+routine rewritten at that moment. ``cache_reset_boot`` boots from 0x100000 with the cache
+disabled, so the first fetch after reset is a refill during the sweep, followed by an external
+load and an external store, and repeats R2-5 with a second boot from external memory. The
+first packet after reset as an external load behind posted stores cut off by rst_ni is
+``xmem_reset_drain``.
+
+The external random programs keep the handlers in the ITCM, so every entry and return crosses
+the boundary. A stub at address 0 enables the cache (about half of the seeds), enables it with
+way 0 locked (about a third) or leaves it disabled, and jumps to the code. The memory model's
+latency and backpressure follow the seed as for the directed programs. ``make test-cache-sizes``
+(outside CI, because it builds two more benches) runs the ``cache_*`` programs and 8 external
+random programs on benches built with ICACHE_KB 4 and 16.
+
+``make top-long`` runs 200 random programs of 800 packets and 100 external ones (outside CI).
 
 ``make test-cycles`` runs the requirement's examples under the timing rules of ``isa.rst``
 (Timing) and fails on one cycle more than they allow: ``rpt 63`` inside two ``rptb`` levels with
@@ -154,10 +172,14 @@ cycle of a ``cache_*`` program or a kernel moved to 0x100000. The results must s
 and an upset that a lookup reads while the cache is enabled counts in CNT_TAG or CNT_DATA with a
 kind 0 capture of source 2 or 3 at the word's program byte address.
 
-``make test-penalty`` measures the mispredict penalty of the ``penalty_*`` programs from the
-retirement trace. ``make test-kernels`` runs the FIR, FFT and correlation kernels of
-``dv/kernels`` on the design, compares their outputs bit-exact with NumPy integer models and
-measures the FIR's MACs per cycle.
+``make test-penalty`` measures the mispredict penalty of the ``penalty_*`` programs in the ITCM
+and of the ``cache_penalty_*`` programs from resident cache lines from the retirement trace, and
+fails on either above five cycles. It prints without bounding them the penalty of a mispredict
+into a line that misses the cache, and that of ``cache_penalty_wrong_path``, whose correct path
+is resident while fetch runs ahead past the end of the routine into lines that miss.
+``make test-kernels`` runs the FIR, FFT and correlation kernels of ``dv/kernels`` on the
+design, compares their outputs bit-exact with NumPy integer models and measures the FIR's MACs
+per cycle.
 
 Requirement corner cases
 ------------------------
@@ -181,10 +203,6 @@ Review cases still open
   handler runs. The case of ssp outside the DTCM runs as ``entry_fault_ssp``, and the reta and
   ssp upsets as parity cases of test-core. The register upsets of ``make upset`` that no check
   finds are listed in ``dv/known_issues.txt``.
-- A reset after external code changes: no stale cache line hits. The ITCM part, DMA loading
-  new code behind a polling loop and then ``isync``, runs as ``dma_itcm`` in test-top, and
-  ``cache_isync`` runs new external code after ``isync``; a reset with stale lines is run only in
-  test-icache.
 
 The external device cases (START/RESULT behind a store and a faulting older packet, FIFO loads
 flushed by interrupts at one and two levels) run as the ``xmem_*`` programs, the interrupt

@@ -14,6 +14,7 @@ axi_dma_host.sv
 adc_model.sv
 irq_source_model.sv
 tb_irq_check.sv
+tb_cache_reset.sv
 ../dma/tb_dma_cases.sv
 jtag_host.sv
 ../jtag/tb_jtag_cases.sv

@@ -1,8 +1,13 @@
 #!/usr/bin/env python3
 """Branch costs measured from the retirement trace.
 
-The penalty_*.s programs mark their mispredicted branches, which must cost at most LIMIT cycles.
-btb_loop.s marks a branch that the BTB learns: once trained it must cost less than a mispredict.
+The penalty_*.s programs mark their mispredicted branches in the ITCM, which must cost at most
+LIMIT cycles. The cache_penalty_*.s programs run from external program memory: a branch marked
+"on the last pass" is measured at its last retirement, once its lines are resident, and must
+also cost at most LIMIT cycles. One marked "misses the cache" goes to a line that is not resident
+and one marked "wrong path misses the cache" fetches such a line before its redirect. Both are
+only reported. btb_loop.s marks a branch that the BTB learns: once trained it must cost less
+than a mispredict.
 """
 import glob
 import os
@@ -12,57 +17,94 @@ import sys
 
 LIMIT = 5  # cycles, the specification's limit
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+
+
+def run_program(bench, out, source):
+    name = os.path.splitext(os.path.basename(source))[0]
+    image = os.path.join(out, name + ".img")
+    listing = os.path.join(out, name + ".lst")
+    subprocess.run([sys.executable, os.path.join(ROOT, "dv", "asm", "hiias.py"), source,
+                    "-o", image, "-l", listing], check=True)
+    marks = {}
+    with open(listing) as handle:
+        for line in handle:
+            if ";" not in line or not re.match(r"^[0-9a-f]{6} ", line):
+                continue
+            comment = line.split(";", 1)[1]
+            address = int(line.split()[0], 16)
+            for mark in ("mispredicted on the last pass", "mispredicted, misses the cache",
+                         "mispredicted, wrong path misses the cache", "mispredicted", "predicted"):
+                if comment.strip().startswith(mark):
+                    marks.setdefault(mark, []).append(address)
+                    break
+    run = subprocess.run([bench, f"+prog={image}", "+trace"], capture_output=True, text=True)
+    retired = [(int(m.group(1)), int(m.group(2), 16))
+               for m in re.finditer(r"^(\d+): pc=([0-9a-f]+) ", run.stdout, re.M)]
+    return name, marks, run.returncode == 0, retired
+
+
+def costs_at(retired, branch):
+    """Cycles each retirement of the branch adds before the next packet, and its outcome"""
+    found = []
+    for i, (cycle, pc) in enumerate(retired[:-1]):
+        if pc == branch:
+            taken = retired[i + 1][1] != branch + 4
+            found.append((retired[i + 1][0] - cycle - 1, taken))
+    return found
 
 
 def main():
     bench, out = sys.argv[1], sys.argv[2]
     os.makedirs(out, exist_ok=True)
     passed = failed = 0
-    worst = 0
-    sources = sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "penalty_*.s")))
-    sources.append(os.path.join(ROOT, "dv", "tests", "cases", "btb_loop.s"))
+    worst = {"itcm": 0, "cache": 0}
+    missed = []
+    sources = sorted(glob.glob(os.path.join(CASES, "penalty_*.s")))
+    sources += sorted(glob.glob(os.path.join(CASES, "cache_penalty_*.s")))
+    sources.append(os.path.join(CASES, "btb_loop.s"))
     for source in sources:
-        name = os.path.splitext(os.path.basename(source))[0]
-        image = os.path.join(out, name + ".img")
-        listing = os.path.join(out, name + ".lst")
-        subprocess.run([sys.executable, os.path.join(ROOT, "dv", "asm", "hiias.py"), source,
-                        "-o", image, "-l", listing], check=True)
-        branches = []
-        predicted = []
-        with open(listing) as handle:
-            for line in handle:
-                if "mispredicted" in line:
-                    branches.append(int(line.split()[0], 16))
-                elif "; predicted" in line:
-                    predicted.append(int(line.split()[0], 16))
-        run = subprocess.run([bench, f"+prog={image}", "+trace"], capture_output=True, text=True)
-        retired = [(int(m.group(1)), int(m.group(2), 16))
-                   for m in re.finditer(r"^(\d+): pc=([0-9a-f]+) ", run.stdout, re.M)]
-        if predicted:
+        name, marks, clean, retired = run_program(bench, out, source)
+        if "predicted" in marks:
             # every pass after the first two, which train the BTB, but the last, which falls through
-            costs = [retired[i + 1][0] - retired[i][0] - 1
-                     for i, (_, pc) in enumerate(retired[:-1]) if pc in predicted][2:-1]
-            ok = run.returncode == 0 and len(costs) > 0 and max(costs) < LIMIT
+            costs = [cost for cost, _ in costs_at(retired, marks["predicted"][0])][2:-1]
+            ok = clean and len(costs) > 0 and max(costs) < LIMIT
             print(f"{name:20s} {'PASS' if ok else 'FAIL'}   trained taken branch costs "
                   f"{sorted(set(costs))} cycles, a mispredict {LIMIT}")
-            passed += ok
-            failed += not ok
-            continue
-        penalties = []
-        for branch in branches:
-            index = next((i for i, (_, pc) in enumerate(retired) if pc == branch), None)
-            if index is None or index + 1 >= len(retired):
-                penalties.append(None)
-                continue
-            penalties.append(retired[index + 1][0] - retired[index][0] - 1)
-        ok = (run.returncode == 0 and len(branches) == 2 and None not in penalties
-              and max(penalties) <= LIMIT)
-        if None not in penalties and penalties:
-            worst = max(worst, max(penalties))
-        print(f"{name:20s} {'PASS' if ok else 'FAIL'}   penalties {penalties} cycles")
+        elif name.startswith("cache_"):
+            # the first pass loads the lines, the last one is measured
+            hits = [costs_at(retired, b) for b in marks.get("mispredicted on the last pass", [])]
+            misses = [costs_at(retired, b) for b in marks.get("mispredicted, misses the cache", [])]
+            misses += [costs_at(retired, b)[-1:]
+                       for b in marks.get("mispredicted, wrong path misses the cache", [])]
+            ok = (clean and (hits or misses) and all(len(h) >= 2 for h in hits)
+                  and all(misses))
+            penalties = [h[-1][0] for h in hits if h]
+            outcomes = ["taken" if h[-1][1] else "not taken" for h in hits if h]
+            missed_here = [m[0][0] for m in misses if m]
+            ok = bool(ok and all(p <= LIMIT for p in penalties))
+            if penalties:
+                worst["cache"] = max(worst["cache"], max(penalties))
+            missed += missed_here
+            print(f"{name:26s} {'PASS' if ok else 'FAIL'}   resident penalties {penalties} "
+                  f"cycles ({', '.join(outcomes)}), with a line that misses {missed_here} cycles")
+        else:
+            penalties = []
+            for branch in marks.get("mispredicted", []):
+                found = costs_at(retired, branch)
+                penalties.append(found[0][0] if found else None)
+            ok = clean and len(penalties) == 2 and None not in penalties and max(penalties) <= LIMIT
+            if None not in penalties and penalties:
+                worst["itcm"] = max(worst["itcm"], max(penalties))
+            print(f"{name:20s} {'PASS' if ok else 'FAIL'}   penalties {penalties} cycles")
         passed += ok
         failed += not ok
-    print(f"worst mispredict penalty {worst} cycles, limit {LIMIT}")
+    print(f"worst mispredict penalty {worst['itcm']} cycles in the ITCM, limit {LIMIT}")
+    print(f"worst mispredict penalty {worst['cache']} cycles from resident cache lines, "
+          f"limit {LIMIT}")
+    if missed:
+        print(f"mispredict that fetches a line that misses the cache {min(missed)} to "
+              f"{max(missed)} cycles, not bounded")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 

@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Usage: run_top.sh TESTBENCH OUT_DIR [PLUSARGS...]
-# RANDOM_SEEDS random programs of RANDOM_PACKETS packets run after the listed programs.
+# RANDOM_SEEDS random programs of RANDOM_PACKETS packets run after the listed programs, then
+# RANDOM_EXT_SEEDS more whose code runs from external program memory through the cache.
+# CASES picks the listed programs by a name pattern (every program by default).
 # Programs run RUN_JOBS at a time (every core by default) and are reported in a fixed order.
 # FAIL_FAST=1 starts no run after the first failure. COVERAGE_DIR collects one coverage
 # file per run from a coverage build of the testbench.
@@ -12,6 +14,7 @@ shift 2
 known_issues="dv/known_issues.txt"
 random_seeds="${RANDOM_SEEDS:-20}"
 random_packets="${RANDOM_PACKETS:-300}"
+random_ext_seeds="${RANDOM_EXT_SEEDS:-8}"
 run_jobs="${RUN_JOBS:-$(nproc)}"
 passed=0
 failed=0
@@ -27,7 +30,7 @@ known_reason() {
 mkdir -p "$out"
 rm -f "$out"/*.result "$out"/*.img
 shopt -s nullglob
-cases=(dv/tests/cases/*.s)
+cases=(dv/tests/cases/${CASES:-*}.s)
 if ((${#cases[@]} == 0)); then
   echo "no programs in dv/tests/cases"
   echo "0 passed, 1 failed"
@@ -78,6 +81,9 @@ run_one() {
   if [[ "$kind" == random ]]; then
     timeout 300 "$bench" +random="$random_packets" +seed="${name#random_}" "${coverage[@]}" \
       "${plusargs[@]}" >"$log" 2>&1 || code=$?
+  elif [[ "$kind" == random_ext ]]; then
+    timeout 300 "$bench" +random="$random_packets" +random_ext +seed="${name#random_ext_}" \
+      "${coverage[@]}" "${plusargs[@]}" >"$log" 2>&1 || code=$?
   elif [[ -f "$image" ]]; then
     timeout 300 "$bench" +prog="$image" "${coverage[@]}" "${plusargs[@]}" >>"$log" 2>&1 ||
       code=$?
@@ -123,6 +129,10 @@ done
 for ((seed = 1; seed <= random_seeds; seed++)); do
   names+=("random_$seed")
   kinds+=(random)
+done
+for ((seed = 1; seed <= random_ext_seeds; seed++)); do
+  names+=("random_ext_$seed")
+  kinds+=(random_ext)
 done
 
 export bench random_packets known_issues

@@ -17,9 +17,12 @@ package tb_random_pkg;
     localparam int unsigned MpuFixDataOffset = 'h10;
     localparam int MpuMapEvery = 4;
     localparam int unsigned WindowEvery = 16;  // one absolute address in this many is external
+    localparam int unsigned ExtCodeBase = 'h100000;
+    localparam logic [15:0] IcctrlAddr = 16'h8310;
 
     hii_iss checker_model;  // decodes candidate packets
     logic [7:0] code[$];
+    int unsigned code_base;  // main code and subroutine, 0 or ExtCodeBase
     int unsigned generated_packets;
 
     function new();
@@ -299,6 +302,8 @@ package tb_random_pkg;
         else first = 24'(rand_range('h100, 'h900));
         last = first + 24'(rand_range(0, ($urandom_range(0, 3) == 0) ? 'h1000 : 'h100));
         if (last > 24'h30FF) last = 24'h30FF;
+        first += 24'(code_base);
+        last += 24'(code_base);
       end else begin
         attr[14] = 1'b1;
         first = 24'(rand_range('h0C00, 'h7000));
@@ -367,9 +372,9 @@ package tb_random_pkg;
       skip_from = code.size();
       for (int n = 0; n < rand_range(1, 3); n++) packet();
       if (long_branch) begin
-        code[skip_from-3] = 8'(code.size());
-        code[skip_from-2] = 8'(code.size() >> 8);
-        code[skip_from-1] = 8'(code.size() >> 16);
+        code[skip_from-3] = 8'(code_base + code.size());
+        code[skip_from-2] = 8'((code_base + code.size()) >> 8);
+        code[skip_from-1] = 8'((code_base + code.size()) >> 16);
       end else begin
         k = 16'(code.size() - at);
         code[skip_from-2] = k[7:0];
@@ -385,7 +390,9 @@ package tb_random_pkg;
           0, 2
       ))
         0: branch_to(8'h21, SubBase);
-        1: emit('{8'h3B, 8'(SubBase), 8'(SubBase >> 8), 8'(SubBase >> 16)});
+        1:
+        emit('{8'h3B, 8'(code_base + SubBase), 8'((code_base + SubBase) >> 8),
+             8'((code_base + SubBase) >> 16)});
         default: begin
           do cond = 8'($urandom()); while (!hii_iss::cond_legal(cond) || cond[7:3] > 5'd16);
           k = 16'(SubBase - code.size());
@@ -464,12 +471,16 @@ package tb_random_pkg;
       // +mpu_map=N gives a region map to every seed that N divides
       if (!$value$plusargs("mpu_map=%d", map_every)) map_every = MpuMapEvery;
       if (!$value$plusargs("seed=%d", map_seed)) map_seed = 1;
-      mpu_map = map_every > 0 && map_seed % map_every == 0;
+      mpu_map   = map_every > 0 && map_seed % map_every == 0;
+
+      // +random_ext moves the main code and the subroutine to external program memory, and
+      // handlers stay in the ITCM
+      code_base = $test$plusargs("random_ext") ? ExtCodeBase : 0;
 
       // subroutine
       for (int n = 0; n < 3; n++) packet();
       emit('{8'h01});
-      handler_code(SubBase, code);
+      handler_code(code_base + SubBase, code);
 
       // trap handler: a few packets, then reti
       code.delete();
@@ -497,11 +508,18 @@ package tb_random_pkg;
       emit('{8'h02});
       handler_code(MpuFixBase + MpuFixDataOffset, code);
 
-      // illegal-instruction handler: return past the three-byte reserved opcode
+      // illegal-instruction handler: return past the three-byte reserved opcode. A 16-bit t2
+      // cannot hold an external return address, so external code uses a3 for it.
       code.delete();
-      emit('{8'h1C, 8'h18, 8'h06});  // mov reta, t2
-      emit('{8'h32, 8'h0A, 8'h03, 8'h00});  // add #3, t2
-      emit('{8'h1C, 8'h06, 8'h18});  // mov t2, reta
+      if (code_base == 0) begin
+        emit('{8'h1C, 8'h18, 8'h06});  // mov reta, t2
+        emit('{8'h32, 8'h0A, 8'h03, 8'h00});  // add #3, t2
+        emit('{8'h1C, 8'h06, 8'h18});  // mov t2, reta
+      end else begin
+        emit('{8'h1C, 8'h18, 8'h03});  // mov reta, a3
+        emit('{8'h31, 8'h0C, 8'h03, 8'h00});  // add #3, a3
+        emit('{8'h1C, 8'h03, 8'h18});  // mov a3, reta
+      end
       emit('{8'h02});  // reti
       handler_code(IllegalBase, code);
 
@@ -521,7 +539,18 @@ package tb_random_pkg;
       end
       emit('{8'h20, 8'h00, 8'h00});  // halt
       if (code.size() >= SubBase) $fatal(1, "random program does not fit below %0h", SubBase);
-      foreach (code[i]) image_prog[i] = code[i];
+      foreach (code[i]) image_prog[code_base+i] = code[i];
+
+      // external code: the ITCM at 0 sets ICCTRL (enabled, enabled and locked, or disabled) and
+      // jumps there
+      if (code_base != 0) begin
+        logic [15:0] icctrl;
+        icctrl = 16'(pick('{8'h02, 8'h02, 8'h02, 8'h03, 8'h03, 8'h00}));
+        code.delete();
+        st_k(IcctrlAddr, icctrl);
+        emit('{8'h3A, 8'(code_base), 8'(code_base >> 8), 8'(code_base >> 16)});
+        foreach (code[i]) image_prog[i] = code[i];
+      end
 
       // vectors: trap and illegal go to their handlers, every other slot halts
       image_prog[FaultHalt]   = 8'h20;

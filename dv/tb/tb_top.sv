@@ -1,4 +1,6 @@
-module tb_top;
+module tb_top #(
+    parameter int unsigned IcacheKb = 8  // make test-cache-sizes builds 4 and 16 as well
+);
 
   import hii_pkg::*;
   import hii_iss_pkg::*;
@@ -21,7 +23,6 @@ module tb_top;
   localparam int unsigned PairBits = $clog2(2 * BankWords);
   localparam int unsigned RowBits = $clog2(BankWords);
   localparam int unsigned BankBits = $clog2(DtcmBanks);
-  localparam int unsigned IcacheKb = 8;
   localparam longint unsigned IdleLimit = 200 + IcacheKb * 32;  // covers the sweep after isync
   localparam longint unsigned WakeDelay = 20;  // idle to interrupt line 0
   localparam int unsigned DrainCycles = 20;  // end of the program to the DTCM sweep
@@ -77,7 +78,9 @@ module tb_top;
   logic s_axi_bvalid, s_axi_bready, s_axi_arvalid, s_axi_arready;
   logic s_axi_rlast, s_axi_rvalid, s_axi_rready;
 
-  hii_dsp_top u_dut (
+  hii_dsp_top #(
+      .ICACHE_KB(IcacheKb)
+  ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .fetch_en_i     (fetch_en),
@@ -414,6 +417,8 @@ module tb_top;
   // ---------------------------------------------------------------------------
   tb_upset u_upset ();
 
+  tb_cache_reset u_cache_reset ();
+
   // ---------------------------------------------------------------------------
   // FUNCTIONAL COVERAGE
   // ---------------------------------------------------------------------------
@@ -663,6 +668,7 @@ module tb_top;
   //   same_cycles=A:B:C:D       last A-to-B retirement time must equal the last C-to-D one
   //   ext_reload=PC:SRC:DST:LEN when the packet at PC retires, LEN program bytes are copied
   //                             from SRC to DST in external memory and in the model
+  //   boot=ADDR                 boot_addr_i, also after an rst_ni in the run
   // Addresses are hexadecimal program addresses.
   localparam int unsigned ZeroLines = 3;  // lines after program bytes that read as zero
   localparam int unsigned LineBytes = 16;
@@ -790,6 +796,11 @@ module tb_top;
       reload_pc = 24'(first);
       reload_armed = 1;
     end
+    if (bench_option("boot", value)) begin
+      if ($sscanf(value, "%h", first) != 1) return 0;
+      boot_addr = pc_t'(first);
+      iss.set_pc(boot_addr);
+    end
     if (!u_xmem.options()) return 0;
     return 1;
   endfunction
@@ -828,6 +839,7 @@ module tb_top;
           u_axi_mem.read_errors
       );
     if (reload_armed) return $sformatf("ext_reload: no packet retired at %06h", reload_pc);
+    if (u_cache_reset.verdict() != "") return u_cache_reset.verdict();
     if (!same_cycles_on) return "";
     $display("same_cycles: %06h to %06h took %0d cycles, %06h to %06h took %0d cycles",
              block_pc[0], block_pc[1], block_cycles[0], block_pc[2], block_pc[3], block_cycles[1]);
@@ -1127,6 +1139,7 @@ module tb_top;
     prog_kept = iss.prog;
     dmem_kept = iss.dmem;
     iss.reset();
+    iss.set_pc(boot_addr);
     iss.prog = prog_kept;
     iss.dmem = dmem_kept;
     foreach (shadow_regs[n]) shadow_regs[n] = iss.get_reg(6'(n));
@@ -1757,8 +1770,11 @@ module tb_top;
 
     // The design starts from random state, so its assertions wait for the reset
     $assertoff;
-    rst_n = 1'b0;
     fetch_en = 1'b0;
+    // rst_ni falls after time zero, so that every asynchronous reset sees its edge before the
+    // first clock edge and no flop of random state drives an SRAM write
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     irq_line0 = 1'b0;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

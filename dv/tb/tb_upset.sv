@@ -510,14 +510,14 @@ module tb_upset;
       );
     itcm_size = $size(tb_top.u_dut.u_itcm.u_sram.mem_q);
     bank_size = $size(tb_top.u_dut.u_dmem.gen_bank[0].u_sram.mem_q);
-    if (itcm_size != ItcmWords || bank_size != BankRows)
+    if (verbose && (itcm_size != ItcmWords || bank_size != BankRows))
       plan_error("the SRAM models do not have the default sizes of the top");
     tag_rows  = $size(tb_top.u_dut.u_icache.u_tag.mem_q);
     tag_bits  = $bits(tb_top.u_dut.u_icache.u_tag.mem_q[0]);
     data_rows = $size(tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q);
     data_bits = $bits(tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q[0]);
-    if (tag_rows != CacheSets || tag_bits != CacheWays * CtagWidth || data_rows != CdataRows ||
-        data_bits != CdataWidth)
+    if (verbose && (tag_rows != CacheSets || tag_bits != CacheWays * CtagWidth ||
+                    data_rows != CdataRows || data_bits != CdataWidth))
       plan_error("the cache RAM models do not have the shapes of an 8 KB two-way cache");
     forever begin
       @(negedge tb_top.clk);

@@ -1,6 +1,7 @@
 # Programs of dv/tests/cases/ and random programs on hii_dsp_top against the reference model
 TOP_RANDOM_SEEDS ?= 20
 TOP_RANDOM_PACKETS ?= 300
+TOP_RANDOM_EXT_SEEDS ?= 8
 TB_DIR := $(BUILD)/tb
 TB_BENCH := $(TB_DIR)/obj/Vtb_top
 TB_SOURCES := dv/model/hii_iss.sv $(wildcard dv/tb/*.sv) \
@@ -37,7 +38,8 @@ define top_run
 @rm -f $(5)
 @code=0; \
 { test -x $(1) || { tail -n 30 $(2); echo "no testbench binary"; false; } && \
-  RANDOM_SEEDS=$(6) RANDOM_PACKETS=$(7) dv/tb/run_top.sh $(1) $(3) $(TEST_RUN_ARGS); \
+  RANDOM_SEEDS=$(6) RANDOM_PACKETS=$(7) RANDOM_EXT_SEEDS=$(TOP_RANDOM_EXT_SEEDS) \
+    dv/tb/run_top.sh $(1) $(3) $(TEST_RUN_ARGS); \
 } >$(4) 2>&1 || code=$$?; \
 grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(4) || true; \
 dv/test_result.sh record top $$code $(4) $(5)
@@ -63,13 +65,36 @@ test-penalty: tb-build
 	{ test -x $(TB_BENCH) || { tail -n 30 $(TB_DIR)/build.log; echo "no testbench binary"; false; } && \
 	  python3 dv/tb/penalty.py $(TB_BENCH) $(BUILD)/penalty; \
 	} >$(BUILD)/penalty/test.log 2>&1 || code=$$?; \
-	grep -E '^worst' $(BUILD)/penalty/test.log || true; \
+	grep -E '^(worst|mispredict that fetches)' $(BUILD)/penalty/test.log || true; \
 	dv/test_result.sh record penalty $$code $(BUILD)/penalty/test.log $(BUILD)/penalty/status
 
-# More random programs than CI runs: make top-long [LONG_SEEDS=N LONG_PACKETS=M]
+# More random programs than CI runs: make top-long [LONG_SEEDS=N LONG_EXT_SEEDS=N LONG_PACKETS=M]
 LONG_SEEDS ?= 200
+LONG_EXT_SEEDS ?= 100
 LONG_PACKETS ?= 800
 .PHONY: top-long
 top-long: tb
-	RANDOM_SEEDS=$(LONG_SEEDS) RANDOM_PACKETS=$(LONG_PACKETS) \
+	RANDOM_SEEDS=$(LONG_SEEDS) RANDOM_EXT_SEEDS=$(LONG_EXT_SEEDS) RANDOM_PACKETS=$(LONG_PACKETS) \
 	  dv/tb/run_top.sh $(TB_BENCH) $(TB_DIR)/long $(TEST_RUN_ARGS)
+
+# The cache programs and external random programs on benches built with ICACHE_KB 4 and 16,
+# outside CI: make test-cache-sizes [CACHE_SIZE_EXT_SEEDS=N]
+CACHE_SIZES := 4 16
+CACHE_SIZE_EXT_SEEDS ?= 8
+.PHONY: test-cache-sizes
+test-cache-sizes: $(foreach size,$(CACHE_SIZES),$(BUILD)/tb_icache$(size)/obj/Vtb_top)
+	@code=0; \
+	for size in $(CACHE_SIZES); do \
+	  echo "ICACHE_KB $$size"; \
+	  CASES='cache_*' RANDOM_SEEDS=0 RANDOM_EXT_SEEDS=$(CACHE_SIZE_EXT_SEEDS) \
+	    RANDOM_PACKETS=$(TOP_RANDOM_PACKETS) dv/tb/run_top.sh $(BUILD)/tb_icache$$size/obj/Vtb_top \
+	    $(BUILD)/tb_icache$$size/cases $(TEST_RUN_ARGS) || code=1; \
+	done; \
+	exit $$code
+
+# The upset probes of tb_upset read the tag RAM at its 8 KB width, and these runs inject no
+# upsets, so their width warnings are waived here
+$(BUILD)/tb_icache%/obj/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES)
+	@mkdir -p $(BUILD)/tb_icache$*
+	$(VERILATOR_SIM) $(SIM_SPLIT) -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -F dv/tb/files.f \
+	  --top-module tb_top -GIcacheKb=$* -Mdir $(BUILD)/tb_icache$*/obj

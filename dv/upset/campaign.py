@@ -321,6 +321,9 @@ def prepare_cache(args, bench_args):
         name = source[:-2]
         with open(os.path.join(CASES, source), encoding="utf-8") as handle:
             text = handle.read()
+        # A reset in the run clears the counters that the trial reads
+        if re.search(r"bench: \+(xmem_reset|refill_reset|boot)=", text):
+            continue
         _, image_text = hiias.assemble(text, os.path.join(CASES, source))
         image = os.path.join(folder, name + ".img")
         with open(image, "w", encoding="utf-8") as handle:
