@@ -58,15 +58,15 @@ R2-1  an external load reached the bus before an   high     an external load is 
 R2-2  the one kept late read response went to the  high     one kept response per nesting level, given only to   test-xmem, test-intc-xmem,            passes
       wrong load or was overwritten by a nested             the replay of the flushed packet after the matching  ``xmem_fifo_irq`` and
       flushed load                                          reti (interface, AXI4 master)                        ``xmem_fifo_irq_nested``
-R2-3  a fault in the entry's own frame push        high     entries push on the supervisor-only ssp; an entry    ``entry_fault_ssp`` in test-top       partial
-      (parity of reta, cfct, st1 or sp, or sp in            whose push would fault goes to slot 14 without a     passes; the register-upset cases
-      an unmapped area) repeated forever                    push and reloads ssp, reta, cfct and st1 (isa,       wait for the upset campaign
+R2-3  a fault in the entry's own frame push        high     entries push on the supervisor-only ssp; an entry    ``entry_fault_ssp`` in test-top,      passes
+      (parity of reta, cfct, st1 or sp, or sp in            whose push would fault goes to slot 14 without a     parity cases of test-core, register
+      an unmapped area) repeated forever                    push and reloads ssp, reta, cfct and st1 (isa,       trials of the upset campaign
                                                             Entries and returns)
 R2-4  interrupt latency reached about 18 cycles    medium   the entry also flushes the packets in AD and AC1     test-intc-top (worst 11 cycles over   passes
       behind a store, a load of the same word and           and undoes their AD and repeat-state changes         random takes)
       a serializing access                                  (interface, Interrupt entry)
-R2-5  old instructions ran after DMA rewrote the   medium   the cache sweeps its tags after every reset before   ``dma_itcm`` in test-top (ITCM part); partial
-      ITCM or external code, because queued bytes           the first fetch; ``isync`` discards the queue, both  test-icache (sweeps after reset and
-      and cache valid bits survived                         alternate buffers and the whole cache, including     isync); top-level cache case open
+R2-5  old instructions ran after DMA rewrote the   medium   the cache sweeps its tags after every reset before   ``dma_itcm``, ``cache_isync`` and the passes
+      ITCM or external code, because queued bytes           the first fetch; ``isync`` discards the queue, both  ``cache_reset_*`` programs in
+      and cache valid bits survived                         alternate buffers and the whole cache, including     test-top, test-icache
                                                             the locked way
 ===== ============================================ ======== ==================================================== ===================================== ========

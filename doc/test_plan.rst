@@ -152,7 +152,10 @@ random programs on benches built with ICACHE_KB 4 and 16.
 (Timing) and fails on one cycle more than they allow: ``rpt 63`` inside two ``rptb`` levels with
 no ITCM fetch after the first outer pass, ``rptb 255, end || lda r4, #buf`` followed by an
 access through r4, back-to-back MACs into one accumulator, two stores of one packet on one bank,
-and a ``bcc.nz`` loop (known to lose 4 cycles a pass, see ``dv/known_issues.txt``).
+and a ``bcc.nz`` loop once the BTB predicts it. ``bcc_pair`` and ``bcc_dma`` delay a conditional
+branch's alternate fill (a second branch right behind the first, one packet behind it, behind a
+jump and backward, and DMA writes on the ITCM port) and check both the D hold that the timing
+rules give and a mispredict of at most 5 cycles.
 
 ``make test-adc`` streams echo blocks from an ADC model through the slave into a DTCM ring with
 a flag and an acknowledge per block. The firmware runs the correlation kernel on each block,
@@ -181,6 +184,91 @@ is resident while fetch runs ahead past the end of the routine into lines that m
 design, compares their outputs bit-exact with NumPy integer models and measures the FIR's MACs
 per cycle.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``, two at a time, and ``make
+formal-sva`` runs the same properties written as concurrent assertions in the simulator of the
+tool set, on random stimulus that keeps the proofs' assumptions. Each harness drives the unit's
+ports freely within the stated assumptions. The RTL is read with ``SYNTHESIS`` defined, so its
+own concurrent assertions are left to simulation. A bounded proof gives its depth in cycles from
+reset, and the cover runs show that the assumptions leave nested loop ends, an rpt on the last
+packet of a body, queue loop-backs, split stores and a DMA request taken after 8 refused cycles
+reachable.
+
+======================= =============================================== ============ =====
+Proof                   States                                          Depth        State
+======================= =============================================== ============ =====
+``arb_banks8``,         a bank has at most one owner, a requester is    unbounded    runs
+``arb_banks16``         granted only when it asks and is not blocked,
+                        gets all of its banks with its row, data and
+                        direction, and is refused only for a granted
+                        requester of higher priority
+``dmem_progress``       a DMA or debug request that keeps asking is     24           known
+                        accepted after at most 8 refused cycles
+``dmem_progress_reads`` the same with no core stores in W               unbounded    runs
+``dmem_progress_ecc``   the same with the SECDED decoder cut, so reads  40           known
+                        may find errors
+``dmem_store_order``    a DMA write is never accepted over a core store 24           known
+                        to the same word that W has not written yet
+``dmem_split``          two stores of one packet on one bank take two   unbounded    runs
+                        W cycles, E written in the first and F in the
+                        second, and other stores take one
+``dmem_responses``      a DMA or debug request is accepted only when it unbounded    runs
+                        asks, and each accepted one gets exactly one
+                        response two cycles later
+``dbg_order``           with ``hii_dbg_arb`` in front, debug goes first unbounded    runs
+                        and the losing DMA request holds, and every
+                        response reaches the owner of its request
+``dbg_bounds``          no core stores: a debug request is taken within unbounded    runs
+                        8 refused cycles, a DMA request within 8 plus
+                        one for each debug access that went ahead
+``hazard``              no packet leaves D, sits in AD, leaves R or     unbounded    runs
+                        starts its AC1 read while an older packet still
+                        has to write what it reads (W results are
+                        bypassed to R and X), a hold stops its stage
+                        and every stage behind it, and every packet
+                        stays, moves one stage on, leaves W or is
+                        flushed, never lost or doubled
+``repeat_pfu``          next packet, repeat, rptc, brc, rsa and rea     12           runs
+                        after each dispatch equal a reference of the
+                        repeat rules, the packet under rpt runs
+                        count + 1 times, a level ends after count + 1
+                        passes, counters stay below their loaded value,
+                        an outer level is unchanged by an inner one,
+                        and a legal program never faults
+``repeat_dispatch``     the same on the D-stage logic alone             10           runs
+``repeat_unbounded``    the same on the D-stage logic, 8-bit counts,    unbounded    runs
+                        properly nested bodies
+======================= =============================================== ============ =====
+
+We state these assumptions:
+
+- Reset is applied in the first cycle only.
+- DTCM proofs run at 8 banks and 8192 words, and the debug port proofs assume a debug request at
+  most every 16 cycles, one access per command. The SRAMs are cut, so read data is free, and
+  except in ``dmem_progress_ecc`` the SECDED decoder is replaced by one that finds no error. W
+  keeps its stores while held, a refused DMA or debug request keeps asking unchanged, and core
+  reads and the scrub register bus are free.
+- The interlock harness models the stage registers with the update rule of ``hii_core`` (a held
+  stage keeps its packet, a stage behind a hold or flush takes a bubble), with packets that name
+  4 registers and 3-bit word addresses. Restarts follow the contract that ``hii_hazard``
+  asserts: no W flush or R mispredict on a held stage, wait flushes only with a wait, and an
+  entry only with AD empty and without register operands.
+- Repeat programs have packets of two bytes from address 0, 8 of them in ``repeat_unbounded``
+  and 4 in the others. Counts are 0 to 3 (0 to 255 in ``repeat_unbounded``), the packet after
+  rpt and the last packet of a body are plain, a body ends after its rptb, and no rptb meets two
+  active levels. ``repeat_pfu`` runs the whole flow unit with an empty pipeline, a queue that follows
+  redirects at once, may run empty and, where it is told it holds the body, loops back as
+  ``hii_iq`` does, and D may hold. ``repeat_dispatch`` and ``repeat_unbounded`` hold the
+  speculative state as ``hii_pfu`` does between dispatches.
+
+Not covered: ``hii_iq`` itself, restores of the repeat state on flushes, mispredicts, entries and
+returns, a core read meeting a DMA write of the same word, and ECC write-back cancellation.
+``repeat_pfu`` stays bounded because neither k-induction nor PDR closed on the whole flow unit,
+and ``repeat_dispatch`` keeps the improperly nested bodies that the invariants of
+``repeat_unbounded`` leave out.
+
 Requirement corner cases
 ------------------------
 
@@ -199,10 +287,11 @@ a DMA write to the word the core reads that cycle               ``dma_race`` in 
 Review cases still open
 -----------------------
 
-- Upsets in reta, cfct, st1 and ssp before an exception: the entry goes to slot 14 and the
-  handler runs. The case of ssp outside the DTCM runs as ``entry_fault_ssp``, and the reta and
-  ssp upsets as parity cases of test-core. The register upsets of ``make upset`` that no check
-  finds are listed in ``dv/known_issues.txt``.
+- Register upsets that an entry reads (reta, cfct, st1, ssp, vbr, rptc, the repeat flags and
+  rea): the entry goes to slot 14 and the handler runs. The case of ssp outside the DTCM runs
+  as ``entry_fault_ssp``, the reta, ssp and vbr upsets as parity cases of test-core, and the
+  rest as register trials of the upset campaign, which was run with 1,000 register trials on
+  two seeds on this RTL but not in full.
 
 The external device cases (START/RESULT behind a store and a faulting older packet, FIFO loads
 flushed by interrupts at one and two levels) run as the ``xmem_*`` programs, the interrupt
