@@ -726,13 +726,23 @@ the word (store, DMA, debug, scrubber)          compared from the cycle of the S
 two stores of one packet to one bank            W takes two cycles, the first instruction's store
                                                 first, so the second's value is kept for one word
 core store and DMA write of one word, same      the core store is written first and DMA after it,
-cycle                                           so the DMA value is kept
+cycle                                           so the DMA value is kept. A DMA write waits while
+                                                a store in W uses a bank that the write needs. A
+                                                forced write (below) does not wait, and a store in
+                                                W to one of its words counts as written just
+                                                before it and is not written again
 DMA or debug against the core on a bank         the core wins. A request that has waited 8 cycles
-                                                takes the bank, and the core's AC1 read waits one
-                                                cycle. When such a debug access goes ahead of a
+                                                is forced and takes the bank ahead of the core.
+                                                The core's AC1 read waits one cycle, and W, when
+                                                it has a store, writes nothing in that cycle
+                                                and holds one cycle more, also within a split.
+                                                When such a debug access goes ahead of a
                                                 waiting DMA request, the DMA request takes the
-                                                bank in the next cycle, so the AC1 read waits two
-                                                cycles
+                                                bank in the next cycle, so the AC1 read and W
+                                                wait two cycles. A forced read needs room in the
+                                                error event queue only for the reads already
+                                                under way, so errors from core reads never delay
+                                                it past the bound
 DMA against fetch on the ITCM                   fetch wins, with the same starvation bound
 alternate-path fill against sequential fetch    the fill goes first
 debug against DMA                               debug first. A DMA request that loses holds and is

@@ -24,6 +24,7 @@ module hii_dmem #(
     input  hii_pkg::dm_write_t  wr_e_i,
     input  hii_pkg::dm_write_t  wr_f_i,
     output logic                w_hold_o,
+    output logic                w_force_o,        // a forced request holds W in this cycle
     // DMA and debug
     input  hii_pkg::tcm_req_t   ext_req_i,
     output logic                ext_ready_o,
@@ -54,14 +55,15 @@ module hii_dmem #(
   // the scrubber's word.
   localparam int unsigned EventReserve = 3 * 2 * ReadPorts + 3 * 2 + 1;
   localparam int unsigned EventDepth = EventReserve + 3;
+  localparam int unsigned AheadWidth = $clog2(EventReserve + 1);
   localparam int unsigned EventSources = 2 * ReadPorts + 2 + 1;
   localparam int unsigned KindWidth = $bits(hii_pkg::err_kind_e);
   localparam int unsigned EventWidth = KindWidth + BankWidth + RowWidth + CheckWidth;
 
   // Arbiter requesters in priority order
-  localparam int unsigned ReqE = 0;
-  localparam int unsigned ReqF = 1;
-  localparam int unsigned ReqExtForced = 2;
+  localparam int unsigned ReqExtForced = 0;
+  localparam int unsigned ReqE = 1;
+  localparam int unsigned ReqF = 2;
   localparam int unsigned ReqRead = 3;
   localparam int unsigned ReqWb = ReqRead + ReadPorts;
   localparam int unsigned ReqScrub = ReqWb + WbDepth;
@@ -105,6 +107,7 @@ module hii_dmem #(
   logic [Requesters-1:0] req_block;
   logic [Requesters-1:0] grant;
   logic read_gate;
+  logic ext_force;
 
   hii_dmem_arb #(
       .BANKS     (BANKS),
@@ -130,13 +133,23 @@ module hii_dmem #(
   // ---------------------------------------------------------------------------
   // W STAGE WRITES
   // ---------------------------------------------------------------------------
-  // E is first in priority and never blocked, so F follows it on a shared bank and the
-  // second store of a packet lands last on a shared word.
+  // A forced DMA or debug request goes ahead of W, which then writes nothing and holds for
+  // that cycle. The hold follows the starvation count alone, so the core can decide it from
+  // flops. Otherwise E goes first and F waits a cycle when the two share a bank, so the second
+  // store of a packet lands last on a shared word. F waits even when a forced write has
+  // already taken E's store of the shared bank, which keeps the split at two cycles.
   hii_pkg::dm_write_t [1:0] wr;
-  logic [1:0] wr_done_q;
-  logic [1:0] wr_pending;
-  logic [1:0] wr_grant;
+  logic [1:0][1:0] wr_word;  // [port][half]
+  logic [1:0][1:0] wr_done_q;
+  logic [1:0][1:0] wr_pending;
+  logic [1:0][1:0] wr_drop;  // overwritten by a forced DMA write in this cycle
+  logic [1:0][1:0] wr_taken;
   logic [1:0][1:0][CodeWidth-1:0] wr_code;
+  logic [BANKS-1:0] wr_banks;
+  logic w_meet;
+  logic w_force_hold;
+  logic w_split_hold;
+  logic w_split_done_q;
 
   assign wr[0] = wr_e_i;
   assign wr[1] = wr_f_i;
@@ -147,7 +160,10 @@ module hii_dmem #(
 
     assign addr = wr[port].addr[AddrWidth-1:0];
     assign word = wr[port].data;
-    assign wr_pending[port] = wr[port].valid && !wr_done_q[port];
+    assign wr_word[port][0] = wr[port].valid;
+    assign wr_word[port][1] = wr[port].valid && wr[port].wide;
+    assign wr_pending[port] = wr_word[port] & ~wr_done_q[port];
+    assign wr_taken[port] = {2{grant[ReqE+port]}} & wr_pending[port] | wr_drop[port];
 
     for (genvar half = 0; half < 2; half++) begin : gen_enc
       hii_secded_enc #(
@@ -159,26 +175,50 @@ module hii_dmem #(
       );
     end
 
-    assign req_valid[ReqE+port][0] = wr_pending[port];
-    assign req_valid[ReqE+port][1] = wr_pending[port] && wr[port].wide;
+    assign req_valid[ReqE+port] = wr_pending[port];
     assign req_bank[ReqE+port][0] = {addr[AddrWidth-1:RowWidth+1], addr[0] && !wr[port].wide};
     assign req_bank[ReqE+port][1] = {addr[AddrWidth-1:RowWidth+1], 1'b1};
     assign req_row[ReqE+port] = addr[RowWidth:1];
     assign req_write[ReqE+port] = 1'b1;
     assign req_code[ReqE+port] = wr_code[port];
-    assign req_block[ReqE+port] = 1'b0;
-    assign wr_grant[port] = grant[port==0?ReqE : ReqF];
+    assign req_block[ReqE+port] = port == 0 ? ext_force : ext_force || w_split_hold;
   end
 
-  assign w_hold_o = |(wr_pending & ~wr_grant);
+  always_comb begin
+    w_meet   = 1'b0;
+    wr_banks = '0;
+    for (int unsigned first = 0; first < 2; first++) begin
+      for (int unsigned second = 0; second < 2; second++) begin
+        if (wr_word[0][first] && wr_word[1][second] &&
+            req_bank[ReqE][first] == req_bank[ReqF][second]) begin
+          w_meet = 1'b1;
+        end
+      end
+    end
+    for (int unsigned port = 0; port < 2; port++) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        if (wr_word[port][half]) begin
+          wr_banks[req_bank[ReqE+port][half]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign w_force_hold = ext_force && (wr[0].valid || wr[1].valid);
+  assign w_split_hold = !ext_force && w_meet && !w_split_done_q;
+  assign w_hold_o     = w_force_hold || w_split_hold;
+  assign w_force_o    = ext_force;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_done_q <= '0;
+      wr_done_q      <= '0;
+      w_split_done_q <= 1'b0;
     end else if (w_hold_o) begin
-      wr_done_q <= wr_done_q | wr_grant;
+      wr_done_q      <= wr_done_q | wr_taken;
+      w_split_done_q <= w_split_done_q || w_split_hold;
     end else begin
-      wr_done_q <= '0;
+      wr_done_q      <= '0;
+      w_split_done_q <= 1'b0;
     end
   end
 
@@ -221,6 +261,7 @@ module hii_dmem #(
   logic [ReadPorts-1:0][1:0] rd_wb_valid;
   logic [ReadPorts-1:0][1:0][DataWidth-1:0] rd_wb_data;
   logic [ReadPorts-1:0][1:0] rd_write_hit;
+  logic [ReadPorts-1:0][1:0] rd_checks;
 
   assign rd[0] = rd_b_i;
   assign rd[1] = rd_c_i;
@@ -256,7 +297,8 @@ module hii_dmem #(
         .err_row_o     (rd_err_row[port]),
         .err_syndrome_o(rd_err_syndrome[port]),
         .wb_valid_o    (rd_wb_valid[port]),
-        .wb_data_o     (rd_wb_data[port])
+        .wb_data_o     (rd_wb_data[port]),
+        .checks_o      (rd_checks[port])
     );
 
     for (genvar half = 0; half < 2; half++) begin : gen_write_hit
@@ -294,8 +336,10 @@ module hii_dmem #(
   logic [1:0] ext_half;
   logic ext_reject;
   logic ext_no_bank;
-  logic ext_force;
   logic ext_accept;
+  logic ext_read_room;  // the event queue can take a forced read
+  logic ext_meets_w;
+  logic [BANKS-1:0] ext_banks;
   logic [$clog2(StarveLimit+1)-1:0] starve_q;
   logic [1:0][CodeWidth-1:0] ext_code;
   ext_stage_t ext_new;
@@ -327,6 +371,19 @@ module hii_dmem #(
   end
 
   always_comb begin
+    ext_banks = '0;
+    for (int unsigned half = 0; half < 2; half++) begin
+      if (ext_half[half]) begin
+        ext_banks[ext_new.bank[half]] = 1'b1;
+      end
+    end
+  end
+
+  // A DMA write stays off every bank of the stores in W until W moves on, so a store that
+  // waits behind E is never overtaken on its other bank.
+  assign ext_meets_w = ext_req_i.write && |(ext_banks & wr_banks);
+
+  always_comb begin
     ext_new.read    = !ext_req_i.write;
     ext_new.error   = ext_reject;
     ext_new.bank[0] = {ext_pair[AddrWidth-1:RowWidth+1], 1'b0};
@@ -344,7 +401,22 @@ module hii_dmem #(
     assign req_row[Req] = ext_new.row;
     assign req_write[Req] = ext_req_i.write;
     assign req_code[Req] = ext_code;
-    assign req_block[Req] = !ext_req_i.write && !read_gate;
+    if (slot == 0) begin : gen_forced
+      assign req_block[Req] = !ext_req_i.write && !ext_read_room;
+    end else begin : gen_normal
+      assign req_block[Req] = !ext_req_i.write && !read_gate || ext_meets_w;
+    end
+  end
+
+  // A forced write counts as written right after the W stores of its words, which are then
+  // not written again, so the DMA value is kept.
+  for (genvar port = 0; port < 2; port++) begin : gen_drop
+    for (genvar half = 0; half < 2; half++) begin : gen_half
+      assign wr_drop[port][half] = grant[ReqExtForced] && ext_req_i.write &&
+          wr_pending[port][half] && req_row[ReqE+port] == ext_new.row &&
+          (ext_half[0] && req_bank[ReqE+port][half] == ext_new.bank[0] ||
+           ext_half[1] && req_bank[ReqE+port][half] == ext_new.bank[1]);
+    end
   end
 
   assign ext_accept  = ext_no_bank || grant[ReqExtForced] || grant[ReqExt];
@@ -596,6 +668,26 @@ module hii_dmem #(
 
   assign read_gate = 32'(ev_free) >= EventReserve;
 
+  // Events that reads already granted may still add, two for every packet or beat and one
+  // for the scrubber. A forced read needs room for these and its own two only, so it never
+  // waits for the queue to drain below the full reserve.
+  logic [AheadWidth-1:0] ev_ahead;
+
+  always_comb begin
+    ev_ahead = AheadWidth'(1);
+    for (int unsigned port = 0; port < ReadPorts; port++) begin
+      ev_ahead = ev_ahead + AheadWidth'(2 * rd_checks[port]);
+    end
+    if (ext_s1_valid_q && ext_s1_q.read) begin
+      ev_ahead = ev_ahead + AheadWidth'(2);
+    end
+    if (ext_s2_valid_q && ext_s2_q.read) begin
+      ev_ahead = ev_ahead + AheadWidth'(2);
+    end
+  end
+
+  assign ext_read_room = 32'(ev_free) >= 32'(ev_ahead) + 2;
+
   always_comb begin
     hii_pkg::err_kind_e kind;
     logic [BankWidth-1:0] bank;
@@ -618,16 +710,18 @@ module hii_dmem #(
   `HII_ASSERT_INIT(
       SizeSupported_A,
       DTCM_WORDS >= 8192 && DTCM_WORDS <= 32768 && (DTCM_WORDS & (DTCM_WORDS - 1)) == 0)
-  `HII_ASSERT(SplitTakesTwoCycles_A, w_hold_o |=> !w_hold_o, clk_i, rst_ni)
+  `HII_ASSERT(SplitTakesTwoCycles_A, w_split_hold |=> !w_split_hold, clk_i, rst_ni)
   `HII_ASSERT(WritesStableWhileHeld_A, w_hold_o |=> $stable(wr_e_i) && $stable(wr_f_i), clk_i,
               rst_ni)
 `ifndef SYNTHESIS
-  logic ext_force_free;  // forced request with no store in W and room for a read
+  logic ext_force_free;  // forced request with room for a read
 
-  assign ext_force_free = ext_force && ext_req_i.valid && !ext_no_bank && !(|wr_pending) &&
-      (ext_req_i.write || read_gate);
+  assign ext_force_free = ext_force && ext_req_i.valid && !ext_no_bank &&
+      (ext_req_i.write || ext_read_room);
 
-  `HII_ASSERT(ForcedBeatsReads_A, ext_force_free |-> ext_accept, clk_i, rst_ni)
+  `HII_ASSERT(ForcedTaken_A, ext_force_free |-> ext_accept, clk_i, rst_ni)
+  `HII_ASSERT(WritesDoneOnLeave_A, !w_hold_o |-> (wr_pending & ~wr_taken) == '0, clk_i, rst_ni)
+  `HII_ASSERT(NoStoreWhileForced_A, w_force_hold |-> wr_taken == wr_drop, clk_i, rst_ni)
 
   // write checks by requester agree with the banks
   logic [ReadPorts-1:0][1:0] rd_bank_hit;

@@ -9,35 +9,36 @@ module hii_dmem_port #(
     localparam int unsigned RowWidth   = ADDR_WIDTH - BankWidth,
     localparam int unsigned CodeWidth  = hii_pkg::WordWidth + hii_pkg::DmemCheckWidth
 ) (
-    input  logic                                                           clk_i,
-    input  logic                                                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // pipeline
-    input  hii_pkg::dm_read_t                                              rd_i,
-    input  logic                                                           ac1_valid_i,
-    input  logic                                                           ac1_advance_i,
-    input  logic                                                           ac2_advance_i,
-    input  logic                                                           r_advance_i,
-    input  logic                                                           flush_i,
+    input hii_pkg::dm_read_t rd_i,
+    input logic ac1_valid_i,
+    input logic ac1_advance_i,
+    input logic ac2_advance_i,
+    input logic r_advance_i,
+    input logic flush_i,
     // arbiter
-    output logic               [         1:0]                              req_valid_o,
-    output logic               [         1:0][              BankWidth-1:0] req_bank_o,
-    output logic               [RowWidth-1:0]                              req_row_o,
-    input  logic                                                           grant_i,
+    output logic [1:0] req_valid_o,
+    output logic [1:0][BankWidth-1:0] req_bank_o,
+    output logic [RowWidth-1:0] req_row_o,
+    input logic grant_i,
     // granted writes to the words in R
-    input  logic               [         1:0]                              r_hit_i,
+    input logic [1:0] r_hit_i,
     // banks
-    input  logic               [   BANKS-1:0]                              write_en_i,
-    input  logic               [   BANKS-1:0][               RowWidth-1:0] write_row_i,
-    input  logic               [   BANKS-1:0][              CodeWidth-1:0] sram_rdata_i,
+    input logic [BANKS-1:0] write_en_i,
+    input logic [BANKS-1:0][RowWidth-1:0] write_row_i,
+    input logic [BANKS-1:0][CodeWidth-1:0] sram_rdata_i,
     // R stage
-    output hii_pkg::dm_rdata_t                                             rdata_o,
-    output logic               [         1:0]                              err_valid_o,
-    output logic               [         1:0]                              err_uncorr_o,
-    output logic               [         1:0][              BankWidth-1:0] err_bank_o,
-    output logic               [RowWidth-1:0]                              err_row_o,
-    output logic               [         1:0][hii_pkg::DmemCheckWidth-1:0] err_syndrome_o,
-    output logic               [         1:0]                              wb_valid_o,
-    output logic               [         1:0][     hii_pkg::WordWidth-1:0] wb_data_o
+    output hii_pkg::dm_rdata_t rdata_o,
+    output logic [1:0] err_valid_o,
+    output logic [1:0] err_uncorr_o,
+    output logic [1:0][BankWidth-1:0] err_bank_o,
+    output logic [RowWidth-1:0] err_row_o,
+    output logic [1:0][hii_pkg::DmemCheckWidth-1:0] err_syndrome_o,
+    output logic [1:0] wb_valid_o,
+    output logic [1:0][hii_pkg::WordWidth-1:0] wb_data_o,
+    output logic [1:0] checks_o  // granted reads not yet checked
 );
 
   typedef struct packed {
@@ -233,6 +234,8 @@ module hii_dmem_port #(
           !r_hit_i[half];
     end
   end
+
+  assign checks_o       = 2'(done_q) + 2'(ac2_valid_q) + 2'(r_first_q);
 
   assign err_bank_o     = r_q.bank;
   assign err_row_o      = r_q.row;

@@ -146,6 +146,7 @@ module hii_dsp_top
   dm_write_t   dm_wr_e;
   dm_write_t   dm_wr_f;
   logic        dm_w_hold;
+  logic        dm_w_force;
   mmr_req_t    core_mmr_req;
   mmr_rsp_t    mmr_rsp;
   logic        nmi_req;
@@ -303,6 +304,7 @@ module hii_dsp_top
       .wr_e_i         (dm_wr_e),
       .wr_f_i         (dm_wr_f),
       .w_hold_o       (dm_w_hold),
+      .w_force_o      (dm_w_force),
       .ext_req_i      (dmem_ext_req),
       .ext_ready_o    (dmem_ext_ready),
       .ext_rsp_o      (dmem_ext_rsp),

@@ -23,6 +23,7 @@ module tb_dmem #(
   dm_rdata_t rdata_b, rdata_c, rdata_d;
   dm_write_t wr_e, wr_f;
   logic w_hold;
+  logic w_force;
   tcm_req_t ext_req;
   logic ext_ready;
   tcm_rsp_t ext_rsp;
@@ -55,6 +56,7 @@ module tb_dmem #(
       .wr_e_i         (wr_e),
       .wr_f_i         (wr_f),
       .w_hold_o       (w_hold),
+      .w_force_o      (w_force),
       .ext_req_i      (ext_req),
       .ext_ready_o    (ext_ready),
       .ext_rsp_o      (ext_rsp),
@@ -275,6 +277,9 @@ module tb_dmem #(
   store_t w_cur;
   bit w_cur_valid = 0;
   bit w_hold_prev = 0;
+  bit [1:0][1:0] w_done = '0;  // [port][half] written while W held its packet
+  bit w_split_done = 0;
+  int w_force_count = 0;
   dma_t dma_cur;
   bit dma_cur_valid = 0;
   int dma_wait = 0;
@@ -416,6 +421,8 @@ module tb_dmem #(
     rs.valid = 0;
     w_cur_valid = 0;
     w_hold_prev = 0;
+    w_done = '0;
+    w_split_done = 0;
     dma_cur_valid = 0;
     dma_wait = 0;
     rsp_q.delete();
@@ -528,8 +535,6 @@ module tb_dmem #(
     engine_clear();
     forever begin
       bit hold_r;
-      bit e_written;
-      bit f_written;
       dm_rdata_t result[3];
 
       @(negedge clk);
@@ -649,29 +654,40 @@ module tb_dmem #(
       if (ac1_hold) ac1_hold_count++;
       if (w_hold) w_hold_count++;
 
-      e_written = 0;
-      f_written = 0;
-      if (w_hold_prev) begin
-        f_written = wr_f.valid;
-      end else if (w_hold) begin
-        e_written = wr_e.valid;
-      end else begin
-        e_written = wr_e.valid;
-        f_written = wr_f.valid;
-      end
+      // A forced request goes ahead of W, which writes nothing and holds. A store to a word of
+      // a forced DMA write counts as written just before it. Otherwise E goes first and F
+      // waits one cycle when the two share a bank.
+      if (w_force) w_force_count++;
+      check(w_hold == (w_force ? wr_e.valid || wr_f.valid :
+                       stores_meet(wr_e, wr_f) && !w_split_done), "W hold");
       for (int port = 0; port < 2; port++) begin
         dm_write_t wr;
-        wr = port == 0 ? wr_e : wr_f;
-        if (port == 0 ? e_written : f_written) begin
-          if (wr.wide) begin
-            record(int'(wr.addr) & ~1, 2 * longint'(cycle) + 1, wr.data[15:0], 0);
-            record(int'(wr.addr) | 1, 2 * longint'(cycle) + 1, wr.data[31:16], 0);
+        int base;
+        wr   = port == 0 ? wr_e : wr_f;
+        base = wr.wide ? int'(wr.addr) & ~1 : int'(wr.addr);
+        for (int half = 0; half < (wr.wide ? 2 : 1); half++) begin
+          bit written;
+          if (!wr.valid || w_done[port][half]) begin
+            written = 0;
+          end else if (w_force) begin
+            written = ext_req.valid && ext_ready && ext_req.write &&
+                (base + half) >> 1 == int'(ext_req.addr) >> 1 &&
+                &ext_req.strb[2*((base+half)&1)+:2];
           end else begin
-            record(int'(wr.addr), 2 * longint'(cycle) + 1, wr.data[15:0], 0);
+            written = port == 0 || !w_hold;
+          end
+          if (written) begin
+            record(base + half, 2 * longint'(cycle) + 1, wr.data[16*half+:16], 0);
+            w_done[port][half] = 1;
           end
         end
       end
-      check(!(w_hold && w_hold_prev), "W held two cycles in a row");
+      if (w_hold) begin
+        w_split_done |= !w_force;
+      end else begin
+        w_done = '0;
+        w_split_done = 0;
+      end
       w_hold_prev = w_hold;
 
       if (ext_req.valid && ext_ready) begin
@@ -850,6 +866,16 @@ module tb_dmem #(
   endtask
 
   // Word of a bank and row; banks past the last wrap around
+  function automatic bit stores_meet(dm_write_t e, dm_write_t f);
+    if (!e.valid || !f.valid) begin
+      return 0;
+    end
+    if (e.wide || f.wide) begin
+      return bank_of(int'(e.addr) | 1) == bank_of(int'(f.addr) | 1);
+    end
+    return bank_of(int'(e.addr)) == bank_of(int'(f.addr));
+  endfunction
+
   function automatic int word_at(int bank, int row);
     int wrapped;
     wrapped = bank % BANKS;
@@ -1056,6 +1082,85 @@ module tb_dmem #(
     check(ac1_hold_count - start_holds == 2, $sformatf(
           "core held %0d cycles by the two requests, expected 2", ac1_hold_count - start_holds));
     check(current(word).value == 16'h2222, "second request written last");
+  endtask
+
+  // A forced DMA request goes ahead of W stores to its bank, which hold for that cycle, and a
+  // forced DMA write over a store of the same word keeps the DMA value
+  task automatic test_starve_stores();
+    int word;
+    int start_forces;
+    int at;
+    begin_test("DMA starved by stores");
+    word = word_at(5, 70);
+    fresh_word(word, 16'h3030);
+    at = cycle + 2;
+    for (int index = 0; index < 14; index++) begin
+      push_store(at, write_of(word_at(5, 71 + index), 1'b0, 32'(16'h5100 + index)), write_of(
+                 word_at(4, 71 + index), 1'b1, {16'(16'h5200 + index), 16'(16'h5300 + index)}));
+    end
+    push_dma(at, 1'b1, word & ~1, {16'h7171, 16'h7171}, word[0] ? 4'hC : 4'h3);
+    start_forces = w_force_count;
+    drain();
+    check(last_dma_wait == 8, $sformatf("DMA waited %0d cycles behind stores", last_dma_wait));
+    check(w_force_count - start_forces == 1, $sformatf(
+          "%0d forced cycles, expected 1", w_force_count - start_forces));
+    check(current(word).value == 16'h7171, "DMA written behind stores");
+    // F stores the DMA word in every cycle: the DMA write is forced over the ninth store
+    at = cycle + 2;
+    for (int index = 0; index < 9; index++) begin
+      push_store(at, write_of(word_at(3, 71 + index), 1'b0, 32'(16'h6100 + index)), write_of(
+                 word, 1'b0, 32'(16'h6200 + index)));
+    end
+    push_dma(at, 1'b1, word & ~1, {16'h7272, 16'h7272}, word[0] ? 4'hC : 4'h3);
+    drain();
+    check(last_dma_wait == 8, $sformatf("DMA waited %0d cycles behind stores", last_dma_wait));
+    check(current(word).value == 16'h7272, "forced DMA value kept over the store of its word");
+    check_memory(word & ~1, word | 1);
+  endtask
+
+  // Core reads of words with two upsets fill the event queue, and a starved DMA read still
+  // takes its bank within the bound
+  task automatic test_starve_events();
+    int word;
+    int at;
+    int start;
+    begin_test("DMA starved by read errors");
+    word = word_at(2, 60);
+    fresh_word(word, 16'h2626);
+    for (int index = 0; index < 14; index++) begin
+      for (int pair = 1; pair < 4; pair++) begin
+        for (int half = 0; half < 2; half++) begin
+          int target;
+          hist_t state;
+          target = word_at(2 * pair + half, 61 + index);
+          state = current(target);
+          if (state.errs == 0) begin
+            flip(target, 3);
+            flip(target, 11);
+            ever_flipped[target] = 1;
+            ever_double[target] = 1;
+            record(target, 2 * longint'(cycle), state.value, 2);
+          end
+        end
+      end
+    end
+    start = event_log.size();
+    at = cycle + 2;
+    for (int index = 0; index < 14; index++) begin
+      push_packet(at, read_of(word_at(2, 61 + index), 1'b1), read_of(word_at(4, 61 + index), 1'b1),
+                  read_of(word_at(6, 61 + index), 1'b1));
+    end
+    push_dma(at, 1'b0, word, 32'h0, 4'hF);
+    drain();
+    check(last_dma_wait == 8, $sformatf("DMA read waited %0d cycles, expected 8", last_dma_wait));
+    check(event_log.size() - start >= 14 * 6, $sformatf(
+          "%0d events for %0d words with two upsets", event_log.size() - start, 14 * 6));
+    for (int index = 0; index < 14; index++) begin
+      for (int pair = 1; pair < 4; pair++) begin
+        fresh_word(word_at(2 * pair, 61 + index), 16'h0);
+        fresh_word(word_at(2 * pair + 1, 61 + index), 16'h0);
+      end
+    end
   endtask
 
   task automatic expect_events(int start, int count, int word, bit uncorr);
@@ -1599,6 +1704,8 @@ module tb_dmem #(
     test_conflicts();
     test_dma_race();
     test_starve_kept();
+    test_starve_stores();
+    test_starve_events();
     test_ecc();
     test_writeback_cancel();
     test_event_burst();
