@@ -40,6 +40,7 @@ module hii_core
     output dm_write_t   dm_wr_e_o,
     output dm_write_t   dm_wr_f_o,
     input  logic        dm_w_hold_i,
+    input  logic        dm_w_force_i,      // a starved DMA or debug request takes the banks
     // registers of the other units
     output mmr_req_t    mmr_req_o,
     input  mmr_rsp_t    mmr_rsp_i,
@@ -644,17 +645,20 @@ module hii_core
   logic x_split;
   logic w_split_q;
   logic w_split;
+  logic w_force_hold;  // W stores wait for a starved DMA or debug request
   logic w_space_wait;  // W waits for write-buffer space
 
   assign x_split = stores_meet(pkt_q[StX].wr_e, pkt_q[StX].wr_f);
   assign w_split = w_split_q && w_store;
+  assign w_force_hold = dm_w_force_i && (dm_wr_e_o.valid || dm_wr_f_o.valid);
 
   // A split waiting for write-buffer space takes its two cycles after the wait
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_split_q <= 1'b0;
     end else begin
-      w_split_q <= x_advance && x_split || w_split_q && w_space_wait && !flush[StW];
+      w_split_q <= x_advance && x_split ||
+          w_split_q && (w_space_wait || w_force_hold) && !flush[StW];
     end
   end
 
@@ -793,7 +797,7 @@ module hii_core
       .pkt_i         (pkt_q),
       .mmr_i         (stage_mmr),
       .dm_ac1_hold_i (dm_ac1_hold_i),
-      .dm_w_hold_i   (w_split),
+      .dm_w_hold_i   (w_split || w_force_hold),
       .r_ext_wait_i  (r_ext_wait),
       .w_space_wait_i(w_space_wait),
       .wait_flush_i  (wait_flush),
@@ -879,8 +883,8 @@ module hii_core
   assign mmr_write = mmr_req_o.valid && mmr_req_o.write;
 
   `HII_ASSERT(TraceOnePerCycle_A, !trace_o.valid || $past(w_leave), clk_i, rst_ni)
-  `HII_ASSERT(SplitMatchesMemory_A, w_split == dm_w_hold_i, clk_i, rst_ni)
-  `HII_ASSERT(SplitOneCycle_A, w_split |=> !w_split, clk_i, rst_ni)
+  `HII_ASSERT(SplitMatchesMemory_A, (w_split || w_force_hold) == dm_w_hold_i, clk_i, rst_ni)
+  `HII_ASSERT(SplitOneCycle_A, w_split && !w_force_hold |=> !w_split, clk_i, rst_ni)
   `HII_ASSERT(NoStoreFromFault_A, !(dm_wr_e_o.valid || dm_wr_f_o.valid) || w_store, clk_i, rst_ni)
   `HII_ASSERT(FaultedPacketSilent_A, w_fault == FaultNone || !(|w_bus), clk_i, rst_ni)
   `HII_ASSERT(ParityEventOnFault_A, !err_event_o.valid || !w_commit, clk_i, rst_ni)

@@ -215,6 +215,7 @@ module hii_dsp_top
       .dm_wr_e_o       (dm_wr_e),
       .dm_wr_f_o       (dm_wr_f),
       .dm_w_hold_i     (dm_w_hold),
+      .dm_w_force_i    (dm_w_force),
       .mmr_req_o       (core_mmr_req),
       .mmr_rsp_i       (mmr_rsp),
       .xld_req_o       (xld_req),

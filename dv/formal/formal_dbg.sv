@@ -77,6 +77,7 @@ module formal_dbg #(
       .wr_e_i         (wr_e_i),
       .wr_f_i         (wr_f_i),
       .w_hold_o       (w_hold),
+      .w_force_o      (),
       .ext_req_i      (mem_req),
       .ext_ready_o    (mem_ready),
       .ext_rsp_o      (mem_rsp),

@@ -29,6 +29,7 @@ module formal_dmem #(
 
   logic ac1_hold;
   logic w_hold;
+  logic w_force;  // not yet in the properties, which predate the forced W hold
   logic ext_ready;
   tcm_rsp_t ext_rsp;
   dm_rdata_t rdata_b, rdata_c, rdata_d;
@@ -57,6 +58,7 @@ module formal_dmem #(
       .wr_e_i         (wr_e_i),
       .wr_f_i         (wr_f_i),
       .w_hold_o       (w_hold),
+      .w_force_o      (w_force),
       .ext_req_i      (ext_req_i),
       .ext_ready_o    (ext_ready),
       .ext_rsp_o      (ext_rsp),

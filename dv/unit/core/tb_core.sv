@@ -213,7 +213,7 @@ module tb_core;
   ifetch_req_t icache_req;
   ifetch_rsp_t icache_rsp;
   dm_read_t rd_b, rd_c, rd_d;
-  logic ac1_valid, ac1_advance, ac2_advance, r_advance, dm_flush, ac1_hold, w_hold;
+  logic ac1_valid, ac1_advance, ac2_advance, r_advance, dm_flush, ac1_hold, w_hold, w_force;
   dm_rdata_t rdata_b, rdata_c, rdata_d;
   dm_write_t wr_e, wr_f;
   mmr_req_t mmr_req;
@@ -261,6 +261,7 @@ module tb_core;
       .dm_wr_e_o       (wr_e),
       .dm_wr_f_o       (wr_f),
       .dm_w_hold_i     (w_hold),
+      .dm_w_force_i    (w_force),
       .mmr_req_o       (mmr_req),
       .mmr_rsp_i       (mmr_rsp),
       .xld_req_o       (),
@@ -325,6 +326,7 @@ module tb_core;
       .wr_e_i         (wr_e),
       .wr_f_i         (wr_f),
       .w_hold_o       (w_hold),
+      .w_force_o      (w_force),
       .ext_req_i      ('0),
       .ext_keep_i     (1'b0),
       .ext_ready_o    (dmem_ready),

@@ -167,6 +167,7 @@ module tb_dbg_mem;
       .wr_e_i         ('0),
       .wr_f_i         ('0),
       .w_hold_o       (unused_w_hold),
+      .w_force_o      (),
       .ext_req_i      (dtcm_req),
       .ext_ready_o    (dtcm_ready),
       .ext_rsp_o      (dtcm_rsp),

@@ -228,6 +228,7 @@ module tb_sys_slave #(
       .wr_e_i         ('0),
       .wr_f_i         ('0),
       .w_hold_o       (w_hold),
+      .w_force_o      (),
       .ext_req_i      (dtcm_req),
       .ext_keep_i     (1'b0),
       .ext_ready_o    (dtcm_ready),
