@@ -268,6 +268,7 @@ module hii_core
   logic              run_stop;  // D keeps its program packet
   logic              run_skip;  // the next program packet passes its breakpoint and watchpoints
   logic              run_reg_access;
+  reg_idx_e          run_reg_index;
   logic              w_watch;  // W drops a watched packet and restarts at it
   logic              ac1_watch;
   irq_offer_t        run_irq_offer;
@@ -714,7 +715,7 @@ module hii_core
       .dm_wr_f_o(dm_wr_f_o),
       .xst_req_o(xst_req_o),
       .dbg_sel_i(run_reg_access),
-      .dbg_idx_i(reg_idx_e'(reg_req_i.index)),
+      .dbg_idx_i(run_reg_index),
       .dbg_write_i(dbg_write),
       .dbg_value_o(dbg_value),
       .dbg_exists_o(dbg_exists),
@@ -843,6 +844,7 @@ module hii_core
       .ac1_watch_o       (ac1_watch),
       .w_watch_o         (w_watch),
       .reg_access_o      (run_reg_access),
+      .reg_index_o       (run_reg_index),
       .dbg_write_o       (dbg_write),
       .dbg_value_i       (dbg_value),
       .dbg_exists_i      (dbg_exists),

@@ -39,6 +39,7 @@ module hii_core_run
     output logic                       w_watch_o,           // W restarts at a watched packet
     // register access
     output logic                       reg_access_o,
+    output reg_idx_e                   reg_index_o,
     output reg_write_t                 dbg_write_o,
     input  acc_t                       dbg_value_i,
     input  logic                       dbg_exists_i,
@@ -228,35 +229,48 @@ module hii_core_run
   // ---------------------------------------------------------------------------
   // A write replaces one part of the committed value and goes out on the W bus, which no
   // packet uses while the core is halted.
+  // The request is taken from a flop of the core, which keeps the read-modify-write of a whole
+  // register off the port. The debug unit holds it until the answer, so an answer is given once.
+  reg_req_t reg_req_q;
   logic reg_refused;
   acc_t reg_merged;
   logic [hii_dbg_pkg::CmdDataWidth-1:0] reg_part_value;
 
-  assign reg_access_o = reg_req_i.valid && run_state_q == RunHalted;
-  assign reg_refused  = !dbg_exists_i || reg_req_i.write && reg_req_i.index == RegRptc;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_req_q <= '0;
+    end else begin
+      reg_req_q       <= reg_req_i;
+      reg_req_q.valid <= reg_req_i.valid && !reg_rsp_o.valid;
+    end
+  end
+
+  assign reg_access_o = reg_req_q.valid && run_state_q == RunHalted;
+  assign reg_index_o  = reg_idx_e'(reg_req_q.index);
+  assign reg_refused  = !dbg_exists_i || reg_req_q.write && reg_req_q.index == RegRptc;
 
   always_comb begin
     reg_merged = dbg_value_i;
-    unique case (reg_req_i.part)
+    unique case (reg_req_q.part)
       hii_dbg_pkg::PartLow: begin
         reg_part_value   = dbg_value_i[15:0];
-        reg_merged[15:0] = reg_req_i.wdata;
+        reg_merged[15:0] = reg_req_q.wdata;
       end
       hii_dbg_pkg::PartHigh: begin
         reg_part_value = dbg_value_i[31:16];
-        reg_merged[31:16] = reg_req_i.wdata;
+        reg_merged[31:16] = reg_req_q.wdata;
       end
       default: begin
         reg_part_value = 16'(dbg_value_i[AccWidth-1:32]);
-        reg_merged[AccWidth-1:32] = reg_req_i.wdata[AccWidth-33:0];
+        reg_merged[AccWidth-1:32] = reg_req_q.wdata[AccWidth-33:0];
       end
     endcase
-    dbg_write_o.valid = reg_access_o && reg_req_i.write && !reg_refused;
-    dbg_write_o.idx   = reg_idx_e'(reg_req_i.index);
+    dbg_write_o.valid = reg_access_o && reg_req_q.write && !reg_refused;
+    dbg_write_o.idx   = reg_idx_e'(reg_req_q.index);
     dbg_write_o.value = reg_merged;
     reg_rsp_o.valid   = reg_access_o;
     reg_rsp_o.error   = reg_refused;
-    reg_rsp_o.rdata   = reg_req_i.write || reg_refused ? '0 : reg_part_value;
+    reg_rsp_o.rdata   = reg_req_q.write || reg_refused ? '0 : reg_part_value;
   end
 
   // ---------------------------------------------------------------------------
