@@ -83,10 +83,6 @@ module hii_core_regs
            (idx >= RegBsa0 && idx <= RegBsac);
   endfunction
 
-  function automatic logic is_ptr(input logic [5:0] idx);
-    return idx >= RegR0 && idx <= RegSsp;
-  endfunction
-
   // Bits of a register that hold state
   function automatic acc_t reg_mask(input logic [5:0] idx);
     unique case (idx)
