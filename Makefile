@@ -187,11 +187,18 @@ clean:
 
 # COVERAGE
 # Line, branch and functional coverage of the CI runs: the top-level programs and random
-# programs, the kernels and every unit test, each on a coverage build. The data of every
-# run is merged, annotated and summed up in $(COV_DIR)/report.txt.
-.PHONY: coverage coverage-runs
-COV_RUNS := top kernels $(UNIT_TESTS)
+# programs, the kernels and every unit test, each on a coverage build, and on the coverage
+# build of the top-level bench the cycle programs, the CI seeds of random interrupt lines
+# and a small upset subset. The data of every run is merged, annotated and summed up in
+# $(COV_DIR)/report.txt.
+.PHONY: coverage coverage-runs coverage-cycles coverage-irq-random coverage-upset
+COV_RUNS := top kernels cycles irq-random upset $(UNIT_TESTS)
+# TCM and register upsets. The cache trials are left out, because the cache unit tests and
+# programs already reach those lines.
+COV_UPSET := --single 20 --double 10 --register 20
 
+# The top-level programs run in the TEST_JOBS slots too
+coverage: export RUN_JOBS ?= $(TEST_JOBS)
 coverage:
 	@rm -rf $(COV_DATA) $(COV_DIR)/annotated $(COV_DIR)/report.txt
 	@rm -f $(foreach run,$(COV_RUNS),$(COV_DIR)/$(run)/status)
@@ -206,6 +213,35 @@ coverage:
 	@dv/test_result.sh summary $(COV_DIR) $(COV_RUNS)
 
 coverage-runs: $(addprefix coverage-,$(COV_RUNS))
+
+# $(call cov_bench_run,NAME,COMMAND) runs COMMAND on the coverage build of the top-level
+# bench and records its result as NAME. COMMAND runs the bench through cover_bench.sh, which
+# gives every run its own coverage file.
+define cov_bench_run
+@mkdir -p $(COV_DIR)/$(1) $(COV_DATA)
+@rm -f $(COV_DIR)/$(1)/status
+@echo "coverage-$(1): running, log in $(COV_DIR)/$(1)/test.log"
+@code=0; \
+{ test -x $(COV_TB_BENCH) || { tail -n 30 $(COV_TB_DIR)/build.log; echo "no testbench binary"; false; } && \
+  COVER_BENCH=$(COV_TB_BENCH) COVER_DATA=$(COV_DATA) COVER_NAME=$(1) $(2); \
+} >$(COV_DIR)/$(1)/test.log 2>&1 || code=$$?; \
+dv/test_result.sh record $(1) $$code $(COV_DIR)/$(1)/test.log $(COV_DIR)/$(1)/status
+endef
+
+# The programs of dv/cycles, each compared with the model. Their cycle checks need the fetch
+# monitor of the cycle bench and run in test-cycles only.
+coverage-cycles: coverage-tb-build
+	$(call cov_bench_run,cycles,dv/coverage/run_programs.sh dv/coverage/cover_bench.sh \
+	  $(COV_DIR)/cycles dv/cycles/*.s -- $(TEST_RUN_ARGS))
+
+coverage-irq-random: coverage-tb-build
+	$(call cov_bench_run,irq-random,dv/latency/irq_random.sh dv/coverage/cover_bench.sh \
+	  $(COV_DIR)/irq-random/runs $(IRQ_RANDOM_CI_SEEDS) $(IRQ_RANDOM_PACKETS) $(IRQ_RANDOM_RATE) \
+	  $(TEST_RUN_ARGS))
+
+coverage-upset: coverage-tb-build
+	$(call cov_bench_run,upset,python3 dv/upset/campaign.py --seed $(UPSET_SEED) --jobs 1 \
+	  --tb dv/coverage/cover_bench.sh --out $(COV_DIR)/upset/run $(COV_UPSET) $(TEST_RUN_ARGS))
 
 # MUTANTS
 # One-line deliberate test bugs from dv/mutants/table.csv, each applied to a copy of the tree.

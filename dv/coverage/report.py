@@ -12,6 +12,9 @@ import textwrap
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 BRANCH_ARMS = {"if", "else", "cond_then", "cond_else"}
+BIN_TOTALS = [0, 0]
+UNEXPLAINED = collections.OrderedDict(
+    (kind, 0) for kind in ("RTL line groups", "branch arms", "functional bins", "cover properties"))
 
 COUNTING = """\
 How it is counted
@@ -24,9 +27,10 @@ item a line point only. A point is covered when any instance of its module reach
 any run, so the instances of a module and the benches are merged. Toggle coverage is off.
 Some code has no points and is not in the totals: continuous assignments, the bodies of
 package functions, which Verilator inlines into their callers, generate branches that no
-bench elaborates and files that no bench instantiates. Nothing is excluded. Groups that the
-current build cannot reach carry a reason from dv/coverage/unreached.txt and still count
-as uncovered.
+bench elaborates and files that no bench instantiates. Nothing is excluded. Every uncovered
+group, arm, bin and cover property should carry a reason from dv/coverage/unreached.txt,
+which says whether it cannot be reached or is reachable but not tested. Items with a reason
+still count as uncovered, and the last line of the report counts those without one.
 """
 
 
@@ -185,6 +189,8 @@ def line_section(merged, reasons, annotated):
             lines.append("  %-11s %s" % (span, text[:76]))
             if reason:
                 lines.append("  %-11s reason: %s" % ("", reason))
+            else:
+                UNEXPLAINED["RTL line groups"] += 1
         taken = collections.defaultdict(list)
         for line, arm in sorted(arms):
             taken[line].append(arm)
@@ -195,6 +201,8 @@ def line_section(merged, reasons, annotated):
                 "%d" % line, "/".join(taken[line]), text[:56]))
             if reason:
                 lines.append("  %-11s reason: %s" % ("", reason))
+            else:
+                UNEXPLAINED["branch arms"] += 1
     return lines, totals
 
 
@@ -224,8 +232,11 @@ def cover_section(points, reasons):
                 lines.append("    not hit: %s" % bin_name)
                 if reason:
                     lines.append("        reason: %s" % reason)
+                else:
+                    UNEXPLAINED["functional bins"] += 1
     lines.append("%-40s %4d/%-4d bins %s" % ("all covergroups", hit_all, total_all,
                                              percent(hit_all, total_all)))
+    BIN_TOTALS[:] = [hit_all, total_all]
 
     properties = collections.OrderedDict()
     for fields, count in points:
@@ -237,6 +248,12 @@ def cover_section(points, reasons):
     for key in sorted(properties):
         lines.append("%-60s %s" % (key, "hit %d times" % properties[key] if properties[key]
                                    else "NOT HIT"))
+        if not properties[key]:
+            reason = reason_for(reasons, "property", [key])
+            if reason:
+                lines.append("    reason: %s" % reason)
+            else:
+                UNEXPLAINED["cover properties"] += 1
     return lines
 
 
@@ -262,11 +279,16 @@ def main():
     text += COUNTING.splitlines() + [""]
     text += lines_text + [""]
     text += cover_section(points, reasons)
+    missing = ", ".join("%d %s" % (count, kind) for kind, count in UNEXPLAINED.items() if count)
+    text += ["", "Uncovered items without a reason in %s: %s" % (
+        os.path.relpath(args.reasons, ROOT), missing or "none")]
     with open(args.out, "w", encoding="utf-8") as handle:
         handle.write("\n".join(text) + "\n")
-    print("coverage: lines %d/%d (%s), branches %d/%d (%s), report in %s" % (
+    print("coverage: lines %d/%d (%s), branches %d/%d (%s), bins %d/%d (%s), report in %s" % (
         totals[0], totals[1], percent(totals[0], totals[1]).strip(),
-        totals[2], totals[3], percent(totals[2], totals[3]).strip(), args.out))
+        totals[2], totals[3], percent(totals[2], totals[3]).strip(),
+        BIN_TOTALS[0], BIN_TOTALS[1], percent(*BIN_TOTALS).strip(), args.out))
+    print(text[-1])
     return 0
 
 
