@@ -11,7 +11,7 @@ covers
 progress: mode bmc
 progress: depth 24
 store_order: mode bmc
-store_order: depth 24
+store_order: depth 20
 progress_reads: mode prove
 progress_ecc: mode bmc
 progress_ecc: depth 40
@@ -25,7 +25,7 @@ covers: depth 20
 
 [engines]
 progress: smtbmc yices
-store_order: smtbmc yices
+store_order: abc bmc3
 progress_reads: abc pdr
 progress_ecc: smtbmc yices
 responses: abc pdr

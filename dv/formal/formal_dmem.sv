@@ -29,7 +29,7 @@ module formal_dmem #(
 
   logic ac1_hold;
   logic w_hold;
-  logic w_force;  // not yet in the properties, which predate the forced W hold
+  logic w_force;
   logic ext_ready;
   tcm_rsp_t ext_rsp;
   dm_rdata_t rdata_b, rdata_c, rdata_d;
@@ -69,84 +69,50 @@ module formal_dmem #(
       .err_event_o    (err_event)
   );
 
-  // MONITOR STATE
-  // waited: cycles the current DMA or debug request has been refused.
-  // accepted: requests accepted one and two cycles ago.
-  logic [3:0] waited_q;
-  logic [1:0] accepted_q;
-  logic w_second_q;  // W holds the same packet as in the cycle before
-  hii_pkg::dm_write_t wr_e_q, wr_f_q;
-  hii_pkg::tcm_req_t ext_req_q;
-  logic ext_waiting_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waited_q      <= '0;
-      accepted_q    <= '0;
-      w_second_q    <= 1'b0;
-      ext_waiting_q <= 1'b0;
-      ext_req_q     <= '0;
-      wr_e_q        <= '0;
-      wr_f_q        <= '0;
-    end else begin
-      if (ext_req_i.valid && !ext_ready) begin
-        waited_q <= waited_q + 4'd1;
-      end else begin
-        waited_q <= '0;
-      end
-      accepted_q    <= {accepted_q[0], ext_req_i.valid && ext_ready};
-      w_second_q    <= w_hold;
-      ext_waiting_q <= ext_req_i.valid && !ext_ready;
-      ext_req_q     <= ext_req_i;
-      wr_e_q        <= wr_e_i;
-      wr_f_q        <= wr_f_i;
-    end
-  end
-
-  // WORDS OF ONE ACCESS
-  // A DMA write changes a half only with both of its strobes, and nothing when
-  // a half has one strobe or the address is past the DTCM.
-  function automatic logic [1:0] store_hits(input hii_pkg::dm_write_t store,
-                                            input hii_pkg::tcm_req_t ext);
-    logic [AddrWidth-1:0] word;
-    logic [1:0] hits;
-    word = store.addr[AddrWidth-1:0];
-    hits = '0;
-    for (int unsigned half = 0; half < 2; half++) begin
-      logic [AddrWidth-1:0] ext_word;
-      ext_word = {ext.addr[AddrWidth-1:1], 1'(half)};
-      if (store.valid && ext.valid && ext.write && &ext.strb[2*half+:2] &&
-          !(^ext.strb[1:0]) && !(^ext.strb[3:2]) && ext.addr[23:AddrWidth] == '0) begin
-        hits[half] = store.wide ? word[AddrWidth-1:1] == ext_word[AddrWidth-1:1] : word == ext_word;
-      end
-    end
-    return hits;
-  endfunction
-
-  logic dma_over_store;
-
-  // A DMA write accepted over a core store of the same word that W has not
-  // written yet. E is written in the first W cycle of its packet, so only F can
-  // still wait in the second.
-  assign dma_over_store = ext_req_i.valid && ext_ready && (|store_hits(
-      wr_f_i, ext_req_i
-  ) || !w_second_q && |store_hits(
-      wr_e_i, ext_req_i
-  ));
-
-  // SPLIT STORES
-  // Bank, row and code of each word that E and F write, from the address map
-  // of the DTCM. A wide store writes the even and the odd bank of its row.
+  // WORDS OF THE W STORES
+  // Bank, row, word and code of each word that E and F write, from the address
+  // map of the DTCM. A wide store writes the even and the odd bank of its row.
   localparam int unsigned BankWidth = $clog2(BANKS);
   localparam int unsigned RowWidth = AddrWidth - BankWidth;
   localparam int unsigned CodeWidth = hii_pkg::WordWidth + hii_pkg::DmemCheckWidth;
 
   logic [1:0][1:0] store_word;  // [port][half]: the half is written
+  logic [1:0][1:0][AddrWidth-1:0] store_addr;
   logic [1:0][1:0][BankWidth-1:0] store_bank;
   logic [1:0][RowWidth-1:0] store_row;
   logic [1:0][1:0][CodeWidth-1:0] store_code;
   logic [1:0][1:0] store_landed;  // the bank takes that word this cycle
+  logic [1:0][1:0] ext_on_store;  // an accepted DMA write covers that word
+  logic [1:0][1:0][CodeWidth-1:0] ext_code_on_store;
+  logic [1:0][CodeWidth-1:0] ext_code;
+  logic [1:0] ext_half;  // the DMA write changes that half
+  logic [BANKS-1:0] ext_banks;
+  logic ext_write;
   logic stores_meet;
+
+  assign ext_write = ext_req_i.valid && ext_req_i.write && ext_req_i.addr[23:AddrWidth] == '0 &&
+      !(^ext_req_i.strb[1:0]) && !(^ext_req_i.strb[3:2]);
+
+  for (genvar half = 0; half < 2; half++) begin : gen_ext_half
+    assign ext_half[half] = ext_write && &ext_req_i.strb[2*half+:2];
+
+    hii_secded_enc #(
+        .DATA_WIDTH (hii_pkg::WordWidth),
+        .CHECK_WIDTH(hii_pkg::DmemCheckWidth)
+    ) u_enc (
+        .data_i(ext_req_i.wdata[16*half+:16]),
+        .code_o(ext_code[half])
+    );
+  end
+
+  always_comb begin
+    ext_banks = '0;
+    for (int unsigned half = 0; half < 2; half++) begin
+      if (ext_half[half]) begin
+        ext_banks[{ext_req_i.addr[AddrWidth-1:RowWidth+1], 1'(half)}] = 1'b1;
+      end
+    end
+  end
 
   for (genvar port = 0; port < 2; port++) begin : gen_store
     hii_pkg::dm_write_t store;
@@ -157,10 +123,14 @@ module formal_dmem #(
     assign store_row[port] = addr[RowWidth:1];
     assign store_word[port][0] = store.valid;
     assign store_word[port][1] = store.valid && store.wide;
-    assign store_bank[port][0] = {addr[AddrWidth-1:RowWidth+1], addr[0] && !store.wide};
-    assign store_bank[port][1] = {addr[AddrWidth-1:RowWidth+1], 1'b1};
+    assign store_addr[port][0] = store.wide ? {addr[AddrWidth-1:1], 1'b0} : addr;
+    assign store_addr[port][1] = {addr[AddrWidth-1:1], 1'b1};
 
     for (genvar half = 0; half < 2; half++) begin : gen_half
+      assign store_bank[port][half] = {
+        store_addr[port][half][AddrWidth-1:RowWidth+1], store_addr[port][half][0]
+      };
+
       hii_secded_enc #(
           .DATA_WIDTH (hii_pkg::WordWidth),
           .CHECK_WIDTH(hii_pkg::DmemCheckWidth)
@@ -173,6 +143,12 @@ module formal_dmem #(
           u_dmem.sram_we[store_bank[port][half]] &&
           u_dmem.sram_addr[store_bank[port][half]] == store_row[port] &&
           u_dmem.sram_wdata[store_bank[port][half]] == store_code[port][half];
+
+      // A DMA write changes a half only with both of its strobes
+      assign ext_on_store[port][half] = store_word[port][half] && ext_ready &&
+          ext_half[store_addr[port][half][0]] &&
+          ext_req_i.addr[AddrWidth-1:1] == store_addr[port][half][AddrWidth-1:1];
+      assign ext_code_on_store[port][half] = ext_code[store_addr[port][half][0]];
     end
   end
 
@@ -186,6 +162,117 @@ module formal_dmem #(
         end
       end
     end
+  end
+
+  // MONITOR STATE
+  // waited: cycles the current DMA or debug request has been refused.
+  // accepted: requests accepted one and two cycles ago.
+  // landed, overwritten: words of the packet in W written by W, or covered by a
+  // DMA write accepted while the packet was in W.
+  logic [3:0] waited_q;
+  logic [3:0] starved_q;  // starvation count, kept while a request waits behind the one taken
+  logic [1:0] accepted_q;
+  logic w_held_q;  // W holds the same packet as in the cycle before
+  logic split_done_q;  // W has made the first cycle of a split
+  logic [1:0][1:0] landed_q;
+  logic [1:0][1:0] overwritten_q;
+  logic [1:0][1:0][CodeWidth-1:0] overwrite_code_q;
+  hii_pkg::dm_write_t wr_e_q, wr_f_q;
+  hii_pkg::tcm_req_t ext_req_q;
+  logic ext_waiting_q;
+
+  logic w_store;
+  logic w_forced;
+  logic [1:0][1:0] store_pending;
+  logic [1:0][1:0] store_due;  // words W must still write itself
+  logic [1:0][1:0] ext_over_store;
+  logic [1:0][1:0] w_written;  // written by W, not by the DMA write
+
+  assign w_store = wr_e_i.valid || wr_f_i.valid;
+  assign w_forced = w_force && w_store;
+  assign store_pending = store_word & ~landed_q & ~overwritten_q;
+  assign store_due = store_word & ~overwritten_q;
+  assign ext_over_store = ext_on_store & store_pending;
+  assign w_written = store_landed & store_word & ~ext_on_store;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q         <= '0;
+      starved_q        <= '0;
+      accepted_q       <= '0;
+      w_held_q         <= 1'b0;
+      split_done_q     <= 1'b0;
+      landed_q         <= '0;
+      overwritten_q    <= '0;
+      overwrite_code_q <= '0;
+      ext_waiting_q    <= 1'b0;
+      ext_req_q        <= '0;
+      wr_e_q           <= '0;
+      wr_f_q           <= '0;
+    end else begin
+      if (ext_req_i.valid && !ext_ready) begin
+        waited_q <= waited_q + 4'd1;
+      end else begin
+        waited_q <= '0;
+      end
+      if (ext_req_i.valid && !ext_ready) begin
+        starved_q <= starved_q < 4'(StarveLimit) ? starved_q + 4'd1 : starved_q;
+      end else if (!ext_keep_i) begin
+        starved_q <= '0;
+      end
+      accepted_q <= {accepted_q[0], ext_req_i.valid && ext_ready};
+      w_held_q   <= w_hold;
+      if (w_hold) begin
+        split_done_q  <= split_done_q || !w_forced;
+        landed_q      <= landed_q | (store_landed & store_word);
+        overwritten_q <= overwritten_q | ext_on_store;
+        for (int unsigned port = 0; port < 2; port++) begin
+          for (int unsigned half = 0; half < 2; half++) begin
+            if (ext_on_store[port][half]) begin
+              overwrite_code_q[port][half] <= ext_code_on_store[port][half];
+            end
+          end
+        end
+      end else begin
+        split_done_q  <= 1'b0;
+        landed_q      <= '0;
+        overwritten_q <= '0;
+      end
+      ext_waiting_q <= ext_req_i.valid && !ext_ready;
+      ext_req_q     <= ext_req_i;
+      wr_e_q        <= wr_e_i;
+      wr_f_q        <= wr_f_i;
+    end
+  end
+
+  // STORE ORDER
+  // A store of the packet in W lands over a DMA value accepted after it, or a
+  // DMA write that is not forced is taken on a bank of a store not yet written.
+  logic store_after_dma;
+  logic ext_in_w;
+
+  always_comb begin
+    store_after_dma = 1'b0;
+    for (int unsigned port = 0; port < 2; port++) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        if (overwritten_q[port][half] && w_written[port][half] &&
+            store_code[port][half] != overwrite_code_q[port][half]) begin
+          store_after_dma = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ext_in_w = 1'b0;
+    for (int unsigned port = 0; port < 2; port++) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        if (store_pending[port][half] && ext_banks[store_bank[port][half]]) begin
+          ext_in_w = 1'b1;
+        end
+      end
+    end
+    ext_in_w = ext_in_w && ext_ready && !w_force;
   end
 
   // PROPERTIES
@@ -203,7 +290,7 @@ module formal_dmem #(
     assume (rst_ni == started_q);
     if (started_q) begin
       // W keeps its stores while held
-      if (w_second_q) begin
+      if (w_held_q) begin
         assume (wr_e_i == wr_e_q && wr_f_i == wr_f_q);
       end
       if (!CORE_STORES) begin
@@ -218,30 +305,38 @@ module formal_dmem #(
       if (CHECK == 0) begin
         assert (waited_q < 4'(StarveLimit) || !ext_req_i.valid || ext_ready);
       end
+      // the core store is written first and the DMA value is kept, and a DMA
+      // write that is not forced waits for the W stores on its banks
       if (CHECK == 1) begin
-        assert (!dma_over_store);
+        assert (!store_after_dma);
+        assert (!ext_in_w);
       end
       if (CHECK == 2) begin
         assert (!ext_ready || ext_req_i.valid);
         assert (ext_rsp.valid == accepted_q[1]);
       end
-      // two stores of one packet on one bank take two W cycles, E first
+      // a forced cycle holds W and writes no W store; otherwise two stores of
+      // one packet on one bank take two W cycles, E first
       if (CHECK == 4) begin
-        if (!w_second_q) begin
+        if (w_force) begin
+          assert (starved_q == 4'(StarveLimit));
+          assert (w_hold == w_store);
+          assert (w_written == '0);
+        end else if (!split_done_q) begin
           assert (w_hold == stores_meet);
-          assert ((store_landed[0] & store_word[0]) == store_word[0]);
+          assert ((store_landed[0] & store_due[0]) == store_due[0]);
           if (!stores_meet) begin
-            assert ((store_landed[1] & store_word[1]) == store_word[1]);
+            assert ((store_landed[1] & store_due[1]) == store_due[1]);
           end
         end else begin
           assert (!w_hold);
-          assert ((store_landed[1] & store_word[1]) == store_word[1]);
+          assert ((store_landed[1] & store_due[1]) == store_due[1]);
         end
       end
       if (CHECK == 3) begin
         cover (waited_q == 4'(StarveLimit) && ext_req_i.valid && ext_ready);
-        cover (waited_q == 4'd15 && ext_req_i.valid && !ext_ready);
-        cover (w_second_q && stores_meet && |(store_landed[1] & store_word[1]));
+        cover (w_force && |ext_over_store);
+        cover (split_done_q && stores_meet && |(store_landed[1] & store_word[1]));
       end
     end
   end
