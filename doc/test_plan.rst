@@ -193,8 +193,8 @@ tool set, on random stimulus that keeps the proofs' assumptions. Each harness dr
 ports freely within the stated assumptions. The RTL is read with ``SYNTHESIS`` defined, so its
 own concurrent assertions are left to simulation. A bounded proof gives its depth in cycles from
 reset, and the cover runs show that the assumptions leave nested loop ends, an rpt on the last
-packet of a body, queue loop-backs, split stores and a DMA request taken after 8 refused cycles
-reachable.
+packet of a body, queue loop-backs, split stores, a DMA request taken after 8 refused cycles
+and a forced request taken over a W store reachable.
 
 ======================= =============================================== ============ =====
 Proof                   States                                          Depth        State
@@ -204,16 +204,21 @@ Proof                   States                                          Depth   
                         gets all of its banks with its row, data and
                         direction, and is refused only for a granted
                         requester of higher priority
-``dmem_progress``       a DMA or debug request that keeps asking is     24           known
+``dmem_progress``       a DMA or debug request that keeps asking is     24           runs
                         accepted after at most 8 refused cycles
 ``dmem_progress_reads`` the same with no core stores in W               unbounded    runs
-``dmem_progress_ecc``   the same with the SECDED decoder cut, so reads  40           known
+``dmem_progress_ecc``   the same with the SECDED decoder cut, so reads  40           runs
                         may find errors
-``dmem_store_order``    a DMA write is never accepted over a core store 24           known
-                        to the same word that W has not written yet
-``dmem_split``          two stores of one packet on one bank take two   unbounded    runs
-                        W cycles, E written in the first and F in the
-                        second, and other stores take one
+``dmem_store_order``    once a DMA write has covered a word of a W      20           runs
+                        store, W never writes that store afterwards, so
+                        the DMA value is kept, and a DMA write that is
+                        not forced waits for the banks of a W store
+                        not yet written
+``dmem_split``          a forced cycle with a W store holds W and       unbounded    runs
+                        writes no store; in the other cycles two stores
+                        of one packet on one bank take two W cycles, E
+                        written in the first and F in the second, and
+                        other stores take one
 ``dmem_responses``      a DMA or debug request is accepted only when it unbounded    runs
                         asks, and each accepted one gets exactly one
                         response two cycles later
