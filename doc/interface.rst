@@ -400,7 +400,8 @@ Idle and clock gating
 
 After ``idle`` commits, D dispatches nothing until the controller's wake signal is high. Once
 no fetch, DTCM or register-bus request of the core is open and its last trace record is out,
-the core raises core_idle_o and a clock gate at the top stops the core's clock. Every other unit
+a clock gate at the top stops the core's clock, and core_idle_o rises in the next cycle. It
+falls a cycle after the core wakes. Every other unit
 (slave, error unit, interrupt controller, memories, cache, AXI master) stays on clk_i. The gate
 is enabled by the wake signal, which comes from a flop on clk_i, so the first core edge after
 the wake sees it. test_en_i keeps the gate open. If an interrupt is offered and may be taken it

@@ -616,7 +616,19 @@ module hii_dsp_top
   );
 
   assign nmi_ack = irq_answer.ack && irq_answer.nmi;
-  assign core_idle_o = core_asleep;
+  // The port follows the core's sleep a cycle later, which keeps the path from the queue
+  // through the core's fetch request off the output
+  logic core_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      core_idle_q <= 1'b0;
+    end else begin
+      core_idle_q <= core_asleep;
+    end
+  end
+
+  assign core_idle_o = core_idle_q;
 
   // ---------------------------------------------------------------------------
   // MPU

@@ -342,7 +342,7 @@ module tb_irq_top;
       end
 
       // sleep: the core's clock stands still until the wake opens the gate
-      if (core_idle && !u_dut.irq_wake) begin
+      if (u_dut.core_asleep && !u_dut.irq_wake) begin
         asleep_cycles++;
         if (u_dut.core_clk) asleep_core_edges++;
       end
