@@ -337,7 +337,7 @@ module hii_dmem #(
   logic ext_reject;
   logic ext_no_bank;
   logic ext_accept;
-  logic ext_read_room;  // the event queue can take a forced read, from a flop
+  logic ext_read_room;  // the event queue can take a forced read
   logic ext_meets_w;
   logic [BANKS-1:0] ext_banks;
   logic [$clog2(StarveLimit+1)-1:0] starve_q;
@@ -686,16 +686,7 @@ module hii_dmem #(
     end
   end
 
-  // The room is decided a cycle early from flops, to keep the queue count off the arbiter. It
-  // then also keeps room for the events of reads granted in that cycle, two for each read
-  // port and two for a DMA read.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ext_read_room <= 1'b0;
-    end else begin
-      ext_read_room <= 32'(ev_free) >= 32'(ev_ahead) + 2 + 2 * ReadPorts + 2;
-    end
-  end
+  assign ext_read_room = 32'(ev_free) >= 32'(ev_ahead) + 2;
 
   always_comb begin
     hii_pkg::err_kind_e kind;
