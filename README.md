@@ -43,8 +43,11 @@ data window in program order. Interrupts nest by priority, `idle` stops the core
 interrupt entry does not wait behind an external load or a full write buffer. Debug halts,
 steps and reaches every register and memory over JTAG.
 
-What is still open is listed in `dv/known_issues.txt`: the alternate-fill hold in D, lost cycles
-in a `bcc` loop, register upsets that go undetected, and the weaknesses of each unit and test.
+SymbiYosys proves the bank arbiter, the DTCM's DMA and debug port, the repeat counters and the
+interlocks at small sizes, and the same properties run as concurrent assertions in simulation.
+What is still open is listed in `dv/known_issues.txt`: a pairing case that fails against the
+model, and the weaknesses of each unit and test. `hii_dsp_top` misses the 64 MHz
+clock by 0.16 ns in the synthesis estimate (see `syn/README.rst`).
 
 ## Documents
 
@@ -61,16 +64,19 @@ in a `bcc` loop, register upsets that go undetected, and the weaknesses of each 
 `make test` runs every test under Verilator, in parallel on every core, and ends with a
 `N passed, N failed` line. `make lint` runs Verible, Verilator `-Wall`, slang and the chip-rule
 lint. `make elab` elaborates the top at its parameter ends. `make mutants` runs the deliberate
-test bugs of `dv/mutants`. CI runs `bash .ci/run`, which calls `make lint elab test mutants`.
+test bugs of `dv/mutants`. `make formal` runs the proofs of `dv/formal` and `make formal-sva` the
+same properties as concurrent assertions in simulation; both are part of `make test`. CI runs
+`bash .ci/run`, which calls `make lint elab test mutants`.
 `make synth` synthesizes each unit at the IHP SG13G2 slow corner, and `make coverage` writes
 line, branch and covergroup figures of the CI runs to `build/coverage/report.txt`.
 
 CI leaves out the longer runs, each a make target of its own: `make top-long` (200 random
 programs of 800 packets), `make adc-long` (8 seeds of 64 ADC blocks), `make irq-random` (100
 random programs with random interrupt lines), `make upset` (the full upset campaign, about 45
-minutes on 4 cores) and `make coverage`. CI runs their fixed-seed subsets: 20 random programs
-in `test-top`, 8 in `test-irq-random`, `test-adc`, and `test-upset`, `test-upset-double`,
-`test-upset-reg` and `test-upset-cache`. The tools each step uses are listed in
+minutes on 4 cores), `make test-cache-sizes` (the cache programs at ICACHE_KB 4 and 16) and
+`make coverage`. CI runs their fixed-seed subsets: 20 random programs from the ITCM and 8 from
+external memory in `test-top`, 8 in `test-irq-random`, `test-adc`, and `test-upset`,
+`test-upset-double`, `test-upset-reg` and `test-upset-cache`. The tools each step uses are listed in
 `tools/README.rst`.
 
 ## Measured results
@@ -80,19 +86,21 @@ controller and debug were added and have not been run again since.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles (48 measured mispredicts) | `make test-penalty` |
+| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles (48 mispredicts from the ITCM, 49 from resident cache lines) | `make test-penalty` |
+| mispredict with a delayed alternate fill (branches back to back, DMA on the ITCM port) | at most 5 cycles | 5 cycles, the branch held in D 0 to 3 cycles | `make test-cycles` |
 | 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles) | `make test-kernels` |
 | FIR, radix-2 FFT and correlation against NumPy integer models | bit-exact | bit-exact | `make test-kernels` |
 | correlation of ADC blocks streamed through the slave, against NumPy | bit-exact | bit-exact, 8 seeds of 64 blocks (earlier RTL); 1 seed of 6 blocks on this RTL | `make adc-long`, `make test-adc` |
 | `rpt 63` in two `rptb` levels, `rptb \|\| lda` then an access through the pointer, back-to-back MACs | no lost cycle | none lost | `make test-cycles` |
-| a `bcc.nz` loop once the BTB predicts it | no lost cycle | 4 cycles lost per pass (known issue) | `make test-cycles` |
+| a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost (the first three passes lose 6, 1 and 2) | `make test-cycles` |
 | straight-line code from resident cache lines against the ITCM | same cycles | 28 and 28 cycles | `make test-top` (`cache_hit_rate`) |
 | interrupt line to the handler's first packet in D, handler in the ITCM | at most 14 cycles | 10 cycles worst, from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a store, a load of the same word and a register-window access, from idle and behind an external load | `make latency` |
 | 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000), earlier RTL | `make upset` |
 | double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset, 100 of 100 never read (scrubber), earlier RTL | `make upset` |
-| register upsets detected | all | 976 of 1,000, missed (known issues `upset-reg-*`), earlier RTL | `make upset` |
+| register upsets detected | all | 1,000 of 1,000 register trials on seed 1 (campaign with `--register 1000`, before the `core_idle_o` register); the full `make upset` was not run on this RTL | `make upset` |
 | single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 90 of 90 in CI; 1,300 of 1,300 in a seed-3 run of 1,000 single and 300 double | `make test-upset-cache`, `make upset` |
-| RTL line and branch coverage of the CI runs (Verilator points, rtl/ only; how they are counted is in the report) | 90 % once every unit runs at the top | lines 95.6 % (1,149 of 1,202), branches 96.4 % (1,765 of 1,830) | `make coverage` |
-| functional cover bins of the top-level runs | none set | 262 of 327 (80.1 %), every unhit bin listed in the report | `make coverage` |
+| RTL line and branch coverage of the CI runs (Verilator points, rtl/ only; how they are counted is in the report) | 90 % once every unit runs at the top | lines 96.0 % (1,203 of 1,253), branches 96.7 % (1,847 of 1,910), every uncovered item with its reason (before the `core_idle_o` register) | `make coverage` |
+| functional cover bins of the top-level runs | none set | 298 of 328 (90.9 %), every unhit bin with its reason | `make coverage` |
+| interlocks, repeat counters and bank-arbiter progress proven at small sizes | proven | 18 runs pass: 9 proofs unbounded, 5 bounded at 10 to 40 cycles and 4 cover runs (table in `doc/test_plan.rst`) | `make formal` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 20 minutes on 8 cores (lint, elab, 48 tests, 51 mutants) | `bash .ci/run` |
-| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | met by `hii_core` (0.010 ns) and `hii_dsp_top` (0.004 ns); see `syn/README.rst` for every unit | `make synth` |
+| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | met by every unit and `hii_core` (0.05 ns); missed by `hii_dsp_top` by 0.16 ns on the DTCM's forced-read path (known issue `timing-top-forced-read`); see `syn/README.rst` | `make synth` |
