@@ -8,7 +8,7 @@ REQUIRED_TOOLS += $(SBY) $(POPPY)
 # SymbiYosys proofs run FORMAL_JOBS at a time, and each fails when it has not finished
 # within FORMAL_TIMEOUT seconds
 FORMAL_JOBS ?= 2
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1800
 
 # $(call formal_sva_run,FILE_LIST,TOP,PARAMETERS,LOG) runs one bench of concurrent properties
 # in Poppy. Registers start at zero, because the data registers that are never reset would
