@@ -151,9 +151,11 @@ it. The offer carries the vector slot (16 + line, or 1 for the NMI) and the prio
 
 When an entry commits, the core acknowledges it with its slot and priority. For a line this
 clears an edge line's pending bit and sets the IRUN bit of the priority, and for the NMI it sets
-the NMI active bit. Every committed ``reti`` clears the NMI active bit if it is set and otherwise
-the highest IRUN bit. This includes a ``reti`` that ends an exception handler, so an exception
-taken inside an interrupt handler lowers the running level when its handler returns.
+the NMI active bit. A committed ``reti`` releases what its cfct names (see the instruction set,
+Entries and returns): with cfct bit 11 set it clears the NMI active bit, with bit 12 set it
+clears the highest IRUN bit, and with neither it leaves IRUN and the NMI active bit unchanged.
+So an exception taken inside an interrupt handler does not lower the running level when its
+own handler returns.
 While an entry is between injection and commit, the core itself blocks lines of its level and
 below (and every further NMI), so that IRUN needs to change only at commit.
 

@@ -88,8 +88,9 @@ cfct
 ~~~~
 
 cfct holds the control-flow context saved by a call or an entry: bits 7:0 the remaining
-single-repeat count, bit 13 rpt active, bit 14 block-repeat level 0 active, bit 15 block-repeat
-level 1 active.
+single-repeat count, bit 11 NMI entry, bit 12 line entry, bit 13 rpt active, bit 14 block-repeat
+level 0 active, bit 15 block-repeat level 1 active. Bits 11 and 12 say which kind of entry the
+next ``reti`` ends, and they are set only by an entry (see Entries and returns).
 
 Encoding
 --------
@@ -501,6 +502,16 @@ after loop-back decisions.
 ``reti`` jumps to reta, restores the repeat flags and count from cfct, reloads reta, cfct and
 the whole of st1 from the frame at ssp and adds 4 to ssp. The new code is fetched in the mode
 of the restored st1.UM.
+
+A ``reti`` ends the newest entry, whichever kind it was. The entry writes its kind into the new
+cfct: bit 12 for an interrupt line, bit 11 for the error NMI, and neither for an exception
+(a fault, ``trap``, an illegal instruction or pair, a privilege or MPU violation, or slot 14).
+``call`` writes neither bit, and ``ret`` and ``reti`` reload both from the frame with the rest of
+cfct. A committed ``reti`` whose cfct has bit 11 set releases the error NMI in the interrupt
+controller, one with bit 12 set releases the highest running priority level, and one with
+neither releases nothing. So a ``reti`` that ends an exception handler taken inside an interrupt
+handler leaves the running level as it is, and a pending line of that level or below stays held
+off until the interrupt handler's own ``reti``.
 
 An entry reads reta, cfct, st1 and ssp for its frame, rptc and the repeat flags for the new
 cfct, and vbr for its vector. When one of these fails its parity check, or ssp is outside the
