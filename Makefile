@@ -232,7 +232,7 @@ endef
 # monitor of the cycle bench and run in test-cycles only.
 coverage-cycles: coverage-tb-build
 	$(call cov_bench_run,cycles,dv/coverage/run_programs.sh dv/coverage/cover_bench.sh \
-	  $(COV_DIR)/cycles dv/cycles/*.s -- $(TEST_RUN_ARGS))
+	  $(COV_DIR)/cycles dv/tests/cases/cycles/*.s -- $(TEST_RUN_ARGS))
 
 coverage-irq-random: coverage-tb-build
 	$(call cov_bench_run,irq-random,dv/latency/irq_random.sh dv/coverage/cover_bench.sh \

@@ -84,10 +84,10 @@ assembler                            test-asm              every opcode and fiel
 Top-level tests
 ---------------
 
-``make test-top`` assembles and runs every program in ``dv/tests/cases``, 20 random programs of
+``make test-top`` assembles and runs every program in ``dv/tests/cases/top``, 20 random programs of
 300 packets and 8 more whose code and subroutine run from 0x100000 through the cache, and
 compares every retired packet and the final DTCM with the instruction-set model. Their list and
-what each covers is in ``dv/tests/cases/README.rst``. They cover every instruction group,
+what each covers is in ``dv/tests/cases/top/README.rst``. They cover every instruction group,
 addressing mode, status mode, pairing rule (legal and illegal), interlock class of design review
 DR-5, bank conflicts, branches, calls, nested repeats and the mispredict cases of DR-1 and DR-3.
 Every fourth random program also programs a random MPU map, and about one absolute address in 16
@@ -180,7 +180,7 @@ and of the ``cache_penalty_*`` programs from resident cache lines from the retir
 fails on either above five cycles. It prints without bounding them the penalty of a mispredict
 into a line that misses the cache, and that of ``cache_penalty_wrong_path``, whose correct path
 is resident while fetch runs ahead past the end of the routine into lines that miss.
-``make test-kernels`` runs the FIR, FFT and correlation kernels of ``dv/kernels`` on the
+``make test-kernels`` runs the FIR, FFT and correlation kernels of ``dv/tests/cases/kernels`` on the
 design, compares their outputs bit-exact with NumPy integer models and measures the FIR's MACs
 per cycle.
 

@@ -329,7 +329,7 @@ with tempfile.TemporaryDirectory() as folder:
 
 # EVERY DIRECTED PROGRAM ASSEMBLES AND ENDS IN "halt: b halt"
 
-CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "top")
 for name in sorted(os.listdir(CASES)):
     if not name.endswith(".s"):
         continue

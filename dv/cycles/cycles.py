@@ -28,7 +28,7 @@ DMA_PAIR_HOLD = 3
 
 class Run:
     def __init__(self, bench, out, name, plusargs):
-        source = os.path.join(HERE, name + ".s")
+        source = os.path.join(HERE, "..", "tests", "cases", "cycles", name + ".s")
         with open(source, encoding="utf-8") as handle:
             assembler, text = hiias.assemble(handle.read(), source)
         image = os.path.join(out, name + ".img")

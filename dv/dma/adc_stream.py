@@ -18,7 +18,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "kernels"))
 import hiias  # noqa: E402
 import models  # noqa: E402
 
-FIRMWARE = os.path.join(HERE, "adc_corr.s")
+FIRMWARE = os.path.join(HERE, "..", "tests", "cases", "adc", "adc_corr.s")
 RUN_TIMEOUT = 1800
 CYCLES_PER_BLOCK = 3000
 LAYOUT = ["BLOCK", "SLOTS", "RING", "TMPL", "FLAGS", "ACKS", "OUT", "OUT_WORDS", "COUNT"]

@@ -1,4 +1,4 @@
-// Directed DMA traffic on the slave port, run beside the programs dv/tests/cases/dma_*.s.
+// Directed DMA traffic on the slave port, run beside the programs dv/tests/cases/top/dma_*.s.
 module tb_dma_cases;
 
   import hii_pkg::*;

@@ -28,7 +28,7 @@ run_one() {
   if [[ "$name" == jtag_step_* ]]; then
     timeout 900 "$bench" +random="$random_packets" +seed="${name#jtag_step_}" +dma=jtag_step \
       +max_cycles="$max_cycles" "${plusargs[@]}" >"$log" 2>&1 || code=$?
-  elif python3 dv/asm/hiias.py "dv/jtag/$name.s" -o "$out/$name.img" -l "$out/$name.lst" \
+  elif python3 dv/asm/hiias.py "dv/tests/cases/jtag/$name.s" -o "$out/$name.img" -l "$out/$name.lst" \
     >"$log" 2>&1; then
     # the seed sets the TCK period and phase, so each program runs at its own
     timeout 900 "$bench" +prog="$out/$name.img" +seed="$(cksum <<<"$name" | cut -c1-4)" \
@@ -57,7 +57,7 @@ run_one() {
 }
 
 names=()
-for source in dv/jtag/*.s; do
+for source in dv/tests/cases/jtag/*.s; do
   names+=("$(basename "$source" .s)")
 done
 for ((seed = 1; seed <= random_seeds; seed++)); do

@@ -29,7 +29,8 @@ class CheckError(Exception):
 # IMAGE
 
 def build_image(kernel, out_dir):
-    with open(os.path.join(HERE, kernel.source), encoding="utf-8") as handle:
+    with open(os.path.join(HERE, "..", "tests", "cases", "kernels", kernel.source),
+              encoding="utf-8") as handle:
         source = handle.read() + "\n" + kernel.data()
     path = os.path.join(out_dir, kernel.name + ".s")
     with open(path, "w", encoding="utf-8") as handle:

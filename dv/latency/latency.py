@@ -47,7 +47,7 @@ class Run:
     """One program at one delay: latency, lower bound, where the entry came, verdict."""
 
     def __init__(self, bench, out, name, delay, plusargs):
-        source = os.path.join(HERE, name + ".s")
+        source = os.path.join(HERE, "..", "tests", "cases", "latency", name + ".s")
         with open(source, encoding="utf-8") as handle:
             text = handle.read().replace(".equ DELAY, 0", f".equ DELAY, {delay}", 1)
         assembler, image_text = hiias.assemble(text, source)

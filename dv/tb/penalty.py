@@ -17,7 +17,7 @@ import sys
 
 LIMIT = 5  # cycles, the specification's limit
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-CASES = os.path.join(ROOT, "dv", "tests", "cases")
+CASES = os.path.join(ROOT, "dv", "tests", "cases", "top")
 
 
 def run_program(bench, out, source):

@@ -30,9 +30,9 @@ known_reason() {
 mkdir -p "$out"
 rm -f "$out"/*.result "$out"/*.img
 shopt -s nullglob
-cases=(dv/tests/cases/${CASES:-*}.s)
+cases=(dv/tests/cases/top/${CASES:-*}.s)
 if ((${#cases[@]} == 0)); then
-  echo "no programs in dv/tests/cases"
+  echo "no programs in dv/tests/cases/top"
   echo "0 passed, 1 failed"
   exit 1
 fi

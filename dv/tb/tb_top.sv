@@ -708,7 +708,7 @@ module tb_top #(
     string line;
     string option;
     int equals;
-    fd = $fopen({"dv/tests/cases/", program_name(path), ".s"}, "r");
+    fd = $fopen({"dv/tests/cases/top/", program_name(path), ".s"}, "r");
     if (fd == 0) return;
     while ($fgets(
         line, fd

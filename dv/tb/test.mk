@@ -1,4 +1,4 @@
-# Programs of dv/tests/cases/ and random programs on hii_dsp_top against the reference model
+# Programs of dv/tests/cases/top/ and random programs on hii_dsp_top against the reference model
 TOP_RANDOM_SEEDS ?= 20
 TOP_RANDOM_PACKETS ?= 300
 TOP_RANDOM_EXT_SEEDS ?= 8

@@ -269,7 +269,7 @@ def prepare(args, bench_args):
 
 # External program: the cache_* programs, and the kernels moved to 0x100000 behind a start in
 # the ITCM that enables the cache
-CASES = os.path.join(HERE, "..", "tests", "cases")
+CASES = os.path.join(HERE, "..", "tests", "cases", "top")
 KERNEL_START = """        .equ CACHE_CONTROL, 0x8310
         .org 0
         ld #2, t0
@@ -283,7 +283,7 @@ FIRST_ORG = re.compile(r"^\s*\.org\s+0\s*$", re.MULTILINE)
 
 
 def external_kernel_image(kernel, folder):
-    with open(os.path.join(HERE, "..", "kernels", kernel.source), encoding="utf-8") as handle:
+    with open(os.path.join(HERE, "..", "tests", "cases", "kernels", kernel.source), encoding="utf-8") as handle:
         source = handle.read()
     if not FIRST_ORG.search(source):
         raise CampaignError("%s does not start with .org 0" % kernel.source)
@@ -987,7 +987,7 @@ def run_trial(args, bench_args, trial):
 
 # DIRECTED CASE
 
-MAC2_SOURCE = os.path.join(HERE, "mac2_coef.s")
+MAC2_SOURCE = os.path.join(HERE, "..", "tests", "cases", "upset", "mac2_coef.s")
 MAC2_WORD = 9  # c steps one word per mac2 run from h, so h + 9 is read by the tenth run
 MAC2_BITS = (2, 13)
 MAC2_SAVE = 0x5000

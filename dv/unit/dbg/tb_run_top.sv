@@ -399,7 +399,7 @@ module tb_run_top;
     end
   endtask
 
-  // Labels of dv/unit/dbg/run_prog.s, found from the code bytes of the model
+  // Labels of dv/tests/cases/dbg/run_prog.s, found from the code bytes of the model
   function automatic logic [23:0] find_code(logic [7:0] first, logic [7:0] second,
                                             logic [7:0] third, int unsigned after);
     for (int unsigned addr = after; addr < 24'h200; addr++) begin
