@@ -167,6 +167,12 @@ The controller also drives a wake signal for ``idle``. It is high, registered li
 while any enabled line is pending or the error NMI is requested, whatever the priorities, IRUN
 and INTM.
 
+Every ICFG register holds a parity bit (see Configuration parity). A line whose ICFG has bad
+parity is treated as disabled: it is neither offered nor wakes the core, and its pending bit
+keeps following its input or edges as before. A line whose ICFG has just been upset can still be
+in the offer register for one cycle, because the offer is computed from the check's flag. The
+line is offered again, from its new configuration, once software writes its ICFG.
+
 MPU (0x8180)
 ~~~~~~~~~~~~
 
@@ -217,12 +223,32 @@ A denied read has no effect outside the core:
   uncorrectable word is counted and captured as kind 1, while the packet faults with slot 5,
   not 9.
 
-Faults found before AC1 outrank the MPU. These are the fetch faults, illegal instructions and
+Faults found before AC1 outrank the MPU, including its slot 10. These are the fetch faults, illegal instructions and
 pairs, privilege faults (including a user-mode window store to ssp or vbr), register parity
 faults of the address stage, a data address outside every data region (slot 12) and an entry
 frame outside the DTCM. The MPU in turn outranks every fault found later, which are a parity
 fault of a register-window read or of a register read in X, an uncorrectable word (slot 9) and
 a load bus error (slot 8).
+
+Every MPU register holds a parity bit (see Configuration parity), and a region has bad parity
+while any of its four registers has. A check reads a region when the region's stored enable bit
+is set, its space bit matches the access and the address lies between its stored start and
+end, whether or not the region decides. A check that reads a region with bad parity denies the
+access, and the packet that consumes it faults with slot 10 instead of the MPU slot:
+
+- a fetch word gets the parity error in place of the MPU decision. It ranks as slot 4 does,
+  below a fetch outside every program region (slot 13) and above a code or bus error of that
+  word. Only a packet that uses one of its bytes faults, as for slot 4, and the error of the
+  lowest byte decides,
+- a data operand makes its packet fault with slot 10 at W. Slot 10 from the MPU ranks above
+  slots 5 and 6 of the same packet, and otherwise where the MPU ranks (below). A ccall's frame
+  stores fault only when it is taken, as for slot 6.
+
+A region whose stored enable bit is clear, or whose space bit names the other space, is read by
+no check, so an upset that clears the enable bit is found by the continuous check alone. The
+MPU registers themselves are never checked against the regions, so software can always rewrite
+a bad region. The packet that faults this way reports no error event of its own, because the
+continuous check reports the register.
 
 An MPU write is a register-window store, and it serializes. Every data access of a younger
 packet is checked under the new map. Fetch words that reach F2 after the write commits are
@@ -257,13 +283,14 @@ Address      Name        Reset   Fields
 0x8241       WDT_LOAD    0xFFFF  timeout in units of 256 cycles
 0x8242       WDT_COUNT   0x0000  units of 256 cycles left, read only
 0x8243       NMI_STATUS  0x0000  bit 0 watchdog, bit 1 uncorrectable error outside a packet,
-                                 bit 2 AXI store error, bit 3 configuration parity (never
-                                 set in this build); write 1 clears
+                                 bit 2 AXI store error, bit 3 configuration parity; write 1
+                                 clears
 ============ =========== ======= =============================================================
 
 The source field is 0 ITCM, 1 DTCM, 2 cache tag, 3 cache data, 4 data-unit registers
 (accumulators, t0 to t3, trn0, trn1), 5 address-unit registers (pointers, circular registers,
-st2), 6 program-flow registers (st0, st1, repeat registers, reta, cfct, vbr) and 7 AXI master.
+st2), 6 program-flow registers (st0, st1, repeat registers, reta, cfct, vbr), 7 AXI master,
+8 MPU registers, 9 ICFG, 10 XPAGE, 11 ICCTRL and 12 watchdog setup (WDT_CTRL, WDT_LOAD).
 The kind field is:
 
 ==== ============== =================================================================
@@ -271,7 +298,8 @@ Kind Name           Event
 ==== ============== =================================================================
 0    corrected      single-bit TCM error corrected, or cache code error refetched
 1    uncorrectable  uncorrectable word read by fetch or a core read port
-2    parity         register parity error, reported by the packet that faulted
+2    parity         register parity error, reported by the packet that faulted, or a
+                    configuration register with bad parity (sources 8 to 12)
 3    fetch bus      AXI error response on refill bytes that a packet used
 4    load bus       AXI error response on an external load
 5    store bus      AXI error response on a posted store
@@ -280,21 +308,28 @@ Kind Name           Event
 ==== ============== =================================================================
 
 The first error is captured when FE_STATUS is not valid. Events of one cycle are taken in
-source order ITCM, DTCM, core, cache, AXI, and every event that finds the capture valid, or
+source order ITCM, DTCM, core, cache, AXI, MPU, ICFG, XPAGE, ICCTRL, watchdog setup, and every event that finds the capture valid, or
 loses to an earlier source in its cycle, sets the overflow bit. FE_ADDR holds the word address
 in a TCM, the program byte address for the cache and a fetch bus error, the address of the
-faulting packet for a register parity error, and the data word address for a load or store
+faulting packet for a register parity error, the register's data word address for a
+configuration parity error (FE_SYND is then 0), and the data word address for a load or store
 bus error. Every event counts in its array's counter, also while the capture is full.
 Counters saturate at 0xFFFF and are cleared by a write of any value.
 
 Kinds 1 and 2 are reported for the packet that reads the item, which faults precisely if it
 commits. Kinds 6 and 7, an uncorrectable error that no packet consumes, set NMI_STATUS bit 1,
-and kind 5 sets bit 2. The watchdog counts down in units of 256 cycles while it is enabled and
+kind 5 sets bit 2 and a configuration parity event (kind 2, sources 8 to 12) sets bit 3. The watchdog counts down in units of 256 cycles while it is enabled and
 the core is not halted by debug. On reaching zero the first time it sets NMI_STATUS bit 0 and
 reloads from WDT_LOAD. Reaching zero again before software restarts the count asserts
 reset_req_o, which stays asserted until rst_ni. Writing 0x5A5A to WDT_CTRL and enabling the
 watchdog both reload the count and end the first timeout. A write of WDT_LOAD takes effect at
 the next reload.
+
+The watchdog setup is two configuration entries with a parity bit each: the enable bit of
+WDT_CTRL and WDT_LOAD. A write of 0x5A5A leaves the enable entry and its parity alone. While
+the enable entry has bad parity the watchdog counts as enabled, from WDT_COUNT as it stands,
+so an upset can never stop it. While WDT_LOAD has bad parity, a reload takes 1, so an upset can
+never lengthen the timeout. Reads return the stored values as they stand.
 
 Writes and events of one cycle meet as follows. An FE_CLEAR write goes first, so an event of
 that cycle is captured. A counter write clears the old value, and the events of its cycle
@@ -334,6 +369,53 @@ Address      Name        Reset   Fields
 0x8323       SCRUB_FIXED 0x0000  DTCM words corrected by the scrubber, saturating, cleared by
                                  a write
 ============ =========== ======= =============================================================
+
+Configuration parity
+~~~~~~~~~~~~~~~~~~~~
+
+The configuration registers of the units hold a parity bit each, which every write computes
+from the written value, whether the core, the AXI slave or debug makes it. Each entry below
+is one register, and its stored bits and parity bit together have an even number of ones.
+Bits that a register does not hold are not stored and are not covered.
+
+============================ ====== ============ =====================================================
+Entry                        Source FE_ADDR      Outcome while its parity is bad
+============================ ====== ============ =====================================================
+MPU_LO, MPU_HI, MPU_EXT,     8      0x8180 to    its region denies every check that reads it, with
+MPU_ATTR of region r                0x81BF       slot 10 (MPU)
+ICFG[n], n below IRQ_LINES   9      0x8100 + n   line n is not offered and does not wake the core
+                                                 (Interrupt controller)
+XPAGE                        10     0x8300       a window load or store faults with slot 10 and
+                                                 makes no bus access (AXI4 master)
+ICCTRL                       11     0x8310       the cache acts as disabled, with the lock bit clear
+                                                 (Instruction cache)
+WDT_CTRL enable bit          12     0x8240       the watchdog counts as enabled (Error unit)
+WDT_LOAD                     12     0x8241       a reload takes 1 (Error unit)
+============================ ====== ============ =====================================================
+
+Each unit checks its entries all the time, whether or not anything uses them. The check of an
+entry is a flag that is loaded every cycle from the stored bits and cleared by a write of the
+entry, so a write takes effect with good parity in its own cycle, and an upset is seen by every
+use of the entry from the cycle after the stored bit changed. In the cycle the bit changes, the
+entry is used as it stands.
+
+An entry with bad parity is reported to the error unit once, as a kind 2 event of its source
+with the register's address in FE_ADDR (bits 23:16 zero) and FE_SYND 0. The event counts in
+CNT_REG, is captured when FE_STATUS is not valid and sets NMI_STATUS bit 3, which requests the
+error NMI. Each unit sends one event per cycle, the lowest address first when several of its
+entries wait. The entry is reported again only after its parity has been good once more, by a
+write or by a second upset of the same entry, and has then turned bad. An entry written before
+its turn comes is not reported.
+
+An entry whose stored bit changes in cycle c is seen by its check in cycle c + 1 and reaches the
+error unit in cycle c + 2, later by one cycle for each lower-addressed entry of the same unit
+that waits before it. FE_STATUS, CNT_REG and NMI_STATUS show it from cycle c + 3, and the error
+NMI is requested from that cycle. Reads return the stored value as it stands, since the parity
+bit is not visible.
+
+The other registers of the units hold state rather than configuration (pending and running
+bits, counters, captures and the watchdog count) and have no parity. SCRUB_CTRL and SCRUB_RATE of
+the DTCM and the debug registers at indices 0x39 to 0x3F have no parity either.
 
 Vectors and exceptions
 ----------------------
@@ -472,6 +554,12 @@ supervisor access and bit 2 for an instruction fetch.
   highest level answers. A new keep at a level replaces the entry there. Only the read in
   flight is kept, so a packet with two external reads that is flushed after its first answer
   reads that word again when it is replayed.
+- A load that would go to the bus while XPAGE has bad parity (Configuration parity) makes no
+  bus access and is answered as refused, one cycle after it is accepted. Its packet faults with
+  slot 10 in R, as for a load error but without a kind 4 event, and the answer is never kept,
+  so a replay checks XPAGE again. A load answered from a kept entry does not read XPAGE.
+- A packet that would post a store while XPAGE has bad parity faults with slot 10 at W and
+  posts nothing. It ranks below every other fault of the packet.
 - An error response on a load faults the packet (slot 8). An error response on a refill leaves
   the line invalid and tags the bytes, so only a packet that consumes them faults (slot 7).
   An error response on a posted store counts in CNT_AXI and raises the error NMI.
@@ -497,7 +585,9 @@ replaced. Otherwise an invalid way goes first (way 0 first), then the least rece
 A code error reports one event per lookup, tag before data, with the program byte address of
 the word, and only while the cache is enabled. While the cache is disabled every fetch
 refills its line and nothing is installed. The tags are kept, so software runs ``isync``
-before enabling the cache again. An ICCTRL write applies to lookups from the next cycle. The
+before enabling the cache again. An ICCTRL write applies to lookups from the next cycle. While ICCTRL has bad parity
+(Configuration parity), the cache acts exactly as disabled with the lock bit clear, whatever its
+stored bits, and a write of ICCTRL ends this from the next cycle. The
 sweep that invalidates every tag after reset and after ``isync`` takes ICACHE_KB x 32 cycles,
 and no fetch is granted meanwhile. A refill in flight at ``isync`` finishes and answers first,
 then its line is swept.
@@ -786,4 +876,8 @@ cycle
 halt request or breakpoint and an interrupt     the halt goes first and the interrupt stays
 offer, same cycle                               pending
 watchpoint and fault of one packet              the fault is taken and the watchpoint is not
+write of a configuration register and its       the write wins. Its value and fresh parity are
+upset, same cycle                               stored, and nothing is reported
+write of a configuration register and its own   the event is sent, and the entry is good from
+event, same cycle                               the next cycle
 =============================================== ===================================================

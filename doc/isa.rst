@@ -59,6 +59,12 @@ of a register reads the rest, so a register-window store of one half, a flag upd
 a step of a repeat count check the register too. Every packet reads the modes in st1, so an st1
 parity error faults the next packet.
 
+Slot 10 is also taken by a packet whose fetch word or data operand the MPU checked against a
+region with bad parity, and by a packet that loads from or stores to the external window while
+XPAGE has bad parity. These configuration registers are reported to the error unit by their own
+check, so such a packet reports nothing itself (the interface specification, Configuration
+parity).
+
 Status words
 ~~~~~~~~~~~~
 
@@ -535,7 +541,7 @@ Slot Cause
 7    fetch bus error
 8    load bus error
 9    uncorrectable ECC error on a consumed word
-10   register parity error
+10   register parity error, or an MPU region or XPAGE with bad parity
 11   software trap
 12   data access outside every data region
 13   fetch outside every program region
@@ -583,7 +589,7 @@ An rpt or rptb as the second instruction is a flow instruction second and so ill
 
 Decode reads the bytes of the packet and, after a pairable first instruction, the byte that
 follows it to see its P bit. When any of these bytes carries a fetch error (an uncorrectable
-code error, a bus error, an MPU or access fault) the packet faults with that cause. The
+code error, a bus error, an MPU denial, a region with bad parity or an access fault) the packet faults with that cause. The
 error of the lowest byte decides. When the error is in the first instruction or in the byte
 after it, the faulting packet's length is the first instruction's length. A fetch fault takes
 priority over an illegal instruction or pair, and that over a privilege fault. Loads,
