@@ -9,68 +9,70 @@ module hii_core
     parameter int unsigned DTCM_WORDS = 32768,
     parameter int unsigned DTCM_BANKS = 16
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        fetch_en_i,
-    input  pc_t         boot_addr_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic fetch_en_i,
+    input pc_t boot_addr_i,
     // ITCM fetch port
     output ifetch_req_t itcm_req_o,
-    input  logic        itcm_gnt_i,
-    input  ifetch_rsp_t itcm_rsp_i,
-    input  logic        itcm_ext_i,        // a slave or debug access to the ITCM is present
+    input logic itcm_gnt_i,
+    input ifetch_rsp_t itcm_rsp_i,
+    input logic itcm_ext_i,  // a slave or debug access to the ITCM is present
     // instruction cache port
     output ifetch_req_t icache_req_o,
-    output logic        icache_user_o,
-    output logic        icache_inval_o,    // isync: invalidate every line
-    input  logic        icache_gnt_i,
-    input  ifetch_rsp_t icache_rsp_i,
+    output logic icache_user_o,
+    output logic icache_inval_o,  // isync: invalidate every line
+    input logic icache_gnt_i,
+    input ifetch_rsp_t icache_rsp_i,
     // DTCM core side
-    output dm_read_t    dm_rd_b_o,
-    output dm_read_t    dm_rd_c_o,
-    output dm_read_t    dm_rd_d_o,
-    output logic        dm_ac1_valid_o,
-    output logic        dm_ac1_advance_o,
-    output logic        dm_ac2_advance_o,
-    output logic        dm_r_advance_o,
-    output logic        dm_flush_o,
-    input  logic        dm_ac1_hold_i,
-    input  dm_rdata_t   dm_rdata_b_i,
-    input  dm_rdata_t   dm_rdata_c_i,
-    input  dm_rdata_t   dm_rdata_d_i,
-    output dm_write_t   dm_wr_e_o,
-    output dm_write_t   dm_wr_f_o,
-    input  logic        dm_w_hold_i,
-    input  logic        dm_w_force_i,      // a starved DMA or debug request takes the banks
+    output dm_read_t dm_rd_b_o,
+    output dm_read_t dm_rd_c_o,
+    output dm_read_t dm_rd_d_o,
+    output logic dm_ac1_valid_o,
+    output logic dm_ac1_advance_o,
+    output logic dm_ac2_advance_o,
+    output logic dm_r_advance_o,
+    output logic dm_flush_o,
+    input logic dm_ac1_hold_i,
+    input dm_rdata_t dm_rdata_b_i,
+    input dm_rdata_t dm_rdata_c_i,
+    input dm_rdata_t dm_rdata_d_i,
+    output dm_write_t dm_wr_e_o,
+    output dm_write_t dm_wr_f_o,
+    input logic dm_w_hold_i,
+    input logic dm_w_force_i,  // a starved DMA or debug request takes the banks
     // registers of the other units
-    output mmr_req_t    mmr_req_o,
-    input  mmr_rsp_t    mmr_rsp_i,
+    output mmr_req_t mmr_req_o,
+    input mmr_rsp_t mmr_rsp_i,
     // external data unit
-    output xld_req_t    xld_req_o,
-    input  xld_rsp_t    xld_rsp_i,
-    output logic        xld_keep_o,        // the packet waiting in R is flushed
+    output xld_req_t xld_req_o,
+    input xld_rsp_t xld_rsp_i,
+    output logic xld_keep_o,  // the packet waiting in R is flushed
     output kept_level_t xld_keep_level_o,
-    output xst_pair_t   xst_req_o,         // posted at W, port E first
-    input  xst_free_t   xst_free_i,
-    input  logic        xmem_idle_i,       // nothing buffered or awaiting a response
-    input  mpu_cfg_t    mpu_cfg_i,
+    output xst_pair_t xst_req_o,  // posted at W, port E first
+    input xst_free_t xst_free_i,
+    input logic xmem_idle_i,  // nothing buffered or awaiting a response
+    input mpu_cfg_t mpu_cfg_i,
+    input logic [MpuRegions-1:0] mpu_region_bad_i,
+    input logic xpage_bad_i,  // XPAGE has bad parity
     // interrupts and sleep
-    input  irq_offer_t  irq_offer_i,
+    input irq_offer_t irq_offer_i,
     output irq_answer_t irq_answer_o,
-    input  logic        irq_wake_i,
-    output logic        core_idle_o,       // asleep with nothing outstanding
+    input logic irq_wake_i,
+    output logic core_idle_o,  // asleep with nothing outstanding
     // debug run control
-    input  run_req_t    run_req_i,
-    output run_rsp_t    run_rsp_o,
-    input  reg_req_t    reg_req_i,
-    output reg_rsp_t    reg_rsp_o,
-    input  bp_set_t     bp_i,
-    input  wp_set_t     wp_i,
-    input  logic        halt_on_reset_i,
-    output logic        halted_o,
-    output logic        d_hold_o,          // a packet waits in D
+    input run_req_t run_req_i,
+    output run_rsp_t run_rsp_o,
+    input reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
+    input bp_set_t bp_i,
+    input wp_set_t wp_i,
+    input logic halt_on_reset_i,
+    output logic halted_o,
+    output logic d_hold_o,  // a packet waits in D
     // register parity events
-    output err_event_t  err_event_o,
-    output trace_t      trace_o
+    output err_event_t err_event_o,
+    output trace_t trace_o
 );
 
   // ---------------------------------------------------------------------------
@@ -182,39 +184,41 @@ module hii_core
   pc_t               mpu_addr;
   logic              mpu_user;
   logic              mpu_fetch_ok;
+  logic              mpu_fetch_parity;
 
   hii_fetch #(
       .ItcmBytes (4 * ITCM_WORDS),
       .BtbEntries(16)
   ) u_fetch (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .itcm_req_o    (itcm_req_o),
-      .itcm_gnt_i    (itcm_gnt_i),
-      .itcm_rsp_i    (itcm_rsp_i),
-      .icache_req_o  (icache_req_o),
-      .icache_user_o (icache_user_o),
-      .icache_gnt_i  (icache_gnt_i),
-      .icache_rsp_i  (icache_rsp_i),
-      .fetch_alt_o   (fetch_alt),
-      .itcm_ext_i    (itcm_ext_i),
-      .mpu_addr_o    (mpu_addr),
-      .mpu_user_o    (mpu_user),
-      .mpu_fetch_ok_i(mpu_fetch_ok),
-      .redirect_i    (redirect),
-      .alt_fill_i    (alt_fill),
-      .alt_free_o    (alt_free),
-      .alt_done_o    (alt_done),
-      .alt_left_o    (alt_left),
-      .alt_older_o   (alt_older),
-      .alt_release_i (alt_release),
-      .loop_i        (loop),
-      .loop_load_i   (loop_load),
-      .loop_back_o   (loop_back),
-      .btb_update_i  (btb_update),
-      .window_o      (window),
-      .consume_i     (consume != '0),
-      .consume_len_i (consume)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .itcm_req_o        (itcm_req_o),
+      .itcm_gnt_i        (itcm_gnt_i),
+      .itcm_rsp_i        (itcm_rsp_i),
+      .icache_req_o      (icache_req_o),
+      .icache_user_o     (icache_user_o),
+      .icache_gnt_i      (icache_gnt_i),
+      .icache_rsp_i      (icache_rsp_i),
+      .fetch_alt_o       (fetch_alt),
+      .itcm_ext_i        (itcm_ext_i),
+      .mpu_addr_o        (mpu_addr),
+      .mpu_user_o        (mpu_user),
+      .mpu_fetch_ok_i    (mpu_fetch_ok),
+      .mpu_fetch_parity_i(mpu_fetch_parity),
+      .redirect_i        (redirect),
+      .alt_fill_i        (alt_fill),
+      .alt_free_o        (alt_free),
+      .alt_done_o        (alt_done),
+      .alt_left_o        (alt_left),
+      .alt_older_o       (alt_older),
+      .alt_release_i     (alt_release),
+      .loop_i            (loop),
+      .loop_load_i       (loop_load),
+      .loop_back_o       (loop_back),
+      .btb_update_i      (btb_update),
+      .window_o          (window),
+      .consume_i         (consume != '0),
+      .consume_len_i     (consume)
   );
 
   // ---------------------------------------------------------------------------
@@ -343,6 +347,9 @@ module hii_core
     pkt_in[StAd].valid = d_dispatch;
     side_in[StAd] = d_side;
     side_in[StAd].nowatch = run_skip;
+    // Decode gives slot 10 only for a fetch word denied for MPU parity
+    side_in[StAd].cfg_parity = !d_entry && dec_pkt.fault == FaultParity &&
+        d_pkt.fault == FaultParity;
   end
 
   // ---------------------------------------------------------------------------
@@ -434,20 +441,26 @@ module hii_core
   logic            ac1_mpu_read_ok;
   logic            ac1_mpu_write_ok;
   logic            ac1_mpu_ok;
+  logic            ac1_mpu_read_parity;
+  logic            ac1_mpu_write_parity;
 
   // The DTCM reads of a packet that the MPU denies still go out, so that the MPU stays off
   // the bank request path, and their data is dropped. Register-window reads wait for it.
   hii_mpu_check u_mpu_check (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cfg_i       (mpu_cfg_i),
-      .fetch_addr_i(mpu_addr),
-      .fetch_user_i(mpu_user),
-      .fetch_ok_o  (mpu_fetch_ok),
-      .pkt_i       (pkt_q[StAc1]),
-      .read_ok_o   (ac1_mpu_read_ok),
-      .write_ok_o  (ac1_mpu_write_ok),
-      .ok_o        (ac1_mpu_ok)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (mpu_cfg_i),
+      .region_bad_i  (mpu_region_bad_i),
+      .fetch_addr_i  (mpu_addr),
+      .fetch_user_i  (mpu_user),
+      .fetch_ok_o    (mpu_fetch_ok),
+      .fetch_parity_o(mpu_fetch_parity),
+      .pkt_i         (pkt_q[StAc1]),
+      .read_ok_o     (ac1_mpu_read_ok),
+      .write_ok_o    (ac1_mpu_write_ok),
+      .read_parity_o (ac1_mpu_read_parity),
+      .write_parity_o(ac1_mpu_write_parity),
+      .ok_o          (ac1_mpu_ok)
   );
 
   assign ac1_live = pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone && ac1_read_ok;
@@ -497,10 +510,14 @@ module hii_core
     pkt_in[StAc2]  = pkt_q[StAc1];
     side_in[StAc2] = side_q[StAc1];
     if (pkt_q[StAc1].fault == FaultNone) begin
-      if (!ac1_mpu_read_ok) begin
+      if (ac1_mpu_read_parity || ac1_mpu_write_parity && pkt_q[StAc1].flow.kind != FlowCcall) begin
+        pkt_in[StAc2].fault = FaultParity;
+        side_in[StAc2].cfg_parity = 1'b1;
+      end else if (!ac1_mpu_read_ok) begin
         pkt_in[StAc2].fault = FaultMpuRead;
       end else if (!ac1_mpu_write_ok && pkt_q[StAc1].flow.kind == FlowCcall) begin
-        side_in[StAc2].mpu_deny = 1'b1;
+        side_in[StAc2].mpu_deny   = 1'b1;
+        side_in[StAc2].cfg_parity = ac1_mpu_write_parity;
       end else if (!ac1_mpu_write_ok) begin
         pkt_in[StAc2].fault = FaultMpuWrite;
       end else if (ac1_parity_fault) begin
@@ -550,6 +567,7 @@ module hii_core
   xld_data_t r_ext_data;
   logic      r_ext_abort;
   logic      r_ext_err;
+  logic      r_ext_parity;
 
   always_comb begin
     packet_t pkt;
@@ -560,12 +578,15 @@ module hii_core
     side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i, side_q[StR].mmr_data, r_ext_data[2]);
     // A ccall pushes its frame only when taken, so a denied frame faults only then
     if (pkt.fault == FaultNone && side_q[StR].mpu_deny && (pkt.wr_e.valid || pkt.wr_f.valid)) begin
-      pkt.fault = FaultMpuWrite;
+      pkt.fault = side_q[StR].cfg_parity ? FaultParity : FaultMpuWrite;
     end else if (pkt.fault == FaultNone && (r_uncorrectable || r_ext_abort)) begin
       pkt.fault = FaultEcc;
     end else if (pkt.fault == FaultNone && r_ext_err) begin
-      pkt.fault = FaultLoadBus;
+      pkt.fault = r_ext_parity ? FaultParity : FaultLoadBus;
+      side_in[StX].cfg_parity = r_ext_parity;
     end
+    // A ccall that is not taken drops its frame's MPU parity denial
+    side_in[StX].cfg_parity = side_in[StX].cfg_parity && pkt.fault == FaultParity;
     pkt_in[StX] = pkt;
   end
 
@@ -650,6 +671,15 @@ module hii_core
   logic w_space_wait;  // W waits for write-buffer space
 
   assign x_split = stores_meet(pkt_q[StX].wr_e, pkt_q[StX].wr_f);
+
+  // A window store cannot take its AXI address from a bad XPAGE
+  logic w_xpage_fault;
+
+  assign w_xpage_fault = xpage_bad_i && pkt_q[StW].valid && (pkt_q[StW].wr_e.valid && in_ext(
+      pkt_q[StW].wr_e.addr
+  ) || pkt_q[StW].wr_f.valid && in_ext(
+      pkt_q[StW].wr_f.addr
+  ));
   assign w_split = w_split_q && w_store;
   assign w_force_hold = dm_w_force_i && (dm_wr_e_o.valid || dm_wr_f_o.valid);
 
@@ -667,7 +697,7 @@ module hii_core
   assign w_store = pkt_q[StW].valid && w_fault == FaultNone && pkt_q[StW].flow.kind != FlowTrap &&
       !w_space_wait && !side_q[StW].watch;
   assign w_fault = pkt_q[StW].fault != FaultNone ? pkt_q[StW].fault :
-                   parity_fault ? FaultParity : FaultNone;
+                   parity_fault || w_xpage_fault ? FaultParity : FaultNone;
 
   hii_core_regs #(
       .DTCM_WORDS(DTCM_WORDS)
@@ -729,12 +759,15 @@ module hii_core
   // falls back to slot 14. The register is the first one that failed on the
   // way down the pipeline.
   reg_idx_e w_parity_reg;
+  logic     w_cfg_parity;
 
   assign w_parity_reg = pkt_q[StW].fault == FaultParity ? side_q[StW].par_reg : parity_reg;
+  assign w_cfg_parity = pkt_q[StW].fault == FaultParity ? side_q[StW].cfg_parity :
+      !parity_fault && w_xpage_fault;
 
   always_comb begin
     err_event_o = '0;
-    if (w_leave && w_fault == FaultParity) begin
+    if (w_leave && w_fault == FaultParity && !w_cfg_parity) begin
       err_event_o.valid    = 1'b1;
       err_event_o.array    = reg_array(w_parity_reg);
       err_event_o.kind     = ErrParity;
@@ -767,6 +800,7 @@ module hii_core
       .ext_data_o       (r_ext_data),
       .ext_abort_o      (r_ext_abort),
       .ext_err_o        (r_ext_err),
+      .ext_parity_o     (r_ext_parity),
       .w_space_o        (w_space_wait),
       .wait_take_i      (entry_wait_flush),
       .wait_level_i     (entry_wait_level),

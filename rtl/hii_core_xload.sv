@@ -29,6 +29,7 @@ module hii_core_xload
     output xld_data_t   ext_data_o,
     output logic        ext_abort_o,
     output logic        ext_err_o,
+    output logic        ext_parity_o,       // the error answer was an XPAGE parity refusal
     output logic        w_space_o,          // W waits for write-buffer space
     // entry flush
     input  logic        wait_take_i,
@@ -77,6 +78,7 @@ module hii_core_xload
   logic      [ReadPorts-1:0] r_ext_next;
   xld_data_t                 r_ext_data_q;
   logic                      r_ext_err_q;
+  logic                      r_ext_parity_q;
   logic                      r_ext_abort_q;
   logic                      r_ext_wait;
   logic                      r_ext_clean;
@@ -118,19 +120,22 @@ module hii_core_xload
   // is kept as a fault, because a DMA write can replace the uncorrectable word meanwhile.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_ext_done_q  <= '0;
-      r_ext_err_q   <= 1'b0;
-      r_ext_abort_q <= 1'b0;
+      r_ext_done_q   <= '0;
+      r_ext_err_q    <= 1'b0;
+      r_ext_parity_q <= 1'b0;
+      r_ext_abort_q  <= 1'b0;
     end else if (!hold_i[StR] || flush_i[StR]) begin
-      r_ext_done_q  <= '0;
-      r_ext_err_q   <= 1'b0;
-      r_ext_abort_q <= 1'b0;
+      r_ext_done_q   <= '0;
+      r_ext_err_q    <= 1'b0;
+      r_ext_parity_q <= 1'b0;
+      r_ext_abort_q  <= 1'b0;
     end else if (r_ext_wait && !r_ext_clean) begin
       r_ext_done_q  <= r_ext_need;
       r_ext_abort_q <= 1'b1;
     end else if (xld_rsp_i.valid) begin
       r_ext_done_q <= xld_rsp_i.err ? r_ext_need : r_ext_done_q | r_ext_next;
-      r_ext_err_q  <= xld_rsp_i.err;
+      r_ext_err_q <= xld_rsp_i.err;
+      r_ext_parity_q <= xld_rsp_i.err && xld_rsp_i.parity;
     end
   end
 
@@ -142,10 +147,11 @@ module hii_core_xload
     end
   end
 
-  assign ext_wait_o  = r_ext_wait;
-  assign ext_data_o  = r_ext_data_q;
+  assign ext_wait_o = r_ext_wait;
+  assign ext_data_o = r_ext_data_q;
   assign ext_abort_o = r_ext_abort_q;
-  assign ext_err_o   = r_ext_err_q;
+  assign ext_err_o = r_ext_err_q;
+  assign ext_parity_o = r_ext_parity_q;
 
   // ---------------------------------------------------------------------------
   // WRITE-BUFFER SPACE

@@ -274,7 +274,8 @@ module hii_decode
         FetchEcc: fault = FaultEcc;
         FetchBus: fault = FaultFetchBus;
         FetchMpu: fault = FaultMpuFetch;
-        default:  fault = FaultFetchAccess;
+        FetchParity: fault = FaultParity;
+        default: fault = FaultFetchAccess;
       endcase
     end else if (illegal) begin
       fault = FaultIllegal;

@@ -6,6 +6,7 @@ hii_axi_pkg.sv
 hii_arith_pkg.sv
 hii_decode_pkg.sv
 hii_core_pkg.sv
+hii_cfg_check.sv
 hii_ecc_queue.sv
 hii_dmem_arb.sv
 hii_dmem_port.sv

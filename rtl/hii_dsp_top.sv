@@ -118,59 +118,61 @@ module hii_dsp_top
   // ---------------------------------------------------------------------------
   // CORE
   // ---------------------------------------------------------------------------
-  logic        core_clk;
-  logic        core_asleep;
-  irq_offer_t  irq_offer;
-  irq_answer_t irq_answer;
-  logic        irq_wake;
-  ifetch_req_t itcm_req;
-  logic        itcm_gnt;
-  ifetch_rsp_t itcm_rsp;
-  ifetch_req_t icache_req;
-  logic        icache_user;
-  logic        icache_inval;
-  logic        icache_gnt;
-  ifetch_rsp_t icache_rsp;
-  dm_read_t    dm_rd_b;
-  dm_read_t    dm_rd_c;
-  dm_read_t    dm_rd_d;
-  logic        dm_ac1_valid;
-  logic        dm_ac1_advance;
-  logic        dm_ac2_advance;
-  logic        dm_r_advance;
-  logic        dm_flush;
-  logic        dm_ac1_hold;
-  dm_rdata_t   dm_rdata_b;
-  dm_rdata_t   dm_rdata_c;
-  dm_rdata_t   dm_rdata_d;
-  dm_write_t   dm_wr_e;
-  dm_write_t   dm_wr_f;
-  logic        dm_w_hold;
-  logic        dm_w_force;
-  mmr_req_t    core_mmr_req;
-  mmr_rsp_t    mmr_rsp;
-  logic        nmi_req;
-  logic        core_halted;
-  logic        core_dbg_wake;
-  logic        core_d_hold;
-  run_req_t    core_run_req;
-  run_rsp_t    core_run_rsp;
-  reg_req_t    core_reg_req;
-  reg_rsp_t    core_reg_rsp;
-  bp_set_t     core_bp;
-  wp_set_t     core_wp;
-  logic        core_halt_on_reset;
-  logic        nmi_ack;
-  err_event_t  core_err;
-  xld_req_t    xld_req;
-  xld_rsp_t    xld_rsp;
-  logic        xld_keep;
-  kept_level_t xld_keep_level;
-  xst_pair_t   xst_req;
-  xst_free_t   xst_free;
-  logic        xmem_idle;
-  mpu_cfg_t    mpu_cfg;
-  logic        itcm_ext_busy;  // a slave or debug access to the ITCM is present
+  logic                         core_clk;
+  logic                         core_asleep;
+  irq_offer_t                   irq_offer;
+  irq_answer_t                  irq_answer;
+  logic                         irq_wake;
+  ifetch_req_t                  itcm_req;
+  logic                         itcm_gnt;
+  ifetch_rsp_t                  itcm_rsp;
+  ifetch_req_t                  icache_req;
+  logic                         icache_user;
+  logic                         icache_inval;
+  logic                         icache_gnt;
+  ifetch_rsp_t                  icache_rsp;
+  dm_read_t                     dm_rd_b;
+  dm_read_t                     dm_rd_c;
+  dm_read_t                     dm_rd_d;
+  logic                         dm_ac1_valid;
+  logic                         dm_ac1_advance;
+  logic                         dm_ac2_advance;
+  logic                         dm_r_advance;
+  logic                         dm_flush;
+  logic                         dm_ac1_hold;
+  dm_rdata_t                    dm_rdata_b;
+  dm_rdata_t                    dm_rdata_c;
+  dm_rdata_t                    dm_rdata_d;
+  dm_write_t                    dm_wr_e;
+  dm_write_t                    dm_wr_f;
+  logic                         dm_w_hold;
+  logic                         dm_w_force;
+  mmr_req_t                     core_mmr_req;
+  mmr_rsp_t                     mmr_rsp;
+  logic                         nmi_req;
+  logic                         core_halted;
+  logic                         core_dbg_wake;
+  logic                         core_d_hold;
+  run_req_t                     core_run_req;
+  run_rsp_t                     core_run_rsp;
+  reg_req_t                     core_reg_req;
+  reg_rsp_t                     core_reg_rsp;
+  bp_set_t                      core_bp;
+  wp_set_t                      core_wp;
+  logic                         core_halt_on_reset;
+  logic                         nmi_ack;
+  err_event_t                   core_err;
+  xld_req_t                     xld_req;
+  xld_rsp_t                     xld_rsp;
+  logic                         xld_keep;
+  kept_level_t                  xld_keep_level;
+  xst_pair_t                    xst_req;
+  xst_free_t                    xst_free;
+  logic                         xmem_idle;
+  mpu_cfg_t                     mpu_cfg;
+  logic        [MpuRegions-1:0] mpu_region_bad;
+  logic                         xpage_bad;
+  logic                         itcm_ext_busy;  // a slave or debug access to the ITCM is present
 
   // The core's clock stops while it sleeps with nothing outstanding. The wake
   // comes from flops on clk_i, so the gate opens for the edge that sees it. A
@@ -226,6 +228,8 @@ module hii_dsp_top
       .xst_free_i      (xst_free),
       .xmem_idle_i     (xmem_idle),
       .mpu_cfg_i       (mpu_cfg),
+      .mpu_region_bad_i(mpu_region_bad),
+      .xpage_bad_i     (xpage_bad),
       .irq_offer_i     (irq_offer),
       .irq_answer_o    (irq_answer),
       .irq_wake_i      (irq_wake),
@@ -327,6 +331,8 @@ module hii_dsp_top
   err_event_t      cache_err;
   err_event_t      store_err;
   err_event_t      axi_err;
+  err_event_t      icctrl_err;
+  err_event_t      xpage_err;
   axi_load_req_t   load_req;
   logic            load_ready;
   axi_load_rsp_t   load_rsp;
@@ -351,7 +357,8 @@ module hii_dsp_top
       .refill_req_o  (refill_req),
       .refill_ready_i(refill_ready),
       .refill_rsp_i  (refill_rsp),
-      .err_event_o   (cache_err)
+      .err_event_o   (cache_err),
+      .cfg_event_o   (icctrl_err)
   );
 
   hii_axi_master u_axi_master (
@@ -425,7 +432,9 @@ module hii_dsp_top
       .store_ready_i  (store_ready),
       .store_rsp_i    (store_rsp),
       .store_err_i    (store_err),
-      .err_event_o    (axi_err)
+      .err_event_o    (axi_err),
+      .page_bad_o     (xpage_bad),
+      .cfg_event_o    (xpage_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -573,14 +582,20 @@ module hii_dsp_top
   // ERROR UNIT
   // ---------------------------------------------------------------------------
   err_event_t [ErrSources-1:0] err_events;
+  err_event_t                  mpu_err;
+  err_event_t                  icfg_err;
 
   always_comb begin
-    err_events              = '0;
-    err_events[ErrSrcItcm]  = itcm_err;
-    err_events[ErrSrcDtcm]  = dmem_err;
-    err_events[ErrSrcCore]  = core_err;
-    err_events[ErrSrcCache] = cache_err;
-    err_events[ErrSrcAxi]   = axi_err;
+    err_events               = '0;
+    err_events[ErrSrcItcm]   = itcm_err;
+    err_events[ErrSrcDtcm]   = dmem_err;
+    err_events[ErrSrcCore]   = core_err;
+    err_events[ErrSrcCache]  = cache_err;
+    err_events[ErrSrcAxi]    = axi_err;
+    err_events[ErrSrcMpu]    = mpu_err;
+    err_events[ErrSrcIcfg]   = icfg_err;
+    err_events[ErrSrcXpage]  = xpage_err;
+    err_events[ErrSrcIcctrl] = icctrl_err;
   end
 
   hii_err_unit #(
@@ -604,15 +619,16 @@ module hii_dsp_top
   hii_intc #(
       .IRQ_LINES(IRQ_LINES)
   ) u_intc (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .irq_i    (irq_i),
-      .nmi_req_i(nmi_req),
-      .mmr_req_i(intc_mmr_req),
-      .mmr_rsp_o(intc_mmr_rsp),
-      .offer_o  (irq_offer),
-      .answer_i (irq_answer),
-      .wake_o   (irq_wake)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .irq_i      (irq_i),
+      .nmi_req_i  (nmi_req),
+      .mmr_req_i  (intc_mmr_req),
+      .mmr_rsp_o  (intc_mmr_rsp),
+      .offer_o    (irq_offer),
+      .answer_i   (irq_answer),
+      .wake_o     (irq_wake),
+      .cfg_event_o(icfg_err)
   );
 
   assign nmi_ack = irq_answer.ack && irq_answer.nmi;
@@ -634,11 +650,13 @@ module hii_dsp_top
   // MPU
   // ---------------------------------------------------------------------------
   hii_mpu u_mpu (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .mmr_req_i(mpu_mmr_req),
-      .mmr_rsp_o(mpu_mmr_rsp),
-      .cfg_o    (mpu_cfg)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .mmr_req_i   (mpu_mmr_req),
+      .mmr_rsp_o   (mpu_mmr_rsp),
+      .cfg_o       (mpu_cfg),
+      .region_bad_o(mpu_region_bad),
+      .event_o     (mpu_err)
   );
 
   // ---------------------------------------------------------------------------

@@ -22,9 +22,10 @@ module hii_err_unit
   localparam int unsigned OffsetWidth = $clog2(MmrBlockWords);
   localparam int unsigned BankWidth = $clog2(DTCM_BANKS);
   localparam int unsigned CounterWidth = WordWidth;
-  localparam int unsigned IncrementWidth = $clog2(ErrSources + 1);
+  localparam int unsigned Sources = ErrSources + 1;  // the inputs and the watchdog setup
+  localparam int unsigned IncrementWidth = $clog2(Sources + 1);
   localparam int unsigned PrescaleWidth = 8;  // 256 cycles per watchdog unit
-  localparam int unsigned NmiBits = 3;
+  localparam int unsigned NmiBits = 4;
 
   // Counter slots
   localparam int unsigned CntItcmC = 0;
@@ -60,6 +61,11 @@ module hii_err_unit
   localparam int unsigned NmiWatchdog = 0;
   localparam int unsigned NmiUncorrected = 1;
   localparam int unsigned NmiStoreBus = 2;
+  localparam int unsigned NmiConfig = 3;
+
+  // Watchdog setup entries
+  localparam int unsigned WdtEntryEnable = 0;
+  localparam int unsigned WdtEntryLoad = 1;
 
   function automatic offset_t counter_offset(int unsigned counter);
     if (counter < CntDtcmC) begin
@@ -106,16 +112,22 @@ module hii_err_unit
   logic fe_clear;
   logic fe_held;
 
+  // The watchdog setup's own event follows the inputs
+  err_event_t [Sources-1:0] events;
+  err_event_t wdt_event;
+
+  assign events = {wdt_event, event_i};
+
   // Source order: the lowest input wins
   always_comb begin
     first_found = 1'b0;
     event_lost  = 1'b0;
     first_event = '0;
-    for (int unsigned source = 0; source < ErrSources; source++) begin
-      if (event_i[source].valid) begin
+    for (int unsigned source = 0; source < Sources; source++) begin
+      if (events[source].valid) begin
         event_lost = event_lost || first_found;
         if (!first_found) begin
-          first_event = event_i[source];
+          first_event = events[source];
         end
         first_found = 1'b1;
       end
@@ -143,33 +155,34 @@ module hii_err_unit
   // ---------------------------------------------------------------------------
   // COUNTERS
   // ---------------------------------------------------------------------------
-  logic [ErrSources-1:0][Counters-1:0] event_hit;
+  logic [Sources-1:0][Counters-1:0] event_hit;
   logic [Counters-1:0][CounterWidth-1:0] count_q;
   logic [Counters-1:0][CounterWidth-1:0] count_d;
   logic [Counters-1:0] count_clear;
 
   always_comb begin
     event_hit = '0;
-    for (int unsigned source = 0; source < ErrSources; source++) begin
-      if (event_i[source].valid) begin
-        unique case (event_i[source].array)
+    for (int unsigned source = 0; source < Sources; source++) begin
+      if (events[source].valid) begin
+        unique case (events[source].array)
           ArrItcm: begin
-            if (event_i[source].kind == ErrCorrected) begin
+            if (events[source].kind == ErrCorrected) begin
               event_hit[source][CntItcmC] = 1'b1;
             end else begin
               event_hit[source][CntItcmU] = 1'b1;
             end
           end
           ArrDtcm: begin
-            if (event_i[source].kind == ErrCorrected) begin
-              event_hit[source][CntDtcmC+32'(event_i[source].bank[BankWidth-1:0])] = 1'b1;
+            if (events[source].kind == ErrCorrected) begin
+              event_hit[source][CntDtcmC+32'(events[source].bank[BankWidth-1:0])] = 1'b1;
             end else begin
-              event_hit[source][CntDtcmU+32'(event_i[source].bank[BankWidth-1:0])] = 1'b1;
+              event_hit[source][CntDtcmU+32'(events[source].bank[BankWidth-1:0])] = 1'b1;
             end
           end
           ArrTag: event_hit[source][CntTag] = 1'b1;
           ArrData: event_hit[source][CntData] = 1'b1;
-          ArrRegDu, ArrRegAgu, ArrRegPfu: event_hit[source][CntReg] = 1'b1;
+          ArrRegDu, ArrRegAgu, ArrRegPfu, ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt:
+          event_hit[source][CntReg] = 1'b1;
           ArrAxi: event_hit[source][CntAxi] = 1'b1;
           default: ;
         endcase
@@ -186,7 +199,7 @@ module hii_err_unit
 
     always_comb begin
       increment = '0;
-      for (int unsigned source = 0; source < ErrSources; source++) begin
+      for (int unsigned source = 0; source < Sources; source++) begin
         increment = increment + IncrementWidth'(event_hit[source][counter]);
       end
     end
@@ -237,11 +250,24 @@ module hii_err_unit
   logic wdt_unit_end;
   logic wdt_timeout;
 
+  logic wdt_load_write;
+  logic wdt_enable_par_q;
+  logic wdt_load_par_q;
+  logic [1:0] wdt_entry_write;
+  logic [1:0] wdt_entry_error;
+  logic [1:0] wdt_bad;
+  word_t wdt_load_used;
+
   assign wdt_ctrl_write = reg_write && reg_hit(offset, mmr_req_i.pair, OffWdtCtrl);
+  assign wdt_load_write = reg_write && reg_hit(offset, mmr_req_i.pair, OffWdtLoad);
   assign wdt_restart = wdt_ctrl_write && half_wdata[0] == WdtRestart;
   assign wdt_enable_d = wdt_ctrl_write && !wdt_restart ? half_wdata[0][0] : wdt_enable_q;
   assign wdt_reload = wdt_restart || (wdt_enable_d && !wdt_enable_q);
-  assign wdt_running = wdt_enable_q && !halt_i;
+
+  // A bad enable keeps the watchdog counting, and a bad WDT_LOAD reloads 1, so that an upset
+  // can neither stop it nor lengthen its timeout
+  assign wdt_running = (wdt_enable_q || wdt_bad[WdtEntryEnable]) && !halt_i;
+  assign wdt_load_used = wdt_bad[WdtEntryLoad] ? word_t'(1) : wdt_load_q;
   assign wdt_unit_end = wdt_running && prescale_q == '1;
   assign wdt_timeout = wdt_unit_end && wdt_count_q <= word_t'(1) && !wdt_reload;
 
@@ -253,12 +279,12 @@ module hii_err_unit
     reset_req_d = reset_req_q;
     if (wdt_reload) begin
       prescale_d  = '0;
-      wdt_count_d = wdt_load_q;
+      wdt_count_d = wdt_load_used;
       wdt_first_d = 1'b0;
     end else if (wdt_running) begin
       prescale_d = prescale_q + 1'b1;
       if (wdt_timeout) begin
-        wdt_count_d = wdt_load_q;
+        wdt_count_d = wdt_load_used;
         wdt_first_d = 1'b1;
         reset_req_d = reset_req_q || wdt_first_q;
       end else if (wdt_unit_end) begin
@@ -270,15 +296,21 @@ module hii_err_unit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wdt_enable_q <= 1'b0;
-      wdt_load_q   <= WdtLoadReset;
-      wdt_count_q  <= '0;
-      prescale_q   <= '0;
-      wdt_first_q  <= 1'b0;
-      reset_req_q  <= 1'b0;
+      wdt_load_q <= WdtLoadReset;
+      wdt_enable_par_q <= 1'b0;
+      wdt_load_par_q <= ^WdtLoadReset;
+      wdt_count_q <= '0;
+      prescale_q <= '0;
+      wdt_first_q <= 1'b0;
+      reset_req_q <= 1'b0;
     end else begin
       wdt_enable_q <= wdt_enable_d;
-      if (reg_write && reg_hit(offset, mmr_req_i.pair, OffWdtLoad)) begin
+      if (wdt_entry_write[WdtEntryEnable]) begin
+        wdt_enable_par_q <= half_wdata[0][0];
+      end
+      if (wdt_load_write) begin
         wdt_load_q <= half_wdata[1];
+        wdt_load_par_q <= ^half_wdata[1];
       end
       wdt_count_q <= wdt_count_d;
       prescale_q  <= prescale_d;
@@ -288,6 +320,28 @@ module hii_err_unit
   end
 
   assign reset_req_o = reset_req_q;
+
+  // ---------------------------------------------------------------------------
+  // WATCHDOG SETUP PARITY
+  // ---------------------------------------------------------------------------
+  // A restart write leaves the enable and its parity alone
+  assign wdt_entry_write[WdtEntryEnable] = wdt_ctrl_write && !wdt_restart;
+  assign wdt_entry_write[WdtEntryLoad] = wdt_load_write;
+  assign wdt_entry_error[WdtEntryEnable] = wdt_enable_q ^ wdt_enable_par_q;
+  assign wdt_entry_error[WdtEntryLoad] = config_parity_error(wdt_load_q, wdt_load_par_q);
+
+  hii_cfg_check #(
+      .ENTRIES(2),
+      .ARRAY  (ArrWdt),
+      .BASE   (MmrErrBase + daddr_t'(OffWdtCtrl))
+  ) u_wdt_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .parity_error_i(wdt_entry_error),
+      .write_i       (wdt_entry_write),
+      .bad_o         (wdt_bad),
+      .event_o       (wdt_event)
+  );
 
   // ---------------------------------------------------------------------------
   // NMI STATUS AND REQUEST
@@ -302,13 +356,16 @@ module hii_err_unit
   always_comb begin
     nmi_set = '0;
     nmi_set[NmiWatchdog] = wdt_timeout && !wdt_first_q;
-    for (int unsigned source = 0; source < ErrSources; source++) begin
-      if (event_i[source].valid) begin
-        if (event_i[source].kind == ErrDma || event_i[source].kind == ErrScrub) begin
+    for (int unsigned source = 0; source < Sources; source++) begin
+      if (events[source].valid) begin
+        if (events[source].kind == ErrDma || events[source].kind == ErrScrub) begin
           nmi_set[NmiUncorrected] = 1'b1;
         end
-        if (event_i[source].kind == ErrStoreBus) begin
+        if (events[source].kind == ErrStoreBus) begin
           nmi_set[NmiStoreBus] = 1'b1;
+        end
+        if (err_config(events[source].array)) begin
+          nmi_set[NmiConfig] = 1'b1;
         end
       end
     end
@@ -411,8 +468,13 @@ module hii_err_unit
 
   for (genvar source = 0; source < ErrSources; source++) begin : gen_event_check
     `HII_ASSERT_KNOWN(EventValidKnown_A, event_i[source].valid, clk_i, rst_ni)
-    `HII_ASSERT(EventArray_A, event_i[source].valid |-> event_i[source].array <= ArrAxi, clk_i,
+    `HII_ASSERT(EventArray_A, event_i[source].valid |-> event_i[source].array <= ArrIcctrl, clk_i,
                 rst_ni)
+    `HII_ASSERT(ConfigIsParity_A,
+                event_i[source].valid && err_config(
+                    event_i[source].array
+                ) |-> event_i[source].kind == ErrParity,
+                clk_i, rst_ni)
     `HII_ASSERT(EventBank_A,
                 event_i[source].valid && event_i[source].array == ArrDtcm |->
                     32'(event_i[source].bank) < DTCM_BANKS,
@@ -440,5 +502,7 @@ module hii_err_unit
   `HII_COVER(RestartAtTimeout_C, wdt_reload && wdt_unit_end && wdt_count_q <= word_t'(1), clk_i,
              rst_ni)
   `HII_COVER(HaltPause_C, wdt_enable_q && halt_i, clk_i, rst_ni)
+  `HII_COVER(WatchdogSetupBad_C, |wdt_bad, clk_i, rst_ni)
+  `HII_COVER(ConfigNmi_C, nmi_set[NmiConfig] && |nmi_set[NmiStoreBus:0], clk_i, rst_ni)
 
 endmodule

@@ -28,6 +28,7 @@ module hii_fetch
     output pc_t  mpu_addr_o,
     output logic mpu_user_o,
     input  logic mpu_fetch_ok_i,
+    input  logic mpu_fetch_parity_i, // the check read a region with bad parity
 
     // program flow
     input  redirect_t              redirect_i,
@@ -509,6 +510,8 @@ module hii_fetch
     // The MPU outranks code and bus errors on a word it forbids
     if (head_entry.source == SrcHole) begin
       rsp_err = FetchAccess;
+    end else if (mpu_fetch_parity_i) begin
+      rsp_err = FetchParity;
     end else if (!mpu_fetch_ok_i) begin
       rsp_err = FetchMpu;
     end else if (head_entry.source == SrcCache) begin

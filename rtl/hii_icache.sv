@@ -27,7 +27,8 @@ module hii_icache
     input  logic            refill_ready_i,
     input  axi_refill_rsp_t refill_rsp_i,
 
-    output err_event_t err_event_o
+    output err_event_t err_event_o,
+    output err_event_t cfg_event_o   // ICCTRL parity
 );
 
   localparam int unsigned Ways = 2;
@@ -71,7 +72,10 @@ module hii_icache
   // ICCTRL
   // ---------------------------------------------------------------------------
   logic [1:0] ctrl_q;
+  logic ctrl_par_q;
+  logic ctrl_bad;
   logic ctrl_selected;
+  logic ctrl_write;
   logic lock;
   logic enable;
 
@@ -90,16 +94,34 @@ module hii_icache
     end
   end
 
+  assign ctrl_write = ctrl_selected && mmr_req_i.write;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_q <= '0;
-    end else if (ctrl_selected && mmr_req_i.write) begin
-      ctrl_q <= mmr_req_i.wdata[1:0];
+      ctrl_q     <= '0;
+      ctrl_par_q <= 1'b0;
+    end else if (ctrl_write) begin
+      ctrl_q     <= mmr_req_i.wdata[1:0];
+      ctrl_par_q <= ^mmr_req_i.wdata[1:0];
     end
   end
 
-  assign lock   = ctrl_q[CtrlLock];
-  assign enable = ctrl_q[CtrlEnable];
+  hii_cfg_check #(
+      .ENTRIES(1),
+      .ARRAY  (ArrIcctrl),
+      .BASE   (MmrCacheBase)
+  ) u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .parity_error_i(config_parity_error(word_t'(ctrl_q), ctrl_par_q)),
+      .write_i       (ctrl_write),
+      .bad_o         (ctrl_bad),
+      .event_o       (cfg_event_o)
+  );
+
+  // A bad ICCTRL acts as disabled and unlocked
+  assign lock   = ctrl_q[CtrlLock] && !ctrl_bad;
+  assign enable = ctrl_q[CtrlEnable] && !ctrl_bad;
 
   // ---------------------------------------------------------------------------
   // STATE

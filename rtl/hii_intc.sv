@@ -8,13 +8,14 @@ module hii_intc
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    input  logic        [IRQ_LINES-1:0] irq_i,      // asynchronous lines
-    input  logic                        nmi_req_i,  // error NMI request of the error unit
-    input  mmr_req_t                    mmr_req_i,  // decoded for 0x8100..0x817F
+    input  logic        [IRQ_LINES-1:0] irq_i,       // asynchronous lines
+    input  logic                        nmi_req_i,   // error NMI request of the error unit
+    input  mmr_req_t                    mmr_req_i,   // decoded for 0x8100..0x817F
     output mmr_rsp_t                    mmr_rsp_o,
     output irq_offer_t                  offer_o,
     input  irq_answer_t                 answer_i,
-    output logic                        wake_o      // a line or the NMI wants the core awake
+    output logic                        wake_o,      // a line or the NMI wants the core awake
+    output err_event_t                  cfg_event_o  // ICFG parity
 );
 
   localparam int unsigned LineWidth = 6;  // up to 64 lines
@@ -100,22 +101,46 @@ module hii_intc
   lines_t                 enable_q;
   lines_t                 edge_q;
   prio_t  [IRQ_LINES-1:0] prio_q;
+  lines_t                 cfg_par_q;
+  lines_t                 cfg_error;
+  lines_t                 cfg_bad;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q <= '0;
-      edge_q   <= '0;
-      prio_q   <= '0;
+      enable_q  <= '0;
+      edge_q    <= '0;
+      prio_q    <= '0;
+      cfg_par_q <= '0;
     end else begin
       for (int unsigned line = 0; line < IRQ_LINES; line++) begin
         if (cfg_write[line]) begin
           enable_q[line] <= half_wdata[line%2][CfgEnable];
-          edge_q[line]   <= half_wdata[line%2][CfgEdge];
-          prio_q[line]   <= half_wdata[line%2][CfgPrioLsb+:3];
+          edge_q[line] <= half_wdata[line%2][CfgEdge];
+          prio_q[line] <= half_wdata[line%2][CfgPrioLsb+:3];
+          cfg_par_q[line] <= ^{half_wdata[line%2][CfgEnable], half_wdata[line%2][CfgEdge],
+                               half_wdata[line%2][CfgPrioLsb+:3]};
         end
       end
     end
   end
+
+  // A line with bad parity is treated as disabled from the check's flag
+  for (genvar line = 0; line < IRQ_LINES; line++) begin : gen_cfg_error
+    assign cfg_error[line] = ^{enable_q[line], edge_q[line], prio_q[line], cfg_par_q[line]};
+  end
+
+  hii_cfg_check #(
+      .ENTRIES(IRQ_LINES),
+      .ARRAY  (ArrIcfg),
+      .BASE   (MmrIntcBase)
+  ) u_cfg_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .parity_error_i(cfg_error),
+      .write_i       (cfg_write),
+      .bad_o         (cfg_bad),
+      .event_o       (cfg_event_o)
+  );
 
   // ---------------------------------------------------------------------------
   // PENDING BITS
@@ -209,7 +234,7 @@ module hii_intc
   lines_t                 best_lines;
   logic   [LineWidth-1:0] best_line;
 
-  assign ready = pend_q & enable_q;
+  assign ready = pend_q & enable_q & ~cfg_bad;
 
   always_comb begin
     for (int unsigned level = 0; level < IrqLevels; level++) begin
@@ -352,5 +377,6 @@ module hii_intc
   `HII_COVER(EdgeOnClear_C, |(line_rise & edge_q & (pend_clear | ack_line)), clk_i, rst_ni)
   `HII_COVER(NestedLevels_C, $countones(run_q) >= 2, clk_i, rst_ni)
   `HII_COVER(NmiOverLine_C, offer_q.nmi && best_valid, clk_i, rst_ni)
+  `HII_COVER(BadLinePending_C, |(pend_q & enable_q & cfg_bad), clk_i, rst_ni)
 
 endmodule

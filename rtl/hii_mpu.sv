@@ -4,18 +4,22 @@
 module hii_mpu
   import hii_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // register block 0x8180..0x81FF, read data in the request's cycle
-    input  mmr_req_t mmr_req_i,
-    output mmr_rsp_t mmr_rsp_o,
-    output mpu_cfg_t cfg_o
+    input  mmr_req_t                    mmr_req_i,
+    output mmr_rsp_t                    mmr_rsp_o,
+    output mpu_cfg_t                    cfg_o,
+    output logic       [MpuRegions-1:0] region_bad_o,  // a register of the region has bad parity
+    output err_event_t                  event_o
 );
 
   localparam int unsigned OffsetWidth = 7;
   localparam int unsigned RegionWidth = $clog2(MpuRegions);
   localparam int unsigned FieldWidth = 2;
   localparam int unsigned UsedWidth = RegionWidth + FieldWidth;
+  localparam int unsigned Fields = 4;
+  localparam int unsigned Entries = MpuRegions * Fields;
 
   typedef enum logic [FieldWidth-1:0] {
     FieldLo   = 2'd0,
@@ -33,6 +37,28 @@ module hii_mpu
   localparam int unsigned AttrUr = 2;
   localparam int unsigned AttrUw = 1;
   localparam int unsigned AttrUx = 0;
+
+  // Register as software sees it
+  function automatic word_t field_word(input mpu_region_t region_cfg, input field_e which);
+    word_t value;
+    value = '0;
+    unique case (which)
+      FieldLo:  value = region_cfg.start[15:0];
+      FieldHi:  value = region_cfg.last[15:0];
+      FieldExt: value = {region_cfg.last[23:16], region_cfg.start[23:16]};
+      default: begin
+        value[AttrEnable] = region_cfg.enable;
+        value[AttrData]   = region_cfg.data;
+        value[AttrSr]     = region_cfg.sr;
+        value[AttrSw]     = region_cfg.sw;
+        value[AttrSx]     = region_cfg.sx;
+        value[AttrUr]     = region_cfg.ur;
+        value[AttrUw]     = region_cfg.uw;
+        value[AttrUx]     = region_cfg.ux;
+      end
+    endcase
+    return value;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // DECODE
@@ -106,6 +132,60 @@ module hii_mpu
   assign cfg_o = cfg_q;
 
   // ---------------------------------------------------------------------------
+  // PARITY
+  // ---------------------------------------------------------------------------
+  // One bit per register, entry 4r + field at 0x8180 + 4r + field
+  logic [MpuRegions-1:0][Fields-1:0] par_q;
+  logic [Entries-1:0] entry_write;
+  logic [Entries-1:0] entry_error;
+  logic [Entries-1:0] entry_bad;
+
+  always_comb begin
+    entry_write = '0;
+    for (int unsigned half = 0; half < 2; half++) begin
+      if (reg_write && half_used[half]) begin
+        entry_write[{region, field[half]}] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (entry_write[entry]) begin
+          par_q[entry/Fields][entry%Fields] <=
+              ^field_word(cfg_d[entry/Fields], field_e'(entry % Fields));
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry_error
+    assign entry_error[entry] = config_parity_error(
+        field_word(cfg_q[entry/Fields], field_e'(entry % Fields)), par_q[entry/Fields][entry%Fields]
+    );
+  end
+
+  hii_cfg_check #(
+      .ENTRIES(Entries),
+      .ARRAY  (ArrMpu),
+      .BASE   (MmrMpuBase)
+  ) u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .parity_error_i(entry_error),
+      .write_i       (entry_write),
+      .bad_o         (entry_bad),
+      .event_o       (event_o)
+  );
+
+  for (genvar r = 0; r < MpuRegions; r++) begin : gen_region_bad
+    assign region_bad_o[r] = |entry_bad[r*Fields+:Fields];
+  end
+
+  // ---------------------------------------------------------------------------
   // READ
   // ---------------------------------------------------------------------------
   mpu_region_t read_region;
@@ -117,21 +197,7 @@ module hii_mpu
     rdata = '0;
     if (mmr_req_i.valid && !mmr_req_i.write && !mmr_req_i.user && mapped) begin
       for (int unsigned half = 0; half < 2; half++) begin
-        unique case (field[half])
-          FieldLo:  rdata[half] = read_region.start[15:0];
-          FieldHi:  rdata[half] = read_region.last[15:0];
-          FieldExt: rdata[half] = {read_region.last[23:16], read_region.start[23:16]};
-          default: begin
-            rdata[half][AttrEnable] = read_region.enable;
-            rdata[half][AttrData]   = read_region.data;
-            rdata[half][AttrSr]     = read_region.sr;
-            rdata[half][AttrSw]     = read_region.sw;
-            rdata[half][AttrSx]     = read_region.sx;
-            rdata[half][AttrUr]     = read_region.ur;
-            rdata[half][AttrUw]     = read_region.uw;
-            rdata[half][AttrUx]     = read_region.ux;
-          end
-        endcase
+        rdata[half] = field_word(read_region, field[half]);
       end
     end
   end

@@ -4,20 +4,24 @@
 module hii_mpu_check
   import hii_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  mpu_cfg_t cfg_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  mpu_cfg_t                  cfg_i,
+    input  logic     [MpuRegions-1:0] region_bad_i,
     // F2 fetch word
-    input  pc_t      fetch_addr_i,
-    input  logic     fetch_user_i,
-    output logic     fetch_ok_o,
+    input  pc_t                       fetch_addr_i,
+    input  logic                      fetch_user_i,
+    output logic                      fetch_ok_o,
+    output logic                      fetch_parity_o,  // denied for a region with bad parity
     // AC1 packet
     // verilator lint_off UNUSEDSIGNAL
-    input  packet_t  pkt_i,         // memops and mode
+    input  packet_t                   pkt_i,           // memops and mode
     // verilator lint_on UNUSEDSIGNAL
-    output logic     read_ok_o,
-    output logic     write_ok_o,
-    output logic     ok_o
+    output logic                      read_ok_o,
+    output logic                      write_ok_o,
+    output logic                      read_parity_o,
+    output logic                      write_parity_o,
+    output logic                      ok_o
 );
 
   localparam int unsigned MpuBlockBits = 7;  // 0x8180..0x81FF
@@ -25,7 +29,10 @@ module hii_mpu_check
   // ---------------------------------------------------------------------------
   // FETCH
   // ---------------------------------------------------------------------------
-  assign fetch_ok_o = mpu_allows(cfg_i, fetch_addr_i, 1'b0, fetch_user_i, MpuExec);
+  assign fetch_parity_o = mpu_reads_bad(cfg_i, region_bad_i, fetch_addr_i, 1'b0);
+  assign fetch_ok_o = mpu_allows(
+      cfg_i, fetch_addr_i, 1'b0, fetch_user_i, MpuExec
+  ) && !fetch_parity_o;
 
   // ---------------------------------------------------------------------------
   // DATA
@@ -46,9 +53,35 @@ module hii_mpu_check
     mpu_block = op.addr[DataAddrWidth-1:MpuBlockBits] == MmrMpuBase[DataAddrWidth-1:MpuBlockBits];
     return !op.valid || (mpu_block ? !user : low_ok && high_ok);
   endfunction
+
+  function automatic logic operand_bad(input mpu_cfg_t cfg, input logic [MpuRegions-1:0] bad,
+                                       input memop_t op);
+    daddr_t high_word;
+    logic   mpu_block;
+    high_word = {op.addr[DataAddrWidth-1:1], 1'b1};
+    mpu_block = op.addr[DataAddrWidth-1:MpuBlockBits] == MmrMpuBase[DataAddrWidth-1:MpuBlockBits];
+    return op.valid && !mpu_block && (mpu_reads_bad(
+        cfg, bad, 24'(op.addr), 1'b1
+    ) || op.wide && mpu_reads_bad(
+        cfg, bad, 24'(high_word), 1'b1
+    ));
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  assign read_ok_o = operand_ok(
+  assign read_parity_o = operand_bad(
+      cfg_i, region_bad_i, pkt_i.rd_b
+  ) || operand_bad(
+      cfg_i, region_bad_i, pkt_i.rd_c
+  ) || operand_bad(
+      cfg_i, region_bad_i, pkt_i.rd_d
+  );
+  assign write_parity_o = operand_bad(
+      cfg_i, region_bad_i, pkt_i.wr_e
+  ) || operand_bad(
+      cfg_i, region_bad_i, pkt_i.wr_f
+  );
+
+  assign read_ok_o = !read_parity_o && operand_ok(
       cfg_i, pkt_i.rd_b, pkt_i.user, MpuRead
   ) && operand_ok(
       cfg_i, pkt_i.rd_c, pkt_i.user, MpuRead
@@ -56,7 +89,7 @@ module hii_mpu_check
       cfg_i, pkt_i.rd_d, pkt_i.user, MpuRead
   );
 
-  assign write_ok_o = operand_ok(
+  assign write_ok_o = !write_parity_o && operand_ok(
       cfg_i, pkt_i.wr_e, pkt_i.user, MpuWrite
   ) && operand_ok(
       cfg_i, pkt_i.wr_f, pkt_i.user, MpuWrite
@@ -78,7 +111,12 @@ module hii_mpu_check
   `HII_ASSERT(SupervisorDataOpen_A, pkt_i.user || |enabled || ok_o, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(FetchOkKnown_A, fetch_ok_o, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(DataOkKnown_A, {read_ok_o, write_ok_o} | {2{!pkt_i.valid}}, clk_i, rst_ni)
+  `HII_ASSERT(FetchParityDenies_A, fetch_parity_o |-> !fetch_ok_o, clk_i, rst_ni)
+  `HII_ASSERT(ParityNeedsBadRegion_A,
+              fetch_parity_o || read_parity_o || write_parity_o |-> |region_bad_i, clk_i, rst_ni)
   `HII_COVER(FetchDenied_C, !fetch_ok_o, clk_i, rst_ni)
+  `HII_COVER(FetchParity_C, fetch_parity_o, clk_i, rst_ni)
+  `HII_COVER(DataParity_C, pkt_i.valid && (read_parity_o || write_parity_o), clk_i, rst_ni)
   `HII_COVER(ReadDenied_C, pkt_i.valid && !read_ok_o, clk_i, rst_ni)
   `HII_COVER(WriteDenied_C, pkt_i.valid && read_ok_o && !write_ok_o, clk_i, rst_ni)
 

@@ -338,7 +338,8 @@ package hii_pkg;
     FetchEcc    = 3'd1,  // uncorrectable code error in the fetched word
     FetchBus    = 3'd2,  // AXI error response on the refill
     FetchMpu    = 3'd3,
-    FetchAccess = 3'd4   // address outside every program region
+    FetchAccess = 3'd4,  // address outside every program region
+    FetchParity = 3'd5   // the MPU check read a region with bad parity
   } fetch_err_e;
 
   // One byte at the queue head
@@ -727,7 +728,12 @@ package hii_pkg;
     ArrRegDu  = 4'd4,  // accumulators, t0..t3, trn0, trn1
     ArrRegAgu = 4'd5,  // pointers, circular registers, st2
     ArrRegPfu = 4'd6,  // status, repeat, reta, cfct, vbr
-    ArrAxi    = 4'd7   // AXI master responses
+    ArrAxi    = 4'd7,  // AXI master responses
+    ArrMpu    = 4'd8,  // configuration registers from here on
+    ArrIcfg   = 4'd9,
+    ArrXpage  = 4'd10,
+    ArrIcctrl = 4'd11,
+    ArrWdt    = 4'd12
   } array_e;
 
   typedef enum logic [2:0] {
@@ -754,12 +760,27 @@ package hii_pkg;
   } err_event_t;
 
   // Event inputs of the error unit, one event per source and cycle
-  localparam int unsigned ErrSources = 5;
+  localparam int unsigned ErrSources = 9;
   localparam int unsigned ErrSrcItcm = 0;
   localparam int unsigned ErrSrcDtcm = 1;
   localparam int unsigned ErrSrcCore = 2;
   localparam int unsigned ErrSrcCache = 3;
   localparam int unsigned ErrSrcAxi = 4;
+  localparam int unsigned ErrSrcMpu = 5;
+  localparam int unsigned ErrSrcIcfg = 6;
+  localparam int unsigned ErrSrcXpage = 7;
+  localparam int unsigned ErrSrcIcctrl = 8;
+
+  // Configuration register sources report register parity only
+  function automatic logic err_config(array_e array);
+    return array inside {ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt};
+  endfunction
+
+  // Odd number of ones in a stored entry and its parity bit
+  function automatic logic config_parity_error(input logic [WordWidth-1:0] stored,
+                                               input logic parity);
+    return ^{stored, parity};
+  endfunction
 
   // An error unit kind is uncorrectable when it is not a correction
   function automatic logic err_uncorrectable(err_kind_e kind);
@@ -785,6 +806,7 @@ package hii_pkg;
     logic        valid;
     logic [31:0] data;
     logic        err;
+    logic        parity;  // refused for XPAGE parity, no bus access made
   } xld_rsp_t;
 
   // Store posted at W into the write buffer
@@ -867,6 +889,26 @@ package hii_pkg;
       end
     end
     return allowed;
+  endfunction
+
+  // A check reads a region when its stored enable is set, its space matches and the address
+  // lies between its stored bounds, whether or not the region decides.
+  function automatic logic mpu_reads_bad(mpu_cfg_t cfg, logic [MpuRegions-1:0] bad,
+                                         logic [23:0] addr, logic data_space);
+    logic [23:0] key;
+    logic hit;
+    key = data_space ? {8'h00, addr[15:0]} : addr;
+    hit = 1'b0;
+    for (int r = 0; r < MpuRegions; r++) begin
+      logic [23:0] start;
+      logic [23:0] last;
+      start = data_space ? {8'h00, cfg[r].start[15:0]} : cfg[r].start;
+      last  = data_space ? {8'h00, cfg[r].last[15:0]} : cfg[r].last;
+      if (bad[r] && cfg[r].enable && cfg[r].data == data_space && key >= start && key <= last) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
   endfunction
 
   // ---------------------------------------------------------------------------

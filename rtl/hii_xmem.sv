@@ -28,7 +28,10 @@ module hii_xmem
     input axi_store_rsp_t store_rsp_i,
     // error events: posted stores from the master, merged with the loads
     input err_event_t store_err_i,
-    output err_event_t err_event_o
+    output err_event_t err_event_o,
+    // XPAGE parity
+    output logic page_bad_o,
+    output err_event_t cfg_event_o
 );
 
   localparam int unsigned FreeWidth = $clog2(WriteBufferEntries + 1);
@@ -53,17 +56,38 @@ module hii_xmem
   localparam word_t PageMask = 16'h7FFF;
 
   logic  page_selected;
+  logic  page_write;
   word_t page_q;
+  logic  page_par_q;
+  logic  page_bad;
 
   assign page_selected = mmr_req_i.valid && mmr_req_i.addr == MmrXmemBase;
+  assign page_write = page_selected && mmr_req_i.write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      page_q <= '0;
-    end else if (page_selected && mmr_req_i.write) begin
-      page_q <= mmr_req_i.wdata & PageMask;
+      page_q     <= '0;
+      page_par_q <= 1'b0;
+    end else if (page_write) begin
+      page_q     <= mmr_req_i.wdata & PageMask;
+      page_par_q <= ^(mmr_req_i.wdata & PageMask);
     end
   end
+
+  hii_cfg_check #(
+      .ENTRIES(1),
+      .ARRAY  (ArrXpage),
+      .BASE   (MmrXmemBase)
+  ) u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .parity_error_i(config_parity_error(page_q, page_par_q)),
+      .write_i       (page_write),
+      .bad_o         (page_bad),
+      .event_o       (cfg_event_o)
+  );
+
+  assign page_bad_o = page_bad;
 
   always_comb begin
     mmr_rsp_o = '0;
@@ -210,6 +234,8 @@ module hii_xmem
   logic                           ld_accept;
   logic                           ld_busy_q;
   logic                           ld_from_kept_q;
+  logic                           ld_refused_q;  // answered here for XPAGE parity
+  logic                           refused_drop;
   logic                           ld_orphan_q;
   logic          [LevelWidth-1:0] ld_orphan_level_q;
   load_info_t                     ld_info_q;
@@ -229,16 +255,19 @@ module hii_xmem
   assign ld_accept = ld_req_i.valid && !ld_busy_q && !rsp_q.valid && !ld_keep_i;
   assign kept_take = ld_accept && kept_hit;
 
-  assign answer = ld_busy_q && (ld_from_kept_q || load_rsp_i.valid);
-  assign answer_data = ld_from_kept_q ? kept_data_q : load_rsp_i.data;
-  assign answer_err = ld_from_kept_q ? kept_err_q : load_rsp_i.err;
-  assign answer_keep = answer && (ld_orphan_q || ld_keep_i);
-  assign rsp_keep = rsp_q.valid && ld_keep_i;
+  // A refused load is never kept, so that its replay checks XPAGE again
+  assign answer = ld_busy_q && (ld_from_kept_q || ld_refused_q || load_rsp_i.valid);
+  assign answer_data = ld_from_kept_q ? kept_data_q : ld_refused_q ? '0 : load_rsp_i.data;
+  assign answer_err = ld_from_kept_q ? kept_err_q : ld_refused_q || load_rsp_i.err;
+  assign refused_drop = ld_refused_q && (ld_orphan_q || ld_keep_i);
+  assign answer_keep = answer && (ld_orphan_q || ld_keep_i) && !ld_refused_q;
+  assign rsp_keep = rsp_q.valid && ld_keep_i && !rsp_q.parity;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ld_busy_q         <= 1'b0;
       ld_from_kept_q    <= 1'b0;
+      ld_refused_q      <= 1'b0;
       ld_orphan_q       <= 1'b0;
       ld_orphan_level_q <= '0;
       bus_req_q         <= '0;
@@ -250,18 +279,25 @@ module hii_xmem
       if (ld_accept) begin
         ld_busy_q      <= 1'b1;
         ld_from_kept_q <= kept_hit;
-        if (!kept_hit) begin
+        ld_refused_q   <= !kept_hit && page_bad;
+        if (!kept_hit && !page_bad) begin
           bus_req_q <= '{valid: 1'b1, addr: ld_addr, wide: ld_req_i.wide, user: ld_req_i.user};
         end
       end else if (answer) begin
         ld_busy_q      <= 1'b0;
         ld_from_kept_q <= 1'b0;
+        ld_refused_q   <= 1'b0;
         ld_orphan_q    <= 1'b0;
       end else if (ld_busy_q && !ld_orphan_q && ld_keep_i) begin
         ld_orphan_q       <= 1'b1;
         ld_orphan_level_q <= ld_keep_level_i;
       end
-      rsp_q <= '{valid: answer && !answer_keep, data: answer_data, err: answer_err};
+      rsp_q <= '{
+          valid: answer && !answer_keep && !refused_drop,
+          data: answer_data,
+          err: answer_err,
+          parity: ld_refused_q
+      };
     end
   end
 
@@ -321,7 +357,7 @@ module hii_xmem
   err_event_t load_event_q;
   logic       load_error;
 
-  assign load_error = ld_rsp_o.valid && rsp_q.err;
+  assign load_error = ld_rsp_o.valid && rsp_q.err && !rsp_q.parity;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,7 +401,11 @@ module hii_xmem
   `HII_ASSERT(NoStoreDuringLoad_A, !(ld_busy_q && !ld_orphan_q && push != '0), clk_i, rst_ni)
   `HII_ASSERT(LoadHeld_A, ld_busy_q && !ld_orphan_q && !ld_keep_i |-> ld_req_i.valid, clk_i, rst_ni)
   `HII_ASSERT(OneLoad_A, bus_req_q.valid |-> ld_busy_q && !ld_from_kept_q, clk_i, rst_ni)
-  `HII_ASSERT(BusAnswerExpected_A, load_rsp_i.valid |-> ld_busy_q && !ld_from_kept_q, clk_i, rst_ni)
+  `HII_ASSERT(BusAnswerExpected_A,
+              load_rsp_i.valid |-> ld_busy_q && !ld_from_kept_q && !ld_refused_q, clk_i, rst_ni)
+  `HII_ASSERT(NoStoreOnBadPage_A, !(page_bad && push != '0), clk_i, rst_ni)
+  `HII_ASSERT(RefusedNoBus_A, ld_refused_q |-> !bus_req_q.valid, clk_i, rst_ni)
+  `HII_COVER(LoadRefused_C, ld_rsp_o.valid && rsp_q.parity, clk_i, rst_ni)
   `HII_ASSERT(BusReqHeld_A, load_req_o.valid && !load_ready_i |=> load_req_o.valid && $stable
                             (load_req_o), clk_i, rst_ni)
   `HII_ASSERT(KeepLevelRange_A, ld_keep_i |-> 32'(ld_keep_level_i) < KeptLevels, clk_i, rst_ni)

@@ -1,6 +1,7 @@
 tb_lint.vlt
 +incdir+../../../rtl
 ../../../rtl/hii_pkg.sv
+../../../rtl/hii_cfg_check.sv
 ../../../rtl/hii_axi_pkg.sv
 ../../../rtl/hii_secded_pkg.sv
 ../../../rtl/hii_secded_enc.sv

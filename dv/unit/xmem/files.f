@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 ../../../rtl/hii_pkg.sv
+../../../rtl/hii_cfg_check.sv
 ../../../rtl/hii_axi_pkg.sv
 ../../../rtl/hii_axi_master.sv
 ../../../rtl/hii_xmem.sv
