@@ -32,29 +32,58 @@ module tb_mpu;
   logic read_ok;
   logic write_ok;
   logic data_ok;
+  logic [Regions-1:0] region_bad;
+  err_event_t cfg_event;
+  logic fetch_parity;
+  logic read_parity;
+  logic write_parity;
 
   always #5 clk = ~clk;
 
   hii_mpu u_mpu (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .mmr_req_i(mmr_req),
-      .mmr_rsp_o(mmr_rsp),
-      .cfg_o    (cfg)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .mmr_req_i   (mmr_req),
+      .mmr_rsp_o   (mmr_rsp),
+      .cfg_o       (cfg),
+      .region_bad_o(region_bad),
+      .event_o     (cfg_event)
   );
 
   hii_mpu_check u_check (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .fetch_addr_i(fetch_addr),
-      .fetch_user_i(fetch_user),
-      .fetch_ok_o  (fetch_ok),
-      .pkt_i       (pkt),
-      .read_ok_o   (read_ok),
-      .write_ok_o  (write_ok),
-      .ok_o        (data_ok)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .region_bad_i  (region_bad),
+      .fetch_addr_i  (fetch_addr),
+      .fetch_user_i  (fetch_user),
+      .fetch_ok_o    (fetch_ok),
+      .fetch_parity_o(fetch_parity),
+      .pkt_i         (pkt),
+      .read_ok_o     (read_ok),
+      .write_ok_o    (write_ok),
+      .read_parity_o (read_parity),
+      .write_parity_o(write_parity),
+      .ok_o          (data_ok)
   );
+
+  // Parity events with the cycle they are seen in
+  int unsigned cycle = 0;
+  int unsigned event_cycles[$];
+  logic [23:0] event_addrs[$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && cfg_event.valid) begin
+      event_cycles.push_back(cycle);
+      event_addrs.push_back(cfg_event.addr);
+      if (cfg_event.array != ArrMpu || cfg_event.kind != ErrParity || cfg_event.syndrome != '0) begin
+        $display("FAIL [parity]: event array %0d kind %0d synd %0d", cfg_event.array,
+                 cfg_event.kind, cfg_event.syndrome);
+        failed++;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // RESULTS
@@ -499,6 +528,167 @@ module tb_mpu;
     @(negedge clk);
   endtask
 
+  // An upset breaks ChangeOnSupervisorWrite_A by design, so assertions are off across the
+  // clock edge that samples it
+  task automatic upset_window();
+    $assertoff;
+    fork
+      begin
+        @(posedge clk);
+        #1;
+        $asserton;
+      end
+    join_none
+  endtask
+
+  // Stored bits flipped by hierarchy, as an upset would: entry 4r + field
+  task automatic flip_parity_bit(int entry);
+    upset_window();
+    u_mpu.par_q[entry/4][entry%4] = ~u_mpu.par_q[entry/4][entry%4];
+  endtask
+
+  task automatic expect_events(string what, logic [23:0] addrs[$], int unsigned first_cycle);
+    check(event_addrs.size() == addrs.size(), $sformatf(
+          "%s: %0d events, %0d expected", what, event_addrs.size(), addrs.size()));
+    foreach (addrs[i]) begin
+      if (i < event_addrs.size()) begin
+        check(event_addrs[i] == addrs[i] && event_cycles[i] == first_cycle + i, $sformatf(
+              "%s: event %0d at 0x%04x cycle %0d, expected 0x%04x cycle %0d", what, i,
+              event_addrs[i], event_cycles[i], addrs[i], first_cycle + i));
+      end
+    end
+    event_addrs.delete();
+    event_cycles.delete();
+  endtask
+
+  task automatic test_parity();
+    int unsigned flip_cycle;
+    test_name = "parity";
+    apply_reset();
+    // region 0 program 0x000000..0x0000FF SX UX, region 3 data 0x2000..0x20FF SR SW UR UW
+    bus_write(0, 16'h0000);
+    bus_write(1, 16'h00FF);
+    bus_write(2, 16'h0000);
+    bus_write(3, 16'h8009);
+    bus_write(12, 16'h2000);
+    bus_write(13, 16'h20FF);
+    bus_write(15, 16'hC036);
+    repeat (4) @(negedge clk);
+    check(region_bad == '0 && event_addrs.size() == 0, "writes leave good parity");
+
+    // an upset of MPU_LO[3]'s parity bit: seen next cycle, reported once two cycles after
+    flip_cycle = cycle;
+    flip_parity_bit(12);
+    pkt = '0;
+    pkt.valid = 1'b1;
+    pkt.rd_c = make_op(16'h2010, 1'b0);
+    pkt.rd_c.valid = 1'b1;
+    #1;
+    check(read_ok && !read_parity, "the cycle of the upset uses the entry as it stands");
+    @(negedge clk);
+    #1;
+    check(region_bad == 8'h08, $sformatf("region_bad %02x after the upset", region_bad));
+    check(!read_ok && read_parity && write_ok, "read inside the bad region is denied for parity");
+    pkt.rd_c = '0;
+    pkt.wr_f = make_op(16'h20FE, 1'b1);
+    pkt.wr_f.valid = 1'b1;
+    #1;
+    check(read_ok && !write_ok && write_parity, "write inside the bad region is denied");
+    pkt.wr_f.addr = 16'h3000;
+    #1;
+    check(write_ok && !write_parity, "write outside the bad region");
+    pkt.wr_f.addr = 16'h8184;
+    #1;
+    check(write_ok && !write_parity, "the MPU block is never denied for parity");
+    pkt.wr_f.addr = 16'h1FFE;
+    #1;
+    check(write_ok && !write_parity, "pair just below the bad region");
+    fetch_addr = 24'h000010;
+    fetch_user = 1'b1;
+    #1;
+    check(fetch_ok && !fetch_parity, "fetch outside the bad region");
+    repeat (20) @(negedge clk);
+    expect_events("one upset", '{24'h818C}, flip_cycle + 2);
+
+    // a rewrite clears the flag in its own cycle and nothing is reported
+    bus_write(12, 16'h2000);
+    #1;
+    check(region_bad == '0 && !write_parity, "rewrite clears the bad region");
+    repeat (5) @(negedge clk);
+    expect_events("rewrite", '{}, 0);
+
+    // a data bit of MPU_ATTR[0]: the fetch word is denied with the parity error
+    flip_cycle = cycle;
+    upset_window();
+    u_mpu.cfg_q[0].ux = ~u_mpu.cfg_q[0].ux;
+    @(negedge clk);
+    #1;
+    check(!fetch_ok && fetch_parity, "fetch in the bad program region");
+    fetch_user = 1'b0;
+    #1;
+    check(!fetch_ok && fetch_parity, "supervisor fetch in the bad program region");
+    repeat (5) @(negedge clk);
+    expect_events("attribute bit", '{24'h8183}, flip_cycle + 2);
+
+    // a second upset restores good parity, a third is reported again
+    upset_window();
+    u_mpu.cfg_q[0].sr = ~u_mpu.cfg_q[0].sr;
+    @(negedge clk);
+    #1;
+    check(region_bad == '0 && fetch_ok, "a second upset restores parity");
+    flip_cycle = cycle;
+    upset_window();
+    u_mpu.cfg_q[0].sx = ~u_mpu.cfg_q[0].sx;
+    repeat (5) @(negedge clk);
+    expect_events("third upset", '{24'h8183}, flip_cycle + 2);
+    bus_write(3, 16'h8009);
+
+    // upsets of several entries in one cycle: lowest address first, one per cycle
+    flip_cycle = cycle;
+    flip_parity_bit(22);
+    flip_parity_bit(5);
+    flip_parity_bit(31);
+    repeat (8) @(negedge clk);
+    expect_events("three entries", '{24'h8185, 24'h8196, 24'h819F}, flip_cycle + 2);
+    check(region_bad == 8'hA2, $sformatf("region_bad %02x, a2 expected", region_bad));
+
+    // an entry rewritten while it waits for its turn is not reported
+    bus_write(5, 16'h0000);
+    bus_write(22, 16'h0000);
+    bus_write(31, 16'h0000);
+    flip_cycle = cycle;
+    flip_parity_bit(9);
+    flip_parity_bit(10);
+    @(negedge clk);
+    mmr_req.valid = 1'b1;
+    mmr_req.write = 1'b1;
+    mmr_req.addr  = BlockBase + 16'd10;
+    mmr_req.wdata = 16'h0000;
+    @(negedge clk);
+    mmr_req = '0;
+    repeat (5) @(negedge clk);
+    expect_events("rewritten while waiting", '{24'h8189}, flip_cycle + 2);
+
+    // an upset that clears the enable bit: reported, and the region is read by no check
+    bus_write(9, 16'h0000);
+    bus_write(12, 16'h2000);
+    flip_cycle = cycle;
+    upset_window();
+    u_mpu.cfg_q[3].enable = 1'b0;
+    pkt = '0;
+    pkt.valid = 1'b1;
+    pkt.rd_b = make_op(16'h2000, 1'b0);
+    pkt.rd_b.valid = 1'b1;
+    repeat (3) @(negedge clk);
+    #1;
+    check(region_bad == 8'h08 && read_ok && !read_parity, "a disabled bad region is not read");
+    repeat (3) @(negedge clk);
+    expect_events("enable cleared", '{24'h818F}, flip_cycle + 2);
+    pkt = '0;
+    apply_reset();
+    check(region_bad == '0, "reset clears the flags");
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -516,6 +706,7 @@ module tb_mpu;
     test_reset_again();
     test_directed();
     test_checks(300, 200);
+    test_parity();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_mpu failed");
