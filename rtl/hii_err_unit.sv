@@ -162,7 +162,12 @@ module hii_err_unit
 
   always_comb begin
     event_hit = '0;
-    for (int unsigned source = 0; source < Sources; source++) begin
+    // The configuration sources report register parity alone, so their valid bits reach
+    // CNT_REG without the array decode
+    for (int unsigned source = ErrSrcMpu; source < Sources; source++) begin
+      event_hit[source][CntReg] = events[source].valid;
+    end
+    for (int unsigned source = 0; source < ErrSrcMpu; source++) begin
       if (events[source].valid) begin
         unique case (events[source].array)
           ArrItcm: begin
@@ -181,8 +186,7 @@ module hii_err_unit
           end
           ArrTag: event_hit[source][CntTag] = 1'b1;
           ArrData: event_hit[source][CntData] = 1'b1;
-          ArrRegDu, ArrRegAgu, ArrRegPfu, ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt:
-          event_hit[source][CntReg] = 1'b1;
+          ArrRegDu, ArrRegAgu, ArrRegPfu: event_hit[source][CntReg] = 1'b1;
           ArrAxi: event_hit[source][CntAxi] = 1'b1;
           default: ;
         endcase
@@ -470,6 +474,10 @@ module hii_err_unit
     `HII_ASSERT_KNOWN(EventValidKnown_A, event_i[source].valid, clk_i, rst_ni)
     `HII_ASSERT(EventArray_A, event_i[source].valid |-> event_i[source].array <= ArrIcctrl, clk_i,
                 rst_ni)
+    `HII_ASSERT(
+        ConfigSource_A,
+        event_i[source].valid |-> err_config(event_i[source].array) == (source >= ErrSrcMpu), clk_i,
+        rst_ni)
     `HII_ASSERT(ConfigIsParity_A,
                 event_i[source].valid && err_config(
                     event_i[source].array

@@ -27,22 +27,35 @@ module tb_intc #(
   irq_offer_t  offer;
   irq_answer_t answer = '0;
   logic        wake;
+  err_event_t  cfg_event;
 
   always #5 clk = ~clk;
 
   hii_intc #(
       .IRQ_LINES(IRQ_LINES)
   ) u_dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .irq_i    (irq),
-      .nmi_req_i(nmi_req),
-      .mmr_req_i(mmr_req),
-      .mmr_rsp_o(mmr_rsp),
-      .offer_o  (offer),
-      .answer_i (answer),
-      .wake_o   (wake)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .irq_i      (irq),
+      .nmi_req_i  (nmi_req),
+      .mmr_req_i  (mmr_req),
+      .mmr_rsp_o  (mmr_rsp),
+      .offer_o    (offer),
+      .answer_i   (answer),
+      .wake_o     (wake),
+      .cfg_event_o(cfg_event)
   );
+
+  // ICFG parity events, checked in the parity phase after the random run
+  int unsigned cfg_events = 0;
+  daddr_t cfg_event_addr;
+
+  always @(posedge clk) begin
+    if (rst_n && cfg_event.valid) begin
+      cfg_events <= cfg_events + 1;
+      cfg_event_addr <= daddr_t'(cfg_event.addr);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // REFERENCE
@@ -212,7 +225,7 @@ module tb_intc #(
   int unsigned failed = 0;
   int unsigned cycle = 0;
   int unsigned flight = 0;  // cycles until the taken entry commits
-  irq_offer_t taken;
+  irq_offer_t  taken;
   int unsigned depth = 0;
   int unsigned nmi_event_rate = 2;  // per thousand cycles
   int unsigned take_rate = 50;  // percent
@@ -277,7 +290,7 @@ module tb_intc #(
     irq_offer_t best;
     int unsigned taken_line;
     mmr_req = '0;
-    answer = '0;
+    answer  = '0;
 
     // lines: edge lines pulse, level lines stay a while
     for (int line = 0; line < IRQ_LINES; line++) begin
@@ -295,9 +308,9 @@ module tb_intc #(
       if (!taken.nmi && m_edge[taken_line] && rise_next[taken_line]) flight = 1;
       flight--;
       if (flight == 0) begin
-        answer.ack = 1'b1;
-        answer.nmi = taken.nmi;
-        answer.slot = taken.slot;
+        answer.ack   = 1'b1;
+        answer.nmi   = taken.nmi;
+        answer.slot  = taken.slot;
         answer.level = taken.level;
         if (taken.nmi) begin
           nmi_acks++;
@@ -329,7 +342,7 @@ module tb_intc #(
         if (rise_next[line] && m_edge[line]) begin
           mmr_req.valid = 1'b1;
           mmr_req.write = 1'b1;
-          mmr_req.addr = MmrIntcBase + daddr_t'(OffPend + line / 16);
+          mmr_req.addr  = MmrIntcBase + daddr_t'(OffPend + line / 16);
           mmr_req.wdata = 16'hFFFF;
           if (line / 16 % 2 == 0) begin
             make_pair(pair_rate);
@@ -343,14 +356,14 @@ module tb_intc #(
     end else if ($urandom_range(99) < 3) begin
       mmr_req.valid = 1'b1;
       mmr_req.write = 1'b1;
-      mmr_req.addr = MmrIntcBase + daddr_t'(OffPend + $urandom_range(3));
+      mmr_req.addr  = MmrIntcBase + daddr_t'(OffPend + $urandom_range(3));
       mmr_req.wdata = 16'($urandom);
       make_pair(pair_rate);
     end else if ($urandom_range(99) < 2) begin
       // IRUN, ICTRL and empty addresses ignore writes
       mmr_req.valid = 1'b1;
       mmr_req.write = 1'b1;
-      mmr_req.addr = MmrIntcBase + daddr_t'(OffRun + $urandom_range(BlockWords - OffRun - 1));
+      mmr_req.addr  = MmrIntcBase + daddr_t'(OffRun + $urandom_range(BlockWords - OffRun - 1));
       mmr_req.wdata = 16'($urandom);
       make_pair(pair_rate);
     end else if ($urandom_range(99) < 30) begin
@@ -361,6 +374,72 @@ module tb_intc #(
       make_pair(pair_rate);
     end
     if (mmr_req.valid && mmr_req.write && mmr_req.pair) pair_writes++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ICFG PARITY
+  // ---------------------------------------------------------------------------
+  // Stored bits are flipped by hierarchy, as an upset would
+  task automatic icfg_write(input int unsigned line, input word_t value);
+    @(negedge clk);
+    mmr_req = '0;
+    mmr_req.valid = 1'b1;
+    mmr_req.write = 1'b1;
+    mmr_req.addr = MmrIntcBase + daddr_t'(line);
+    mmr_req.wdata = value;
+    @(negedge clk);
+    mmr_req = '0;
+  endtask
+
+  task automatic expect_offer(input int unsigned line, input logic offered, input string what);
+    check(
+        offered ? offer.valid && int'(offer.slot) == SlotFirstLine + line && wake :
+                    !offer.valid && !wake,
+        $sformatf("%s: offer %0d slot %0d wake %0d", what, offer.valid, offer.slot, wake));
+  endtask
+
+  task automatic test_parity();
+    int unsigned count_before;
+    @(negedge clk);
+    mmr_req = '0;
+    answer = '0;
+    irq = '0;
+    nmi_req = 1'b0;
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    icfg_write(3, 16'h0051);  // level line 3, priority 5
+    irq[3] = 1'b1;
+    repeat (6) @(negedge clk);
+    expect_offer(3, 1'b1, "line 3 before the upset");
+
+    // an upset of the parity bit: one event, line withdrawn until rewritten
+    count_before = cfg_events;
+    u_dut.cfg_par_q[3] = ~u_dut.cfg_par_q[3];
+    repeat (3) @(negedge clk);
+    check(cfg_events == count_before + 1 && cfg_event_addr == 16'h8103, $sformatf(
+          "upset of ICFG[3]: %0d events, address %04h", cfg_events - count_before, cfg_event_addr));
+    expect_offer(3, 1'b0, "line 3 with bad parity");
+    repeat (20) @(negedge clk);
+    expect_offer(3, 1'b0, "line 3 still bad");
+    check(cfg_events == count_before + 1, "bad ICFG[3] reported more than once");
+    icfg_write(3, 16'h0051);
+    repeat (3) @(negedge clk);
+    expect_offer(3, 1'b1, "line 3 rewritten");
+
+    // an upset of a priority bit on a higher line keeps the lower line offered
+    icfg_write(5, 16'h0071);
+    irq[5] = 1'b1;
+    repeat (6) @(negedge clk);
+    expect_offer(5, 1'b1, "line 5 above line 3");
+    count_before = cfg_events;
+    u_dut.prio_q[5][0] = ~u_dut.prio_q[5][0];
+    repeat (3) @(negedge clk);
+    check(cfg_events == count_before + 1 && cfg_event_addr == 16'h8105,
+          "upset of ICFG[5] priority");
+    expect_offer(3, 1'b1, "line 3 offered while line 5 is bad");
+    check(mmr_rsp == '0, "idle bus");
+    irq = '0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -412,8 +491,8 @@ module tb_intc #(
         expected_hi = mmr_req.pair ? model_read(offset + 1) : '0;
         reads++;
         if (mmr_req.pair) pair_reads++;
-        check(mmr_rsp.rdata == model_read(offset) && mmr_rsp.rdata_hi == expected_hi &&
-                  !mmr_rsp.error, $sformatf(
+        check(mmr_rsp.rdata == model_read(offset
+              ) && mmr_rsp.rdata_hi == expected_hi && !mmr_rsp.error, $sformatf(
               "read %04h (pair %0d): %04h %04h, expected %04h %04h",
               mmr_req.addr,
               mmr_req.pair,
@@ -434,8 +513,8 @@ module tb_intc #(
     end
 
     // every case was reached
-    $display("acks %0d, NMI acks %0d, retis %0d, nested %0d, NMI over a line %0d", acks,
-             nmi_acks, retis, nested, nmi_over_line);
+    $display("acks %0d, NMI acks %0d, retis %0d, nested %0d, NMI over a line %0d", acks, nmi_acks,
+             retis, nested, nmi_over_line);
     $display("write-1-clear races %0d, acknowledge races %0d, dropped lines %0d, reads %0d",
              clear_races, ack_races, dropped, reads);
     $display("pair reads %0d, pair writes %0d", pair_reads, pair_writes);
@@ -447,6 +526,8 @@ module tb_intc #(
     check(ack_races > 0, "no acknowledge race");
     check(dropped > 0, "no line dropped before its acknowledge");
     check(pair_reads > 100 && pair_writes > 100, "too few pair accesses");
+    check(cfg_events == 0, "parity event in the random run");
+    test_parity();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_intc failed");
     $finish;
