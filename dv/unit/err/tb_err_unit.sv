@@ -23,6 +23,7 @@ module tb_err_unit #(
   localparam int WdtLoad = 'h41;
   localparam int WdtCount = 'h42;
   localparam int NmiStatus = 'h43;
+  localparam int DataSources = ErrSrcMpu;  // the sources below the configuration registers
   localparam int BlockWords = 128;
   localparam int UnitCycles = 256;
   localparam int CounterMax = 'hFFFF;
@@ -98,7 +99,7 @@ module tb_err_unit #(
   int m_wdt_elapsed;
   bit m_wdt_first;
   bit m_reset_req;
-  bit [2:0] m_nmi_status;
+  bit [3:0] m_nmi_status;
   bit m_nmi_req;
 
   // coverage of the random run
@@ -140,7 +141,7 @@ module tb_err_unit #(
       ArrDtcm: return (event_in.kind == ErrCorrected ? CntDtcmC : CntDtcmU) + int'(event_in.bank);
       ArrTag: return CntTag;
       ArrData: return CntData;
-      ArrRegDu, ArrRegAgu, ArrRegPfu: return CntReg;
+      ArrRegDu, ArrRegAgu, ArrRegPfu, ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt: return CntReg;
       ArrAxi: return CntAxi;
       default: return -1;
     endcase
@@ -163,7 +164,7 @@ module tb_err_unit #(
       WdtCtrl: return {15'h0000, m_wdt_enable};
       WdtLoad: return 16'(m_wdt_load);
       WdtCount: return 16'(m_wdt_start - m_wdt_elapsed / UnitCycles);
-      NmiStatus: return {13'h0000, m_nmi_status};
+      NmiStatus: return {12'h000, m_nmi_status};
       default: return 16'h0000;
     endcase
   endfunction
@@ -174,9 +175,9 @@ module tb_err_unit #(
     int offset;
     bit write;
     bit restart;
-    bit [2:0] set_bits;
-    bit [2:0] clear_bits;
-    bit [2:0] new_bits;
+    bit [3:0] set_bits;
+    bit [3:0] clear_bits;
+    bit [3:0] new_bits;
     int new_load;
     bit new_enable;
 
@@ -218,7 +219,7 @@ module tb_err_unit #(
           end
         end
         WdtLoad: new_load = int'(wdata);
-        NmiStatus: clear_bits = wdata[2:0];
+        NmiStatus: clear_bits = wdata[3:0];
         default: ;
       endcase
     end
@@ -250,6 +251,7 @@ module tb_err_unit #(
         end
         if (event_in.kind == ErrDma || event_in.kind == ErrScrub) set_bits[1] = 1;
         if (event_in.kind == ErrStoreBus) set_bits[2] = 1;
+        if (err_config(event_in.array)) set_bits[3] = 1;
       end
     end
 
@@ -420,7 +422,13 @@ module tb_err_unit #(
     err_kind_e kind;
     int bank;
     err_kind_e tcm_kinds[4] = '{ErrCorrected, ErrUncorrected, ErrDma, ErrScrub};
+    array_e config_arrays[4] = '{ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl};
     bank = 0;
+    // the configuration sources send register parity of their own registers only
+    if (source >= DataSources) begin
+      return make_event(config_arrays[source-DataSources], ErrParity, 0,
+                        24'(16'h8100 + 16'($urandom_range(16'h2FF))), '0);
+    end
     if ($urandom_range(99) < 70) begin
       case (source)
         ErrSrcItcm: begin
@@ -526,7 +534,7 @@ module tb_err_unit #(
         bank = array == int'(ArrDtcm) ? $urandom_range(DTCM_BANKS - 1) : 0;
         event_in = make_event(array_e'(array), err_kind_e'(kind), bank, 24'($urandom()),
                               7'($urandom()));
-        source = $urandom_range(ErrSources - 1);
+        source = $urandom_range(DataSources - 1);
         write_reg(FeClear, 16'h0001);
         ev_next[source] = event_in;
         tick();
@@ -543,8 +551,8 @@ module tb_err_unit #(
     end
 
     // two sources in one cycle: the lower one is captured and the other overflows
-    for (int first = 0; first < ErrSources; first++) begin
-      for (int second = first + 1; second < ErrSources; second++) begin
+    for (int first = 0; first < DataSources; first++) begin
+      for (int second = first + 1; second < DataSources; second++) begin
         write_reg(FeClear, 16'h0001);
         ev_next[second] = make_event(ArrTag, ErrCorrected, 0, 24'h00BEEF, 7'h11);
         ev_next[first] = make_event(ArrAxi, ErrStoreBus, 0, 24'(first), 7'h22);
@@ -613,7 +621,7 @@ module tb_err_unit #(
     // a known number of events per counter, from every source
     for (int round = 0; round < 6; round++) begin
       for (int bank = 0; bank < DTCM_BANKS; bank++) begin
-        for (int source = 0; source < ErrSources; source++) begin
+        for (int source = 0; source < DataSources; source++) begin
           ev_next[source] = make_event(ArrDtcm, source % 2 == 0 ? ErrCorrected : ErrScrub,
                                        (bank + source) % DTCM_BANKS, 24'(bank), 7'h01);
           expected[(source % 2 == 0 ? CntDtcmC : CntDtcmU) + (bank + source) % DTCM_BANKS]++;

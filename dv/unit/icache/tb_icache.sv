@@ -35,6 +35,7 @@ module tb_icache #(
   logic refill_ready;
   axi_refill_rsp_t refill_rsp;
   err_event_t cache_event;
+  err_event_t icctrl_event;
   axi_load_req_t load_req = '0;
   logic load_ready;
   axi_load_rsp_t load_rsp;
@@ -67,7 +68,8 @@ module tb_icache #(
       .refill_req_o  (refill_req),
       .refill_ready_i(refill_ready),
       .refill_rsp_i  (refill_rsp),
-      .err_event_o   (cache_event)
+      .err_event_o   (cache_event),
+      .cfg_event_o   (icctrl_event)
   );
 
   hii_axi_master u_axi (

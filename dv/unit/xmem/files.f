@@ -1,3 +1,4 @@
+tb_lint.vlt
 +incdir+../../../rtl
 ../../../rtl/hii_pkg.sv
 ../../../rtl/hii_cfg_check.sv

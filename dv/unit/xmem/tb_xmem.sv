@@ -32,6 +32,8 @@ module tb_xmem;
   axi_store_rsp_t store_rsp;
   err_event_t store_err;
   err_event_t err_event;
+  logic page_bad;
+  err_event_t cfg_event;
   logic refill_ready;
   axi_refill_rsp_t refill_rsp;
 
@@ -65,8 +67,24 @@ module tb_xmem;
       .store_ready_i  (store_ready),
       .store_rsp_i    (store_rsp),
       .store_err_i    (store_err),
-      .err_event_o    (err_event)
+      .err_event_o    (err_event),
+      .page_bad_o     (page_bad),
+      .cfg_event_o    (cfg_event)
   );
+
+  // XPAGE parity events
+  int unsigned cfg_events = 0;
+  logic [23:0] cfg_event_addr;
+
+  always @(posedge clk) begin
+    if (rst_n && cfg_event.valid) begin
+      cfg_events <= cfg_events + 1;
+      cfg_event_addr <= cfg_event.addr;
+      if (cfg_event.array != ArrXpage || cfg_event.kind != ErrParity) begin
+        check(1'b0, "XPAGE event source or kind");
+      end
+    end
+  end
 
   hii_axi_master u_master (
       .clk_i          (clk),
@@ -878,11 +896,37 @@ module tb_xmem;
       reset_mid_drain(seeds[index], 1'b1);
     end
 
+    test_page_parity();
     begin_test_totals();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_xmem failed");
     $finish;
   end
+
+  // XPAGE flipped by hierarchy, as an upset would: reported once, cleared by a write
+  task automatic test_page_parity();
+    int unsigned count_before;
+    test_name = "XPAGE parity";
+    check(cfg_events == 0 && !page_bad, "no XPAGE event in the traffic cases");
+    @(negedge clk);
+    count_before = cfg_events;
+    u_dut.page_q[3] = ~u_dut.page_q[3];
+    @(negedge clk);
+    check(page_bad, "bad XPAGE seen in the cycle after the upset");
+    repeat (10) @(negedge clk);
+    check(cfg_events == count_before + 1 && cfg_event_addr == 24'h008300, $sformatf(
+          "%0d events at %06x after one upset", cfg_events - count_before, cfg_event_addr));
+    mmr_req = '0;
+    mmr_req.valid = 1'b1;
+    mmr_req.write = 1'b1;
+    mmr_req.addr = MmrXmemBase;
+    mmr_req.wdata = 16'h0002;
+    @(negedge clk);
+    mmr_req = '0;
+    check(!page_bad, "a write of XPAGE clears the check in its cycle");
+    repeat (4) @(negedge clk);
+    check(cfg_events == count_before + 1, "no event after the rewrite");
+  endtask
 
   task automatic begin_test_totals();
     test_name = "totals";

@@ -1,0 +1,3 @@
+`verilator_config
+// The parity test flips stored configuration bits by hierarchy, as an upset would
+lint_off -rule MULTIDRIVEN -file "*hii_xmem.sv"
