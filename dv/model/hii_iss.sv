@@ -87,6 +87,8 @@ package hii_iss_pkg;
     bit                 user;
     fault_e             fault;
     bit                 halt;  // unconditional branch to itself
+    bit                 release_nmi;   // a committed reti whose cfct names an NMI entry
+    bit                 release_line;  // a committed reti whose cfct names a line entry
     logic        [ 5:0] reg_idx                                 [$];
     logic        [39:0] reg_val                                 [$];
     logic        [15:0] mem_addr                                [$];
@@ -128,6 +130,10 @@ package hii_iss_pkg;
 
   localparam int unsigned FlagTc1 = 0;
   localparam int unsigned FlagC = 2;
+
+  // Entry kind in cfct, written only by an entry
+  localparam int unsigned CfctNmiEntry = 11;
+  localparam int unsigned CfctLineEntry = 12;
 
   // MPU_ATTR fields
   localparam int unsigned MpuAttrEnable = 15;
@@ -1758,7 +1764,11 @@ package hii_iss_pkg;
         return rec;
       end
 
-      // commit
+      // commit; a reti releases what the cfct it ends names
+      if (i1.op == 7'(OpReti)) begin
+        rec.release_nmi  = regs[RegCfct][CfctNmiEntry];
+        rec.release_line = regs[RegCfct][CfctLineEntry];
+      end
       foreach (wr_idx[n]) commit_reg(wr_idx[n], wr_val[n]);
       if (flag_mask != '0) begin
         regs[RegSt0][7:0] = (regs[RegSt0][7:0] & ~flag_mask) | (flag_val & flag_mask);
@@ -1885,6 +1895,8 @@ package hii_iss_pkg;
         regs[RegSsp] = 40'(base);
         regs[RegReta] = 40'(entry_return);
         regs[RegCfct] = 40'(cfct_now());
+        if (slot == int'(FaultNmi)) regs[RegCfct][CfctNmiEntry] = 1'b1;
+        if (slot >= FirstIrqSlot) regs[RegCfct][CfctLineEntry] = 1'b1;
         st1 = regs[RegSt1];
         st1[St1Intm] = 1'b1;
         st1[St1Um] = 1'b0;

@@ -331,9 +331,9 @@ module tb_irq_check #(
       end
       reset_live = 1;
     end else if (rec.fault == FaultNone && iss.pbyte(rec.pc) [6:0] == 7'(OpReti)) begin
-      // every reti ends the NMI if it is active, otherwise the highest level
-      if (nmi_active) nmi_active = 0;
-      else if (running_level() != NoLevel) irun[running_level()] = 1'b0;
+      // a reti releases what the entry kind in its cfct names, and an exception's nothing
+      if (rec.release_nmi) nmi_active = 0;
+      if (rec.release_line && running_level() != NoLevel) irun[running_level()] = 1'b0;
       reset_live = 1;
     end
 
