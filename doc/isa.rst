@@ -565,8 +565,11 @@ the state before the packet, and every write happens after them. When both instr
 to one address, the second instruction's value is kept.
 
 Whether an instruction pairs is decided by its opcode and the P bit of the byte that follows
-it. An instruction that is illegal for a reserved field value still forms a packet with a
-following instruction that has P set, and the whole packet then faults.
+it, not by whether the instruction is legal. An instruction that is illegal for a reserved
+field value or for the state it meets (an rptb with both levels active) reads the byte after it
+like a legal one, forms a packet with a following instruction that has P set, and the whole
+packet then faults. A reserved opcode is not pairable, so it ends its packet and the byte after
+it is not read.
 
 A packet is an illegal pair, and faults with slot 2 without any effect, when:
 
@@ -586,7 +589,9 @@ follows it to see its P bit. When any of these bytes carries a fetch error (an u
 code error, a bus error, an MPU or access fault) the packet faults with that cause. The
 error of the lowest byte decides. When the error is in the first instruction or in the byte
 after it, the faulting packet's length is the first instruction's length. A fetch fault takes
-priority over an illegal instruction or pair, and that over a privilege fault. Loads,
+priority over an illegal instruction or pair, and that over a privilege fault. An illegal
+instruction with a pairable opcode whose next byte carries a fetch error therefore faults with
+that error's slot, while a reserved opcode in front of such a byte faults with slot 2. Loads,
 stores, immediates, register moves and memory-to-memory moves use no unit, only ports. A
 32-bit operand uses one read or write port.
 

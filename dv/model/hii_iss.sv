@@ -1353,11 +1353,14 @@ package hii_iss_pkg;
           i.wr = 1;
           i.wregs |= smem_steps(b[1]);
         end
-        default: i.legal = 0;
+        // a reserved opcode ends its packet, so the byte after it is not read
+        default: begin
+          i.legal = 0;
+          i.pairable = 0;
+        end
       endcase
       i.wregs |= dst_regs;
       i.wflags |= dst_flags;
-      if (!i.legal) i.pairable = 0;
       return i;
     endfunction
 
