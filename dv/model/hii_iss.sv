@@ -147,6 +147,22 @@ package hii_iss_pkg;
   localparam logic [15:0] MpuAttrMask = 16'hC03F;
   localparam logic [15:0] MpuBlockLast = 16'h81FF;
 
+  // Outcome of an MPU check
+  typedef enum int {
+    MpuAllow,
+    MpuDeny,
+    MpuBadParity  // a region the check read has bad parity
+  } mpu_outcome_e;
+
+  // Ranks of the faults of one packet: decode faults above every data fault, and among the
+  // data faults an address outside every region, a window store to ssp or vbr, an MPU region
+  // with bad parity, the MPU with reads before writes, a load bus error or a load while XPAGE
+  // has bad parity, and last a store posted while XPAGE has bad parity
+  localparam int RankDecode = 7;
+  localparam int RankMpuParity = 4;
+  localparam int RankXpageLoad = 1;
+  localparam int RankXpageStore = 0;
+
   // ---------------------------------------------------------------------------
   // INSTRUCTION-SET MODEL
   // ---------------------------------------------------------------------------
@@ -225,6 +241,8 @@ package hii_iss_pkg;
     bit rpt_active;
     bit level_active[2];
     logic [15:0] mpu_words[MpuRegions*4];  // MPU_LO, MPU_HI, MPU_EXT, MPU_ATTR of each region
+    bit mpu_bad[MpuRegions*4];  // the register's stored bits and parity disagree
+    bit xpage_bad;
 
     // pending entry after a faulting packet or trap
     bit entry_pending;
@@ -248,6 +266,7 @@ package hii_iss_pkg;
 
     // PACKET SCRATCH
     fault_e pf;
+    int pf_rank;
     bit pkt_user;
     logic [23:0] pkt_pc;
     int unsigned pkt_len;
@@ -288,6 +307,8 @@ package hii_iss_pkg;
       level_active[0] = 0;
       level_active[1] = 0;
       foreach (mpu_words[i]) mpu_words[i] = 16'h0000;
+      foreach (mpu_bad[i]) mpu_bad[i] = 0;
+      xpage_bad = 0;
       entry_pending = 0;
       forced_fault = FaultNone;
       xpage = 16'h0000;
@@ -373,10 +394,22 @@ package hii_iss_pkg;
     // The highest-numbered enabled region of the space that holds the address decides, and
     // an address outside every region is allowed for supervisor and denied for user
     function bit mpu_permits(logic [23:0] addr, bit data_space, bit user, mpu_access_e access);
+      return mpu_check(addr, data_space, user, access) == MpuAllow;
+    endfunction
+
+    function bit mpu_region_bad(int r);
+      return mpu_bad[4*r] || mpu_bad[4*r+1] || mpu_bad[4*r+2] || mpu_bad[4*r+3];
+    endfunction
+
+    // Every region the check reads counts for parity, whether or not it decides
+    function mpu_outcome_e mpu_check(logic [23:0] addr, bit data_space, bit user,
+                                     mpu_access_e access);
       logic [15:0] attr;
       logic [23:0] first, last, at;
       bit permit;
+      bit bad;
       permit = !user;
+      bad = 0;
       at = data_space ? {8'h00, addr[15:0]} : addr;
       for (int r = 0; r < int'(MpuRegions); r++) begin
         attr = mpu_words[4*r+3];
@@ -388,13 +421,15 @@ package hii_iss_pkg;
           last[23:16]  = 8'h00;
         end
         if (at < first || at > last) continue;
+        if (mpu_region_bad(r)) bad = 1;
         case (access)
           MpuRead:  permit = user ? attr[MpuAttrUr] : attr[MpuAttrSr];
           MpuWrite: permit = user ? attr[MpuAttrUw] : attr[MpuAttrSw];
           default:  permit = user ? attr[MpuAttrUx] : attr[MpuAttrSx];
         endcase
       end
-      return permit;
+      if (bad) return MpuBadParity;
+      return permit ? MpuAllow : MpuDeny;
     endfunction
 
     static function bit mpu_window(logic [15:0] addr);
@@ -413,13 +448,43 @@ package hii_iss_pkg;
       return value;
     endfunction
 
+    // MPU register write by the AXI slave or debug, which have supervisor rights. Every write
+    // stores fresh parity.
+    function void port_write(logic [15:0] addr, logic [15:0] data);
+      if (!mpu_window(addr)) return;
+      mpu_words[5'(addr-MmrMpuBase)] = data;
+      mpu_bad[5'(addr-MmrMpuBase)] = 0;
+    endfunction
+
+    // Upset of a configuration register (an MPU register or XPAGE): bit 16 is the parity bit,
+    // and a bit that the register does not hold is ignored. Returns whether the register was
+    // changed. Every later packet is checked against the upset register, so the testbench
+    // calls this where the first packet whose check follows the upset is stepped next.
+    function bit config_upset(logic [15:0] addr, int unsigned position);
+      logic [15:0] held;
+      if (mpu_window(addr)) held = (addr[1:0] == 2'd3) ? MpuAttrMask : 16'hFFFF;
+      else if (addr == XpageAddr) held = 16'h7FFF;
+      else return 0;
+      if (position > 16 || (position < 16 && !held[position])) return 0;
+      if (addr == XpageAddr) begin
+        if (position < 16) xpage[position] = ~xpage[position];
+        xpage_bad = !xpage_bad;
+      end else begin
+        if (position < 16) mpu_words[5'(addr-MmrMpuBase)][position] =
+            ~mpu_words[5'(addr-MmrMpuBase)][position];
+        mpu_bad[5'(addr-MmrMpuBase)] = !mpu_bad[5'(addr-MmrMpuBase)];
+      end
+      return 1;
+    endfunction
+
     // Data check of one word under the packet's mode
     function bit mpu_data_ok(logic [15:0] addr, bit write);
-      bit permit;
-      if (mpu_block(addr)) permit = !pkt_user;
-      else permit = mpu_permits(24'(addr), 1, pkt_user, write ? MpuWrite : MpuRead);
-      if (permit) return 1;
-      set_fault(write ? FaultMpuWrite : FaultMpuRead);
+      mpu_outcome_e outcome;
+      if (mpu_block(addr)) outcome = pkt_user ? MpuDeny : MpuAllow;
+      else outcome = mpu_check(24'(addr), 1, pkt_user, write ? MpuWrite : MpuRead);
+      if (outcome == MpuAllow) return 1;
+      if (outcome == MpuBadParity) set_fault_ranked(FaultParity, RankMpuParity);
+      else set_fault(write ? FaultMpuWrite : FaultMpuRead);
       return 0;
     endfunction
 
@@ -431,10 +496,17 @@ package hii_iss_pkg;
     endfunction
 
     // Fetch faults of one byte. The MPU checks the aligned 4-byte fetch word at its lowest
-    // byte, under the packet's mode.
+    // byte, under the packet's mode, below a fetch outside every program region and above a
+    // bus error.
     function fault_e fetch_fault(logic [23:0] addr);
-      if (!mpu_permits({addr[23:2], 2'b00}, 0, pkt_user, MpuExec)) return FaultMpuFetch;
-      return map_fault(addr);
+      fault_e map;
+      map = map_fault(addr);
+      if (map == FaultFetchAccess) return map;
+      case (mpu_check({addr[23:2], 2'b00}, 0, pkt_user, MpuExec))
+        MpuBadParity: return FaultParity;
+        MpuDeny: return FaultMpuFetch;
+        default: return map;
+      endcase
     endfunction
 
     function bit byte_ok(logic [23:0] addr);
@@ -450,22 +522,27 @@ package hii_iss_pkg;
     // -------------------------------------------------------------------------
     // PACKET EFFECTS
     // -------------------------------------------------------------------------
-    // Faults found in decode keep their order. Among the data faults of one packet a data
-    // address outside every region ranks first, then a window store to ssp or vbr, then the
-    // MPU with reads before writes, then a load bus error.
+    // Faults found in decode keep their order
     static function int data_rank(fault_e f);
       case (f)
-        FaultDataAccess: return 5;
-        FaultPrivilege: return 4;
+        FaultDataAccess: return 6;
+        FaultPrivilege: return 5;
         FaultMpuRead: return 3;
         FaultMpuWrite: return 2;
         FaultLoadBus: return 1;
-        default: return 6;
+        default: return RankDecode;
       endcase
     endfunction
 
+    function void set_fault_ranked(fault_e f, int rank);
+      if (pf == FaultNone || rank > pf_rank) begin
+        pf = f;
+        pf_rank = rank;
+      end
+    endfunction
+
     function void set_fault(fault_e f);
-      if (pf == FaultNone || data_rank(f) > data_rank(pf)) pf = f;
+      set_fault_ranked(f, data_rank(f));
     endfunction
 
     function void wr(logic [5:0] idx, logic [39:0] value);
@@ -542,7 +619,10 @@ package hii_iss_pkg;
         return;
       end
       unit_write(addr, data);
-      if (mpu_window(addr) && !pkt_user) mpu_words[5'(addr-MmrMpuBase)] = data;
+      if (mpu_window(addr) && !pkt_user) begin
+        mpu_words[5'(addr-MmrMpuBase)] = data;
+        mpu_bad[5'(addr-MmrMpuBase)] = 0;
+      end
       if (addr >= MmrCoreBase && addr < MmrCoreBase + 16'h0080) begin
         idx = addr[6:1];
         if (!reg_exists(idx) || idx == RegRptc) return;
@@ -565,6 +645,11 @@ package hii_iss_pkg;
     function logic [31:0] ext_load(logic [15:0] addr, bit wide);
       ext_access_t access;
       if (pf != FaultNone) return 32'h0000_0000;
+      // refused without a bus access
+      if (xpage_bad) begin
+        set_fault_ranked(FaultParity, RankXpageLoad);
+        return 32'h0000_0000;
+      end
       access.addr  = ext_axi_addr(wide ? addr & 16'hFFFE : addr);
       access.wide  = wide;
       access.user  = pkt_user;
@@ -629,7 +714,10 @@ package hii_iss_pkg;
 
     function void unit_write(logic [15:0] addr, logic [15:0] data);
       case (addr)
-        XpageAddr: xpage = data & 16'h7FFF;  // bit 15 is not kept
+        XpageAddr: begin
+          xpage = data & 16'h7FFF;  // bit 15 is not kept
+          xpage_bad = 0;
+        end
         16'h8204:  if (data[0]) fe_status[15:14] = 2'b00;
         16'h8215:  cnt_axi = 16'h0000;
         16'h8243:  nmi_status = nmi_status & ~data;
@@ -1746,6 +1834,9 @@ package hii_iss_pkg;
         exec(pc);
         if (paired) exec(pc + 24'(i1.len));
       end
+      // a store posted while XPAGE has bad parity, unless the packet writes XPAGE too
+      if (pf == FaultNone && xpage_bad && ext_stores.size() != 0 && !writes_xpage())
+        set_fault_ranked(FaultParity, RankXpageStore);
       if (trap_taken && pf == FaultNone) pf = FaultTrap;
 
       if (pf != FaultNone) begin
@@ -1816,6 +1907,11 @@ package hii_iss_pkg;
       return rec;
     endfunction
 
+    function bit writes_xpage();
+      foreach (mw_addr[n]) if (mw_addr[n] == XpageAddr) return 1;
+      return 0;
+    endfunction
+
     // Block-repeat loop-back at the packet at address pc
     function logic [23:0] loop_back(logic [23:0] at, logic [23:0] next);
       if (level_active[1] && at == regs[RegRea1][23:0]) begin
@@ -1855,7 +1951,8 @@ package hii_iss_pkg;
       return has_flow && (rpt_active || at_end);
     endfunction
 
-    // The MPU checks an entry's frame push as supervisor writes
+    // The MPU checks an entry's frame push as supervisor writes, and a region with bad parity
+    // denies it as well
     function bit frame_allowed(logic [15:0] base);
       for (int n = 0; n < 4; n++) if (!mpu_permits(24'(base + 16'(n)), 1, 0, MpuWrite)) return 0;
       return 1;

@@ -521,6 +521,196 @@ module test_iss;
     $finish;
   endtask
 
+  task automatic expect_fault(hii_iss_rec rec, fault_e slot);
+    if (rec.fault != slot) begin
+      $display("FAIL %s: fault %0d, expected slot %0d", case_name, rec.fault, slot);
+      case_errors++;
+    end
+  endtask
+
+  task automatic expect_release(hii_iss_rec rec, bit nmi, bit line);
+    if (rec.release_nmi != nmi || rec.release_line != line) begin
+      $display("FAIL %s: reti at %06h releases NMI %0b line %0b, expected %0b %0b", case_name,
+               rec.pc, rec.release_nmi, rec.release_line, nmi, line);
+      case_errors++;
+    end
+  endtask
+
+  // ENTRY KINDS IN CFCT AND THE P BYTE OF ILLEGAL INSTRUCTIONS
+  task automatic entry_kind_cases();
+    hii_iss_rec rec;
+
+    // a line entry, a trap inside its handler, both returns; then an NMI entry
+    run("entry_kind_line_trap_nmi",
+        '{
+            8'h30,
+            8'h12,
+            8'h00,
+            8'h10,  // ld #0x1000, ssp
+            8'h30,
+            8'h29,
+            8'h00,
+            8'h01,  // ld #0x100, vbr
+            8'h00,  // 8: nop
+            8'h20,
+            8'h00,
+            8'h00  // 9: halt
+        });
+    place('h100 + 8 * 19, '{8'h04, 8'h02});  // line 3: trap, reti
+    place('h100 + 8 * 11, '{8'h02});  // trap: reti
+    place('h100 + 8 * 1, '{8'h02});  // NMI: reti
+    rec = iss.step();
+    rec = iss.step();
+    iss.entry_pending = 1;
+    iss.entry_slot = FirstIrqSlot + 3;
+    iss.entry_return = iss.pc;
+    rec = iss.step();
+    expect_reg(RegCfct, 40'h1000);
+    rec = iss.step();
+    rec = iss.step();
+    expect_reg(RegCfct, 40'h0000);
+    rec = iss.step();
+    expect_release(rec, 0, 0);
+    expect_reg(RegCfct, 40'h1000);
+    rec = iss.step();
+    expect_release(rec, 0, 1);
+    expect_pc(24'h8);
+    iss.entry_pending = 1;
+    iss.entry_slot = int'(FaultNmi);
+    iss.entry_return = iss.pc;
+    rec = iss.step();
+    expect_reg(RegCfct, 40'h0800);
+    rec = iss.step();
+    expect_release(rec, 1, 0);
+    expect_reg(RegCfct, 40'h0000);
+    done();
+
+    // a pairable illegal instruction in the last ITCM bytes reads its P byte outside (slot 13)
+    run("illegal_p_byte_fetch", '{8'h3A, 8'hFD, 8'h7F, 8'h00});
+    place('h7FFD, '{8'h18, 8'h48, 8'h41});
+    rec = iss.step();
+    rec = iss.step();
+    expect_fault(rec, FaultFetchAccess);
+    done();
+
+    // a reserved opcode in the last ITCM byte does not (slot 2)
+    run("reserved_last_byte", '{8'h3A, 8'hFF, 8'h7F, 8'h00});
+    place('h7FFF, '{8'h58});
+    rec = iss.step();
+    rec = iss.step();
+    expect_fault(rec, FaultIllegal);
+    done();
+
+    // an illegal instruction pairs with a following P-set instruction, whose bytes decide first
+    run("illegal_pair_fetch", '{8'h3A, 8'hFC, 8'h7F, 8'h00});
+    place('h7FFC, '{8'h18, 8'h48, 8'h41, 8'h88});
+    rec = iss.step();
+    rec = iss.step();
+    expect_fault(rec, FaultFetchAccess);
+    done();
+  endtask
+
+  // CONFIGURATION PARITY
+  task automatic steps(int count);
+    hii_iss_rec rec;
+    repeat (count) rec = iss.step();
+  endtask
+
+  task automatic cfg_parity_cases();
+    hii_iss_rec rec;
+
+    // a data check that reads a region with bad parity: slot 10 at the load
+    mpu_start();
+    region(1, 24'h000200, 24'h0002FF, AttrData | 16'h0030);
+    ld_abs(RegT0, 16'h0200);  // 0x20
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("cfg_mpu_data_parity");
+    steps(6);
+    if (!iss.config_upset(16'h8185, 3)) begin
+      $display("FAIL %s: MPU_HI[1] bit 3 not taken", case_name);
+      case_errors++;
+    end
+    go();
+    expect_slot(10, 24'h20);
+    done();
+
+    // slot 10 ranks above a denied read of the same packet; a rewrite clears the parity
+    mpu_start();
+    region(0, 24'h000300, 24'h0003FF, AttrData);
+    region(1, 24'h000200, 24'h0002FF, AttrData | 16'h0030);
+    emit('{8'h29, 8'h00, 8'h03});  // 0x38: lda r1, #0x300
+    emit('{8'h2A, 8'h00, 8'h02});  // 0x3b: lda r2, #0x200
+    emit('{8'h10, 8'h04, 8'h02});  // 0x3e: ld *r1, t0
+    emit('{8'h90, 8'h05, 8'h04});  // || ld *r2, t1
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("cfg_mpu_parity_over_read");
+    steps(10);
+    void'(iss.config_upset(16'h8187, 16));
+    go();
+    expect_slot(10, 24'h3E);
+    done();
+
+    mpu_start();
+    region(1, 24'h000200, 24'h0002FF, AttrData | 16'h0030);
+    st_k(16'h8184, 16'h0200);  // 0x20: rewrite MPU_LO[1]
+    ld_abs(RegT0, 16'h0200);
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("cfg_mpu_rewrite");
+    steps(6);
+    void'(iss.config_upset(16'h8184, 0));
+    go();
+    expect_pc(24'h2B);
+    done();
+
+    // a fetch word in a program region with bad parity: slot 10 at its first packet
+    mpu_start();
+    region(0, 24'h000100, 24'h0001FF, AttrProg | 16'h0008);
+    emit('{8'h3A, 8'h00, 8'h01, 8'h00});  // b.l 0x100
+    mpu_run("cfg_mpu_fetch_parity");
+    place('h100, '{8'h20, 8'h00, 8'h00});
+    steps(6);
+    void'(iss.config_upset(16'h8183, 3));
+    go();
+    expect_slot(10, 24'h100);
+    done();
+
+    // a bit that MPU_ATTR does not hold is not stored
+    mpu_start();
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("cfg_mpu_unheld_bit");
+    if (iss.config_upset(16'h8183, 8) || iss.config_upset(16'h8200, 0)) begin
+      $display("FAIL %s: an unheld bit or another register taken", case_name);
+      case_errors++;
+    end
+    done();
+
+    // XPAGE with bad parity: a window load faults without a bus access, and so does a store
+    mpu_start();
+    ld_abs(RegT0, 16'hC000);  // 0x08
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("cfg_xpage_load");
+    steps(2);
+    void'(iss.config_upset(16'h8300, 4));
+    rec = iss.step();
+    expect_fault(rec, FaultParity);
+    if (iss.ext_loads.size() != 0) begin
+      $display("FAIL %s: a load reached the bus", case_name);
+      case_errors++;
+    end
+    done();
+
+    mpu_start();
+    st_abs(RegT0, 16'hC000);  // 0x08
+    st_abs(RegT0, 16'h0100);  // 0x0d
+    emit('{8'h20, 8'h00, 8'h00});
+    mpu_run("cfg_xpage_store");
+    steps(2);
+    void'(iss.config_upset(16'h8300, 16));
+    rec = iss.step();
+    expect_fault(rec, FaultParity);
+    done();
+  endtask
+
   // EXTERNAL WINDOW
   task automatic xmem_cases();
     hii_iss_rec rec;
@@ -1125,6 +1315,8 @@ module test_iss;
 
     mpu_cases();
     xmem_cases();
+    entry_kind_cases();
+    cfg_parity_cases();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
