@@ -736,6 +736,57 @@ module tb_dma_cases;
   endtask
 
   // ---------------------------------------------------------------------------
+  // dma_mpu: MPU maps written by DMA while the program polls, used after isync
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MpuBase = 'h8180;
+  localparam logic [15:0] RoutineFirst = 16'h0800;
+  localparam logic [15:0] RoutineLast = 16'h083F;
+  localparam logic [15:0] WordsFirst = 16'h2000;
+  localparam logic [15:0] WordsLast = 16'h20FF;
+
+  task automatic mpu_case();
+    logic [1:0] resp;
+    logic [31:0] word;
+
+    // region 0: the routine, enabled without rights; region 1: data words, supervisor read only
+    wait_word(Ready, 16'h0001);
+    write_reg(MpuBase + 0, RoutineFirst, RespOkay);
+    write_reg(MpuBase + 1, RoutineLast, RespOkay);
+    write_reg(MpuBase + 2, 16'h0000, RespOkay);
+    write_reg(MpuBase + 3, 16'h8000, RespOkay);
+    write_reg(MpuBase + 4, WordsFirst, RespOkay);
+    write_reg(MpuBase + 5, WordsLast, RespOkay);
+    write_reg(MpuBase + 6, 16'h0000, RespOkay);
+    write_reg(MpuBase + 7, 16'hC020, RespOkay);
+
+    // region 2 in one beat of two registers, left disabled by attributes with only reserved bits
+    tb_top.u_dma.write32(mmr_byte(MpuBase + 8), 32'h3FFF_3000, 4'b1111, resp);
+    check(resp == RespOkay, $sformatf("MPU_LO[2] and MPU_HI[2] write answered %s", resp_name(resp)
+          ));
+    write_reg(MpuBase + 11, 16'h3FC0, RespOkay);
+    tb_top.u_dma.write32(mmr_byte(MpuBase + 10), 32'h0033_0000, 4'b0100, resp);
+    check(resp == RespSlvErr, $sformatf("single-strobe MPU_ATTR[2] write answered %s",
+                                        resp_name(resp)));
+
+    expect_reg(MpuBase + 0, RoutineFirst, "MPU_LO[0]");
+    expect_reg(MpuBase + 1, RoutineLast, "MPU_HI[0]");
+    expect_reg(MpuBase + 3, 16'h8000, "MPU_ATTR[0]");
+    expect_reg(MpuBase + 7, 16'hC020, "MPU_ATTR[1]");
+    tb_top.u_dma.read32(mmr_byte(MpuBase + 8), word, resp);
+    check(resp == RespOkay && word == 32'h3FFF_3000, $sformatf(
+          "MPU_LO[2] and MPU_HI[2] read %08h (%s), expected 3fff3000", word, resp_name(resp)));
+    expect_reg(MpuBase + 11, 16'h0000, "MPU_ATTR[2] with reserved bits written");
+    write_word(Loaded, 16'h0001);
+
+    // grant supervisor execute of the routine and supervisor writes of the words
+    wait_word(Ready, 16'h0002);
+    write_reg(MpuBase + 3, 16'h8008, RespOkay);
+    write_reg(MpuBase + 7, 16'hC030, RespOkay);
+    expect_reg(MpuBase + 3, 16'h8008, "MPU_ATTR[0] granted");
+    write_word(Loaded, 16'h0002);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // dma_errors: SLVERR and DECERR
   // ---------------------------------------------------------------------------
   localparam int unsigned ErrorArea = 'h2400;  // words the program does not touch
@@ -947,6 +998,7 @@ module tb_dma_cases;
       "dma_regs": regs_case();
       "dma_errors": errors_case();
       "dma_ecc": ecc_case();
+      "dma_mpu": mpu_case();
       default: check(0, $sformatf("no DMA case %s", name));
     endcase
     if (failures != 0)

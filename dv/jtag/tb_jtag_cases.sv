@@ -1157,6 +1157,50 @@ module tb_jtag_cases;
   endtask
 
   // ---------------------------------------------------------------------------
+  // jtag_mpu: an MPU map written over JTAG while the program polls, used after isync
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MpuBase = 'h8180;
+  localparam int unsigned MpuLoaded = 'h3F01;  // the program polls it
+
+  // The model takes the write when the command is done, while the program still polls
+  task automatic write_mpu(input int unsigned register, input logic [15:0] value);
+    logic [ 2:0] status;
+    logic [15:0] result;
+    command(OpWriteMem, data_addr(register), value, status, result);
+    check(status === StatusDone, $sformatf(
+          "debug write of MPU register %04h: status %s", register, status_name(status)));
+    if (status === StatusDone) tb_top.iss.port_write(16'(register), value);
+  endtask
+
+  task automatic mpu_case();
+    logic [15:0] map[12];
+    tb_top.u_jtag.reset_trst();
+    core_cycles(200);
+
+    // region 0: user code with supervisor and user execute, region 1: data with supervisor
+    // read only, region 2: data with supervisor and user read
+    map = '{
+        16'h0600,
+        16'h063F,
+        16'h0000,
+        16'h8009,
+        16'h2000,
+        16'h20FF,
+        16'h0000,
+        16'hC020,
+        16'h2100,
+        16'h21FF,
+        16'h0000,
+        16'hC024
+    };
+    foreach (map[i]) write_mpu(MpuBase + i, map[i]);
+    foreach (map[i]) read_unit(MpuBase + i, map[i], $sformatf("MPU register %04h", MpuBase + i));
+    write_dtcm(MpuLoaded, 16'h0001);
+    core_cycles(3000);
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // ENTRY
   // ---------------------------------------------------------------------------
   task automatic run(input string name);
@@ -1171,6 +1215,7 @@ module tb_jtag_cases;
       "jtag_reset": reset_case();
       "jtag_run": run_case();
       "jtag_step": step_case();
+      "jtag_mpu": mpu_case();
       default: check(0, $sformatf("no JTAG case %s", name));
     endcase
     if (tb_top.u_jtag.errors_seen())

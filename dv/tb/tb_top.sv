@@ -883,6 +883,13 @@ module tb_top #(
     int unsigned write;
   } itcm_pending_t;
 
+  // MPU register half of a slave write, taken by the model at the write response
+  typedef struct {
+    logic [15:0] addr;
+    logic [15:0] value;
+    int unsigned write;
+  } mpu_pending_t;
+
   // value changes of a DTCM word in the model
   typedef struct {
     longint unsigned first;  // earliest cycle the value can be in the SRAM
@@ -906,6 +913,7 @@ module tb_top #(
 
   dtcm_pending_t dtcm_pending[$];
   itcm_pending_t itcm_pending[$];
+  mpu_pending_t mpu_pending[$];
   word_change_t dtcm_history[int unsigned][$];
   logic [15:0] dtcm_floor[int unsigned];  // value before the oldest kept change
   logic [15:0] model_mem[int unsigned];  // DTCM words of the model that differ from the image
@@ -1377,6 +1385,8 @@ module tb_top #(
           else if (allowed == AllowOkay) allowed = AllowOkay | AllowSlvErr;
         end else if (half_strb == 2'b01 || half_strb == 2'b10) begin
           allowed = AllowSlvErr;
+        end else if (half_strb == 2'b11 && hii_iss::mpu_window(16'(word + h))) begin
+          mpu_pending.push_back('{16'(word + h), wbeat.data[16*h+:16], slave_aw[0].number});
         end
       end
     end
@@ -1426,6 +1436,14 @@ module tb_top #(
       if (itcm_pending[i].write == req.number) begin
         iss.load_byte(itcm_pending[i].byte_addr, itcm_pending[i].value);
         itcm_pending.delete(i);
+      end else begin
+        i++;
+      end
+    end
+    for (int i = 0; i < mpu_pending.size();) begin
+      if (mpu_pending[i].write == req.number) begin
+        iss.port_write(mpu_pending[i].addr, mpu_pending[i].value);
+        mpu_pending.delete(i);
       end else begin
         i++;
       end
@@ -1586,6 +1604,7 @@ module tb_top #(
           "%0d ITCM bytes written by DMA were cut off by reset, not followed", itcm_pending.size()
           ));
     itcm_pending.delete();
+    mpu_pending.delete();
   endfunction
 
   // The model takes DMA writes whose responses came back long enough ago. Orphans stay, except
