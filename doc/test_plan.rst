@@ -77,7 +77,10 @@ debug path                           test-dbg,             memory commands throu
                                                            codes, trst_ni and rst_ni alone in a
                                                            command, counters, debug-first
                                                            arbitration on the real ITCM and DTCM
-instruction-set model                test-iss              hand-worked cases from the spec        runs
+instruction-set model                test-iss              hand-worked cases from the spec,       runs
+                                                           entry kinds in cfct, the P byte of
+                                                           illegal instructions, MPU regions and
+                                                           XPAGE with bad parity
 assembler                            test-asm              every opcode and field class           runs
 ==================================== ===================== ====================================== ========
 
@@ -100,7 +103,11 @@ order. The ``mpu_*`` programs cover region edges, overlaps, both spaces and mode
 second instruction faults after the first moved a pointer, and the MPU registers. The ``irq_*``
 programs run with an interrupt source model on ``irq_i`` and an entry checker that follows the
 controller's registers, the running priority and INTM, and accepts each entry only when the
-specification allows it. ``make test-irq-random`` runs random programs with random lines.
+specification allows it. The checker releases the running level or the NMI at a ``reti`` by the
+entry kind that the model keeps in cfct, so ``irq_exception_in_handler`` and
+``irq_nmi_exception`` fail when the return from a trap, an illegal pair or an MPU fault inside a
+line or NMI handler lets a lower line in. ``make test-irq-random`` runs random programs with
+random lines.
 
 ``make latency`` measures the interrupt latency from an ``irq_i`` edge to the handler's first
 packet in D from the trace, from straight code, inside ``rpt`` in two ``rptb`` levels and on its
@@ -109,8 +116,9 @@ and behind an external load, and fails above 14 cycles.
 
 ``make test-jtag-top`` drives the JTAG pins from a host model with a TCK period that is no
 multiple of the core clock: IDCODE and BYPASS, memory reads and writes while a program runs
-with the model following each write, debug against slave bursts on one bank, both resets alone
-in a command, and random programs halted and stepped with every register read over JTAG.
+with the model following each write, an MPU map written over JTAG and then used by supervisor
+and user code, debug against slave bursts on one bank, both resets alone in a command, and
+random programs halted and stepped with every register read over JTAG.
 
 The ``dma_*`` programs run with a DMA host model on the AXI4 slave port, random valid gaps and
 backpressure, an AXI4 protocol checker on the port, and a reference of the slave written from
@@ -119,8 +127,9 @@ pending in the bench from its W beat until 128 cycles after its write response, 
 takes it. A packet that retires meanwhile is checked against the model without the pending
 writes, then with the oldest one, two and more beats applied, and the first match is kept, so
 a core read of a word that DMA writes in that cycle may see the old or the new word and
-nothing else. ITCM writes reach the model at their write response, and DMA reads accept every
-value the model held for the word between the read request and the data.
+nothing else. ITCM and MPU register writes reach the model at their write response, and DMA
+reads accept every value the model held for the word between the read request and the data.
+``dma_mpu`` writes two MPU maps by DMA and runs code that each map denies or allows.
 
 The ``cache_*`` programs run code at 0x100000 through the instruction cache and the AXI
 master. An AXI memory model answers on the master port, with random latency and backpressure

@@ -45,8 +45,9 @@ steps and reaches every register and memory over JTAG.
 
 SymbiYosys proves the bank arbiter, the DTCM's DMA and debug port, the repeat counters and the
 interlocks at small sizes, and the same properties run as concurrent assertions in simulation.
-What is still open is listed in `dv/known_issues.txt`: a pairing case that fails against the
-model, and the weaknesses of each unit and test. `hii_dsp_top` misses the 64 MHz
+What is still open is listed in `dv/known_issues.txt`: the entry kind in cfct, which the RTL
+does not write yet, so every program with an interrupt or NMI entry fails against the model, and
+the weaknesses of each unit and test. `hii_dsp_top` misses the 64 MHz
 clock by 0.16 ns in the synthesis estimate (see `syn/README.rst`).
 
 ## Documents
