@@ -72,6 +72,11 @@ module tb_xmem;
       .cfg_event_o    (cfg_event)
   );
 
+  // XPAGE with bad parity: a load that would go to the bus is refused
+  bit page_ref_bad = 1'b0;
+  bit lp_refused = 1'b0;
+  int unsigned refused_loads = 0;
+
   // XPAGE parity events
   int unsigned cfg_events = 0;
   logic [23:0] cfg_event_addr;
@@ -547,6 +552,7 @@ module tb_xmem;
     if (st_req[0].valid && st_req[1].valid) dual_posts++;
     if (mmr_req.valid && mmr_req.write && mmr_req.addr == MmrXmemBase) begin
       page_ref = mmr_req.wdata & 16'h7FFF;  // bit 15 is not kept
+      page_ref_bad = 1'b0;
     end
     // a write response reaches the count up to two cycles after its handshake
     begin
@@ -574,8 +580,14 @@ module tb_xmem;
         lp_err = kept_ref[level].err;
         lp_event_addr = kept_ref[level].event_addr;
         kept_ref[level].valid = 1'b0;
+        lp_refused = 1'b0;
+      end else if (page_ref_bad) begin
+        lp_data = '0;
+        lp_err = 1'b1;
+        lp_refused = 1'b1;
       end else begin
         axi_addr_t addr;
+        lp_refused = 1'b0;
         addr = window_byte(page_ref, req.addr, req.wide);
         lp_data = mem_read(addr, req.wide);
         lp_err = bus_error(addr, req.wide ? 4 : 2);
@@ -622,9 +634,13 @@ module tb_xmem;
                 lp_expect_hit
                 ));
         end
-        check(ar_count - ar_at_accept == (lp_expect_hit ? 0 : 1), $sformatf(
-              "%0d bus reads for a load (kept %0d)", ar_count - ar_at_accept, lp_expect_hit));
-        if (lp_err) begin
+        check(ar_count - ar_at_accept == (lp_expect_hit || lp_refused ? 0 : 1), $sformatf(
+              "%0d bus reads for a load (kept %0d, refused %0d)", ar_count - ar_at_accept,
+              lp_expect_hit, lp_refused));
+        check(ld_rsp.parity == lp_refused, $sformatf(
+              "answer parity %0d, refused %0d", ld_rsp.parity, lp_refused));
+        if (lp_refused) refused_loads++;
+        if (lp_err && !lp_refused) begin
           load_events.push_back('{due: cycle + 3, addr: lp_event_addr});
           load_errors++;
         end
@@ -913,9 +929,22 @@ module tb_xmem;
     u_dut.page_q[3] = ~u_dut.page_q[3];
     @(negedge clk);
     check(page_bad, "bad XPAGE seen in the cycle after the upset");
+    page_ref_bad = 1'b1;
     repeat (10) @(negedge clk);
     check(cfg_events == count_before + 1 && cfg_event_addr == 24'h008300, $sformatf(
           "%0d events at %06x after one upset", cfg_events - count_before, cfg_event_addr));
+
+    // loads while XPAGE is bad are answered as refused without a bus read
+    for (int packet = 0; packet < 4; packet++) begin
+      lp = new_packet();
+      lp_active = 1'b1;
+      lp_index = 0;
+      lp_accepted = 1'b0;
+      for (int wait_cycles = 0; wait_cycles < 50 && lp_active; wait_cycles++) @(negedge clk);
+      check(!lp_active, "a load packet while XPAGE is bad did not end");
+    end
+    check(refused_loads >= 4 && !arvalid, $sformatf(
+          "%0d loads refused while XPAGE is bad, arvalid %0b", refused_loads, arvalid));
     mmr_req = '0;
     mmr_req.valid = 1'b1;
     mmr_req.write = 1'b1;
