@@ -102,6 +102,14 @@ module tb_err_unit #(
   bit [3:0] m_nmi_status;
   bit m_nmi_req;
 
+  // Watchdog setup parity: stored parity errors of the enable and WDT_LOAD entries, and
+  // the continuous check's flags and event
+  localparam int WdtEntries = 2;
+  bit [WdtEntries-1:0] m_wdt_par_error;
+  bit [WdtEntries-1:0] m_wdt_bad;
+  bit [WdtEntries-1:0] m_wdt_reported;
+  err_event_t m_wdt_event;
+
   // coverage of the random run
   int seen_lost = 0;
   int seen_full = 0;
@@ -127,6 +135,10 @@ module tb_err_unit #(
     m_reset_req = 0;
     m_nmi_status = '0;
     m_nmi_req = 0;
+    m_wdt_par_error = '0;
+    m_wdt_bad = '0;
+    m_wdt_reported = '0;
+    m_wdt_event = '0;
   endfunction
 
   function automatic bit counter_listed(int offset);
@@ -170,8 +182,13 @@ module tb_err_unit #(
   endfunction
 
   // One clock edge with the inputs of the cycle before it
-  function automatic void model_step(err_event_t in_events[ErrSources], mmr_req_t req,
+  function automatic void model_step(err_event_t inputs[ErrSources], mmr_req_t req,
                                      bit halted, bit ack);
+    err_event_t in_events[ErrSources+1];
+    bit [WdtEntries-1:0] entry_write;
+    bit [WdtEntries-1:0] waiting;
+    bit [WdtEntries-1:0] pick;
+    int load_used;
     int offset;
     bit write;
     bit restart;
@@ -188,6 +205,10 @@ module tb_err_unit #(
     new_load = m_wdt_load;
     new_enable = m_wdt_enable;
     restart = 0;
+    entry_write = '0;
+    foreach (inputs[source]) in_events[source] = inputs[source];
+    in_events[ErrSources] = m_wdt_event;
+    load_used = m_wdt_bad[1] ? 1 : m_wdt_load;
 
     // register writes, which go before the events of their cycle; a pair writes the
     // register above from wdata_hi
@@ -216,9 +237,13 @@ module tb_err_unit #(
           end else begin
             restart = wdata[0] && !m_wdt_enable;
             new_enable = wdata[0];
+            entry_write[0] = 1;
           end
         end
-        WdtLoad: new_load = int'(wdata);
+        WdtLoad: begin
+          new_load = int'(wdata);
+          entry_write[1] = 1;
+        end
         NmiStatus: clear_bits = wdata[3:0];
         default: ;
       endcase
@@ -228,7 +253,7 @@ module tb_err_unit #(
     begin
       int found;
       found = 0;
-      for (int source = 0; source < ErrSources; source++) begin
+      for (int source = 0; source < ErrSources + 1; source++) begin
         err_event_t event_in;
         int counter;
         event_in = in_events[source];
@@ -257,13 +282,13 @@ module tb_err_unit #(
 
     // watchdog
     if (restart) begin
-      m_wdt_start = m_wdt_load;
+      m_wdt_start = load_used;
       m_wdt_elapsed = 0;
       m_wdt_first = 0;
-    end else if (m_wdt_enable && !halted) begin
+    end else if ((m_wdt_enable || m_wdt_bad[0]) && !halted) begin
       m_wdt_elapsed++;
       if (m_wdt_elapsed == UnitCycles * wdt_units(m_wdt_start)) begin
-        m_wdt_start = m_wdt_load;
+        m_wdt_start = load_used;
         m_wdt_elapsed = 0;
         if (m_wdt_first) begin
           m_reset_req = 1;
@@ -279,6 +304,18 @@ module tb_err_unit #(
     end
     m_wdt_enable = new_enable;
     m_wdt_load = new_load;
+
+    // watchdog setup check: the lowest waiting entry is reported, a write gives good parity
+    waiting = m_wdt_bad & ~m_wdt_reported;
+    pick = waiting & -waiting;
+    m_wdt_event = '0;
+    if (waiting != 0) begin
+      m_wdt_event = make_event(ArrWdt, ErrParity, 0, 24'(MmrErrBase + WdtCtrl + (pick[1] ? 1 : 0)),
+                               '0);
+    end
+    m_wdt_reported = m_wdt_bad & ~entry_write & (m_wdt_reported | pick);
+    m_wdt_bad = m_wdt_par_error & ~entry_write;
+    m_wdt_par_error &= ~entry_write;
 
     // NMI status and request
     new_bits = set_bits & (~m_nmi_status | clear_bits);
@@ -991,6 +1028,83 @@ module tb_err_unit #(
     apply_reset(1);
   endtask
 
+  // Stored bits of the watchdog setup flipped by hierarchy between two edges, as an upset
+  task automatic flip_wdt(bit load, int position);
+    if (load) begin
+      u_dut.wdt_load_q[position] = !u_dut.wdt_load_q[position];
+      m_wdt_load = m_wdt_load ^ (1 << position);
+    end else begin
+      u_dut.wdt_enable_par_q = !u_dut.wdt_enable_par_q;
+    end
+    m_wdt_par_error[load] = 1;
+  endtask
+
+  task automatic test_watchdog_parity();
+    logic [15:0] value;
+    int start;
+    int seen_at;
+    begin_test("watchdog setup parity");
+    apply_reset(1);
+
+    // a bad enable counts from WDT_COUNT as it stands (0 after reset, so one unit)
+    write_reg(WdtLoad, 16'h0003);
+    start = cycle;
+    flip_wdt(1'b0, 0);
+    ticks(3);
+    read_reg(FeStatus, value);
+    check(value == (16'h8000 | 16'(ErrParity) << 8 | 16'(ArrWdt)), $sformatf(
+          "FE_STATUS %h after an upset of the enable entry", value));
+    read_reg(FeAddrLo, value);
+    check(value == MmrErrBase + 16'(WdtCtrl), $sformatf("FE_ADDR %h", value));
+    read_reg(CntReg, value);
+    check(value == 16'h0001, $sformatf("CNT_REG %0d", value));
+    read_reg(NmiStatus, value);
+    check(value == 16'h0008 && nmi_req, $sformatf("NMI_STATUS %h, request %b", value, nmi_req));
+    read_reg(WdtCtrl, value);
+    check(value == 16'h0000, "WDT_CTRL reads its stored value");
+    wait_watchdog(2 * UnitCycles, 1'b0, seen_at);
+    check(seen_at == start + UnitCycles + 1, $sformatf(
+          "bad enable: timeout %0d cycles after the upset", seen_at - start));
+    read_reg(WdtCount, value);
+    check(value == 16'h0003, $sformatf("WDT_COUNT %0d after the reload", value));
+    ack_next = 1;
+    write_reg(NmiStatus, 16'h0009);
+
+    // a write of the enable gives good parity, so the watchdog stops
+    write_reg(WdtCtrl, 16'h0000);
+    ticks(4 * UnitCycles);
+    read_reg(NmiStatus, value);
+    check(value == 16'h0000, "watchdog counted after the enable was rewritten");
+
+    // a bad WDT_LOAD reloads 1 at the enable and at a timeout
+    write_reg(FeClear, 16'h0001);
+    flip_wdt(1'b1, 5);
+    ticks(3);
+    read_reg(FeAddrLo, value);
+    check(value == MmrErrBase + 16'(WdtLoad), $sformatf("FE_ADDR %h", value));
+    read_reg(WdtLoad, value);
+    check(value == 16'h0023, $sformatf("WDT_LOAD reads %h", value));
+    start = cycle;
+    write_reg(WdtCtrl, 16'h0001);
+    read_reg(WdtCount, value);
+    check(value == 16'h0001, $sformatf("WDT_COUNT %0d after an enable with a bad WDT_LOAD", value));
+    wait_watchdog(2 * UnitCycles, 1'b0, seen_at);
+    check(seen_at == start + UnitCycles + 1, $sformatf(
+          "bad WDT_LOAD: timeout %0d cycles after the enable", seen_at - start));
+    ack_next = 1;
+    write_reg(NmiStatus, 16'h0009);
+
+    // a write of WDT_LOAD ends it, and the next reload takes the new value
+    write_reg(WdtLoad, 16'h0002);
+    write_reg(WdtCtrl, Restart);
+    read_reg(WdtCount, value);
+    check(value == 16'h0002, $sformatf("WDT_COUNT %0d after WDT_LOAD was rewritten", value));
+    read_reg(CntReg, value);
+    check(value == 16'h0002, $sformatf("CNT_REG %0d after two upsets", value));
+    write_reg(WdtCtrl, 16'h0000);
+    apply_reset(1);
+  endtask
+
   // Random events, register traffic, halts, acknowledges and resets
   task automatic test_random(int phases, int phase_cycles);
     begin_test("random");
@@ -1086,6 +1200,7 @@ module tb_err_unit #(
     test_counters();
     test_nmi();
     test_watchdog();
+    test_watchdog_parity();
     test_pairs();
     test_random(100, 3000);
     $display("tb_err_unit DTCM_BANKS=%0d", DTCM_BANKS);

@@ -875,6 +875,55 @@ module tb_icache #(
     check(refill_count() == count + 4, "lines fetched while disabled were not installed");
   endtask
 
+  // ICCTRL upset by hierarchy: the cache acts as disabled with the lock clear until a write
+  int unsigned icctrl_events = 0;
+  logic [23:0] icctrl_event_addr = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && icctrl_event.valid) begin
+      icctrl_events++;
+      icctrl_event_addr = icctrl_event.addr;
+      check(icctrl_event.array == ArrIcctrl && icctrl_event.kind == ErrParity &&
+              icctrl_event.syndrome == '0, "ICCTRL event source, kind or syndrome");
+    end
+  end
+
+  task automatic test_icctrl_parity();
+    pc_t words[$];
+    int unsigned count;
+    int unsigned events_before;
+    begin_test("ICCTRL with bad parity acts as disabled");
+    write_ctrl(2'b11);
+    isync();
+    for (int unsigned line = 0; line < 4; line++)
+      add_line(words, CodeBase + 24'hA_0000 + 16 * line);
+    fetch_words(words);
+    count = refill_count();
+    fetch_words(words);
+    check(refill_count() == count, "lines resident before the upset");
+
+    @(negedge clk);
+    events_before = icctrl_events;
+    u_dut.ctrl_par_q = !u_dut.ctrl_par_q;
+    ref_enable = 0;
+    ref_lock = 0;
+    repeat (4) @(negedge clk);
+    check(icctrl_events == events_before + 1 && icctrl_event_addr == 24'(MmrCacheBase), $sformatf(
+          "%0d ICCTRL events at %06h after one upset", icctrl_events - events_before,
+          icctrl_event_addr));
+    count = refill_count();
+    fetch_words(words);
+    check(refill_count() == count + 16, $sformatf(
+          "%0d refills for 16 resident words while ICCTRL is bad", refill_count() - count));
+
+    // a write gives good parity, and the tags kept meanwhile hit again
+    write_ctrl(2'b10);
+    count = refill_count();
+    fetch_words(words);
+    check(refill_count() == count, "resident lines missed after ICCTRL was rewritten");
+    check(icctrl_events == events_before + 1, "ICCTRL event after the rewrite");
+  endtask
+
   task automatic test_stale_code();
     pc_t words[$];
     int unsigned count;
@@ -1049,6 +1098,7 @@ module tb_icache #(
     test_conflicts(3000);
     test_lock();
     test_disable();
+    test_icctrl_parity();
     test_stale_code();
     test_isync_in_flight(3000);
 
