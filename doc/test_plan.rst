@@ -35,8 +35,9 @@ core bring-up                        test-core             trace records, idle a
                                                            entries whatever INTM is
 error unit                           test-err,             capture, overflow, every counter,      runs
                                      test-err-banks8       watchdog, NMI request and acknowledge,
-                                                           reset in traffic, against a model in
-                                                           the bench
+                                                           reset in traffic, watchdog setup
+                                                           parity (forced count, reload 1),
+                                                           against a model in the bench
 system slave                         test-slave,           random bursts of every type and size,  runs
                                      test-slave-small      strobes, both channels at once,
                                                            backpressure, ITCM fetch contention,
@@ -45,13 +46,14 @@ system slave                         test-slave,           random bursts of ever
 instruction cache                    test-icache,          hits, misses, line-crossing runs,      runs
                                      test-icache-4k,       isync, lock, disable, refill errors,
                                      test-icache-16k       tag and data flips, hit throughput,
-                                                           reset in a refill
+                                                           reset in a refill, ICCTRL parity
 AXI master                           test-axi              three sources, IDs, errors, posted     runs
                                                            store errors, backpressure
 external data unit                   test-xmem             XPAGE, posted stores in order with     runs
                                                            one response each, loads behind
                                                            stores, kept answers for replays,
-                                                           error responses, reset in a drain
+                                                           error responses, reset in a drain,
+                                                           loads refused while XPAGE is bad
 MPU                                  test-mpu              registers, user writes, the region     runs
                                                            rule against a reference on random
                                                            maps, edges, overlaps, both spaces
@@ -168,6 +170,15 @@ protected register, at a random cycle of a FIR, FFT, correlation or random-progr
 single-bit upset must leave the results bit-exact. A double-bit or register upset must fault
 the consuming packet precisely, with that packet the first difference from the model, or be
 reported by the error unit with the error NMI.
+
+Register trials also flip a stored bit or the parity bit of a configuration register: the MPU
+registers, ICFG, XPAGE, ICCTRL and the watchdog setup. Such an upset must be reported once by
+its unit (kind 2 of its source, FE_ADDR at the register, FE_SYND 0, CNT_REG 1, NMI_STATUS bit
+3 and the error NMI), and the run must still match the model packet by packet. The model keeps
+no configuration parity, so the bench forces slot 10 on the model at every packet where the
+design takes it while the upset MPU register or XPAGE holds bad parity. The kernels have no
+handler at the error NMI's vector, so their register trials keep to the core's register files,
+and the configuration bits are upset in the random programs, whose NMI vector halts.
 
 Cache trials (``--cache`` and ``--cache-double`` of the campaign, ``test-upset-cache`` in CI) put a
 single- or double-bit upset into a tag entry or data word of the instruction cache at a random

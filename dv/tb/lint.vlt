@@ -12,3 +12,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/hii_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hii_pkg.sv"
 // The simulator orders the core's hold network as one loop, which is slower but exact (reported to the design)
 lint_off -rule UNOPTFLAT -file "*rtl/hii_core.sv"
+// The register upsets of tb_reg_upset flip stored configuration bits in place
+lint_off -rule MULTIDRIVEN -file "*rtl/hii_mpu.sv"
+lint_off -rule MULTIDRIVEN -file "*rtl/hii_intc.sv"
+lint_off -rule MULTIDRIVEN -file "*rtl/hii_xmem.sv"
+lint_off -rule MULTIDRIVEN -file "*rtl/hii_icache.sv"
+lint_off -rule MULTIDRIVEN -file "*rtl/hii_err_unit.sv"

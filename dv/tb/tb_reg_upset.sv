@@ -26,8 +26,40 @@ module tb_reg_upset;
     GroupPfuSpec,
     GroupPfuCom,
     GroupPfuVbr,
+    GroupMpu,
+    GroupIcfg,
+    GroupXpage,
+    GroupIcctrl,
+    GroupWdt,
     NumGroups
   } group_e;
+
+  // Configuration registers follow the core's register files, so that a draw
+  // can keep to the core's bits alone
+  localparam group_e FirstConfig = GroupMpu;
+  localparam int unsigned MpuFields = 4;
+  localparam int unsigned AttrField = 3;
+  localparam int unsigned IcfgBits = 5;  // enable, edge and three priority bits
+  localparam int unsigned XpageBits = 15;
+  localparam int unsigned IcctrlBits = 2;
+  localparam daddr_t WdtCtrlAddr = MmrErrBase + 16'h0040;
+
+  // Bits 15, 14 and 5:0 of MPU_ATTR and bits 0, 1 and 6:4 of ICFG are stored
+  function automatic int unsigned attr_position(input int unsigned n);
+    return n < 6 ? n : n + 8;
+  endfunction
+
+  function automatic int unsigned icfg_position(input int unsigned n);
+    return n < 2 ? n : n + 2;
+  endfunction
+
+  function automatic int unsigned irq_lines();
+    return $bits(tb_top.u_dut.u_intc.enable_q);
+  endfunction
+
+  // Entry upset last, for the model and the campaign
+  group_e flipped_group = NumGroups;
+  int unsigned flipped_index = 0;
 
   localparam word_t St0Bits = St0WriteMask;
   localparam word_t St1Bits = St1WriteMask;
@@ -41,6 +73,9 @@ module tb_reg_upset;
       GroupAguSpec, GroupAguCom: return NumPtr;
       GroupAguBsa, GroupAguBk, GroupCopyBsa, GroupCopyBk: return 9;
       GroupPfuSpec, GroupPfuCom: return NumFlowFields;
+      GroupMpu: return MpuRegions * MpuFields;
+      GroupIcfg: return irq_lines();
+      GroupWdt: return 2;
       default: return 1;
     endcase
   endfunction
@@ -66,6 +101,11 @@ module tb_reg_upset;
       GroupAguSt2, GroupCopySt2: return $countones(St2Bits);
       GroupPfuSpec, GroupPfuCom: return field_width(index);
       GroupPfuVbr: return PcWidth - VbrLsb;
+      GroupMpu: return index % MpuFields == AttrField ? 8 : WordWidth;
+      GroupIcfg: return IcfgBits;
+      GroupXpage: return XpageBits;
+      GroupIcctrl: return IcctrlBits;
+      GroupWdt: return index == 0 ? 1 : WordWidth;
       default: return WordWidth;
     endcase
   endfunction
@@ -107,7 +147,38 @@ module tb_reg_upset;
       GroupCopyBsa, GroupCopyBk, GroupCopySt2: return "regs";
       GroupPfuSpec: return "pfu.spec";
       GroupPfuCom: return "pfu.com";
-      default: return "pfu";
+      GroupPfuVbr: return "pfu";
+      GroupMpu: return "mpu";
+      GroupIcfg: return "icfg";
+      GroupXpage: return "xpage";
+      GroupIcctrl: return "icctrl";
+      default: return "wdt";
+    endcase
+  endfunction
+
+  function automatic bit is_config(input group_e group);
+    return group >= FirstConfig && group < NumGroups;
+  endfunction
+
+  // Register window address of a configuration entry
+  function automatic daddr_t config_address(input group_e group, input int unsigned index);
+    unique case (group)
+      GroupMpu: return MmrMpuBase + daddr_t'(index);
+      GroupIcfg: return MmrIntcBase + daddr_t'(index);
+      GroupXpage: return MmrXmemBase;
+      GroupIcctrl: return MmrCacheBase;
+      default: return WdtCtrlAddr + daddr_t'(index);
+    endcase
+  endfunction
+
+  function automatic string config_name(input group_e group, input int unsigned index);
+    string fields[MpuFields] = '{"mpu_lo", "mpu_hi", "mpu_ext", "mpu_attr"};
+    unique case (group)
+      GroupMpu: return $sformatf("%s%0d", fields[index%MpuFields], index / MpuFields);
+      GroupIcfg: return $sformatf("icfg%0d", index);
+      GroupXpage: return "xpage";
+      GroupIcctrl: return "icctrl";
+      default: return index == 0 ? "wdt_ctrl" : "wdt_load";
     endcase
   endfunction
 
@@ -115,6 +186,7 @@ module tb_reg_upset;
   function automatic string bit_name(input group_e group, input int unsigned index,
                                      input int unsigned position);
     string name;
+    if (is_config(group)) return $sformatf("%s bit %0d", config_name(group, index), position);
     name = register_of(group, index).name();
     name = name.substr(3, name.len() - 1).tolower();
     if ((group == GroupPfuSpec || group == GroupPfuCom) && index == 3) begin
@@ -155,8 +227,89 @@ module tb_reg_upset;
     else tb_top.u_dut.u_core.u_pfu.spec_q[0] = state;
   endfunction
 
+  // ux is the lowest attribute bit of a region, above start and last
+  localparam int unsigned AttrLsb = 48;
+
+  function automatic void flip_mpu(input int unsigned index, input int unsigned position);
+    mpu_region_t region;
+    int unsigned attr;
+    region = tb_top.u_dut.u_mpu.cfg_q[index/MpuFields];
+    unique case (index % MpuFields)
+      0: region.start[position] = ~region.start[position];
+      1: region.last[position] = ~region.last[position];
+      2: begin
+        if (position < 8) region.start[16+position] = ~region.start[16+position];
+        else region.last[8+position] = ~region.last[8+position];
+      end
+      default: begin
+        attr = AttrLsb + (position < 6 ? position : position - 8);
+        region[attr] = ~region[attr];
+      end
+    endcase
+    // ChangeOnSupervisorWrite_A states the very rule that an upset breaks. Verilator's
+    // $assertoff ignores its scope, so every assertion stays off for the rest of this run.
+    $assertoff(0, tb_top.u_dut.u_mpu.ChangeOnSupervisorWrite_A);
+    tb_top.u_dut.u_mpu.cfg_q[index/MpuFields] = region;
+  endfunction
+
+  function automatic void flip_config(input group_e group, input int unsigned index,
+                                      input int unsigned position);
+    unique case (group)
+      GroupMpu: flip_mpu(index, position);
+      GroupIcfg: begin
+        if (position == 0) begin
+          tb_top.u_dut.u_intc.enable_q[index] = ~tb_top.u_dut.u_intc.enable_q[index];
+        end else if (position == 1) begin
+          tb_top.u_dut.u_intc.edge_q[index] = ~tb_top.u_dut.u_intc.edge_q[index];
+        end else begin
+          tb_top.u_dut.u_intc.prio_q[index][position-4] =
+              ~tb_top.u_dut.u_intc.prio_q[index][position-4];
+        end
+      end
+      GroupXpage: begin
+        tb_top.u_dut.u_xmem.page_q[position] = ~tb_top.u_dut.u_xmem.page_q[position];
+      end
+      GroupIcctrl: begin
+        tb_top.u_dut.u_icache.ctrl_q[position] = ~tb_top.u_dut.u_icache.ctrl_q[position];
+      end
+      default: begin
+        if (index == 0) begin
+          tb_top.u_dut.u_err_unit.wdt_enable_q = ~tb_top.u_dut.u_err_unit.wdt_enable_q;
+        end else begin
+          tb_top.u_dut.u_err_unit.wdt_load_q[position] =
+              ~tb_top.u_dut.u_err_unit.wdt_load_q[position];
+        end
+      end
+    endcase
+  endfunction
+
+  function automatic void flip_config_parity(input group_e group, input int unsigned index);
+    unique case (group)
+      GroupMpu: begin
+        tb_top.u_dut.u_mpu.par_q[index/MpuFields][index%MpuFields] =
+            ~tb_top.u_dut.u_mpu.par_q[index/MpuFields][index%MpuFields];
+      end
+      GroupIcfg: begin
+        tb_top.u_dut.u_intc.cfg_par_q[index] = ~tb_top.u_dut.u_intc.cfg_par_q[index];
+      end
+      GroupXpage: tb_top.u_dut.u_xmem.page_par_q = ~tb_top.u_dut.u_xmem.page_par_q;
+      GroupIcctrl: tb_top.u_dut.u_icache.ctrl_par_q = ~tb_top.u_dut.u_icache.ctrl_par_q;
+      default: begin
+        if (index == 0) begin
+          tb_top.u_dut.u_err_unit.wdt_enable_par_q = ~tb_top.u_dut.u_err_unit.wdt_enable_par_q;
+        end else begin
+          tb_top.u_dut.u_err_unit.wdt_load_par_q = ~tb_top.u_dut.u_err_unit.wdt_load_par_q;
+        end
+      end
+    endcase
+  endfunction
+
   function automatic void flip_data(input group_e group, input int unsigned index,
                                     input int unsigned position);
+    if (is_config(group)) begin
+      flip_config(group, index, position);
+      return;
+    end
     unique case (group)
       GroupDuAcc: begin
         tb_top.u_dut.u_core.u_du.u_regs.acc_q[index][position] =
@@ -215,6 +368,10 @@ module tb_reg_upset;
   endfunction
 
   function automatic void flip_parity(input group_e group, input int unsigned index);
+    if (is_config(group)) begin
+      flip_config_parity(group, index);
+      return;
+    end
     unique case (group)
       GroupDuAcc: begin
         tb_top.u_dut.u_core.u_du.u_regs.acc_par_q[index] =
@@ -274,15 +431,48 @@ module tb_reg_upset;
   // ---------------------------------------------------------------------------
   // CAMPAIGN INTERFACE
   // ---------------------------------------------------------------------------
+  function automatic int unsigned group_bits(input group_e group);
+    int unsigned total;
+    total = 0;
+    for (int unsigned index = 0; index < registers(group); index++) begin
+      total += data_width(group, index) + 1;
+    end
+    return total;
+  endfunction
+
   function automatic int unsigned bits();
     int unsigned total;
     total = 0;
-    for (int unsigned group = 0; group < NumGroups; group++) begin
-      for (int unsigned index = 0; index < registers(group_e'(group)); index++) begin
-        total += data_width(group_e'(group), index) + 1;
-      end
+    for (int unsigned group = 0; group < NumGroups; group++) total += group_bits(group_e'(group));
+    return total;
+  endfunction
+
+  // The last config_bits() of bits() are the configuration registers
+  function automatic int unsigned config_bits();
+    int unsigned total;
+    total = 0;
+    for (int unsigned group = FirstConfig; group < NumGroups; group++) begin
+      total += group_bits(group_e'(group));
     end
     return total;
+  endfunction
+
+  // Address of the configuration entry upset, or an empty text for a core register
+  function automatic string config_text();
+    if (!is_config(flipped_group)) return "";
+    return $sformatf(" cfg_addr=%04h", config_address(flipped_group, flipped_index));
+  endfunction
+
+  // The upset MPU register or XPAGE holds bad parity as stored now, so a packet that
+  // consumes it faults with slot 10 (Configuration parity)
+  function automatic bit slot10_entry_bad();
+    unique case (flipped_group)
+      GroupMpu: return tb_top.u_dut.u_mpu.entry_error[flipped_index];
+      GroupXpage: begin
+        return config_parity_error(tb_top.u_dut.u_xmem.page_q, tb_top.u_dut.u_xmem.page_par_q);
+      end
+      default: return 1'b0;
+    endcase
   endfunction
 
   // Flip bit n in place and name it
@@ -303,13 +493,22 @@ module tb_reg_upset;
             GroupAguSt2, GroupCopySt2: position = mask_bit(St2Bits, rest);
             GroupPfuVbr: position = rest + VbrLsb;
             GroupPfuSpec, GroupPfuCom: if (index == 0) position = mask_bit(St1Bits, rest);
+            GroupMpu: if (index % MpuFields == AttrField) position = attr_position(rest);
+            GroupIcfg: position = icfg_position(rest);
             default: ;
           endcase
+          flipped_group = group;
+          flipped_index = index;
           flip_data(group, index, position);
           return $sformatf("%s %s", file_of(group), bit_name(group, index, position));
         end else if (rest == width) begin
           string name;
+          flipped_group = group;
+          flipped_index = index;
           flip_parity(group, index);
+          if (is_config(group)) begin
+            return $sformatf("%s %s parity", file_of(group), config_name(group, index));
+          end
           name = register_of(group, index).name();
           return $sformatf("%s %s parity", file_of(group), name.substr(3, name.len() - 1).tolower());
         end

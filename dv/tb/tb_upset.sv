@@ -227,7 +227,8 @@ module tb_upset;
     injected = 1;
     position = target_addr % u_reg.bits();
     name = u_reg.flip(position);
-    inject_text = $sformatf("array=reg bit=%0d name=%s cycle=%0d", position, name, tb_top.cycle);
+    inject_text = $sformatf("array=reg bit=%0d name=%s cycle=%0d%s", position, name, tb_top.cycle,
+                            u_reg.config_text());
     word_state = "register";
     $display("UPSET-INJECT %s", inject_text);
   endfunction
@@ -484,6 +485,23 @@ module tb_upset;
     $display("UPSET-MODEL packet=%0d pc=%06h slot=%0d", model_packet, model_pc, model_slot);
   endfunction
 
+  // The model keeps no configuration parity, so it is told of a slot 10 that the design takes
+  // at a packet while the upset MPU register or XPAGE holds bad parity. Each such packet is
+  // forced once, and the campaign judges whether the entry was one that faults.
+  longint followed_packets = -1;
+  int unsigned followed = 0;
+
+  function automatic void follow_config_fault();
+    if (!tb_top.trace.valid || tb_top.trace.entry || tb_top.trace.fault != FaultParity) return;
+    if (longint'(tb_top.packets) == followed_packets || tb_top.iss.entry_pending) return;
+    if (!u_reg.slot10_entry_bad()) return;
+    followed_packets = longint'(tb_top.packets);
+    followed++;
+    tb_top.iss.force_fault(FaultParity);
+    $display("UPSET-FOLLOW packet=%0d pc=%06h slot=%0d", tb_top.packets + 1, tb_top.trace.pc,
+             FaultParity);
+  endfunction
+
   initial begin
     int unsigned itcm_size;
     int unsigned bank_size;
@@ -494,7 +512,7 @@ module tb_upset;
     read_plan();
     if (verbose)
       $display(
-          "UPSET-INFO itcm_words=%0d itcm_width=%0d dtcm_words=%0d dtcm_width=%0d %s reg_bits=%0d",
+          "UPSET-INFO itcm_words=%0d itcm_width=%0d dtcm_words=%0d dtcm_width=%0d %s reg_bits=%0d %s",
           ItcmWords,
           ItcmWidth,
           DtcmWords,
@@ -506,7 +524,8 @@ module tb_upset;
               CdataWords,
               CdataWidth
           ),
-          u_reg.bits()
+          u_reg.bits(),
+          $sformatf("cfg_bits=%0d", u_reg.config_bits())
       );
     itcm_size = $size(tb_top.u_dut.u_itcm.u_sram.mem_q);
     bank_size = $size(tb_top.u_dut.u_dmem.gen_bank[0].u_sram.mem_q);
@@ -524,6 +543,7 @@ module tb_upset;
       if (!tb_top.running) continue;
       if (array_name == "reg" && due()) inject_register();
       if (model_armed && !tb_top.finished) force_model();
+      if (injected && array_name == "reg" && !tb_top.finished) follow_config_fault();
       if (injected) begin
         watch_trace();
         if (tb_top.err_nmi && !nmi_seen && !tb_top.finished) begin

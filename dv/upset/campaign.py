@@ -83,6 +83,10 @@ CACHE_UNDECIDED = "event undecided"
 CACHE_REPEATED = "more than one event"
 TIMING_ONLY = "same_cycles: the blocks took different times"
 
+# Configuration registers: source of their parity event (Interface, Configuration parity)
+CONFIG_SOURCE = {"mpu": 8, "icfg": 9, "xpage": 10, "icctrl": 11, "wdt": 12}
+NMI_CONFIG = 1 << 3
+
 # Register indices (Instruction set, Registers)
 REGISTER_INDEX = dict(
     [("a%d" % i, i) for i in range(4)] + [("t%d" % i, 4 + i) for i in range(4)]
@@ -129,6 +133,7 @@ class Workload:
     first_writes: dict = field(default_factory=dict)  # (array, word) -> first cycle written at the SRAM
     executed: dict = field(default_factory=dict)  # ITCM word -> last cycle a packet from it retired
     reg_bits: int = 0
+    cfg_bits: int = 0  # the last cfg_bits of reg_bits are configuration registers
     cache_enabled: bool = True  # a program that never writes ICCTRL keeps the cache disabled
     cache_lines_known: bool = True  # one line per set and no isync, see data_hit_expected
     set_lines: dict = field(default_factory=dict)  # cache set -> its only external line
@@ -257,6 +262,7 @@ def prepare(args, bench_args):
             if (int(info[0][array.name + "_words"]), int(info[0][array.name + "_width"])) != (array.words, array.width):
                 raise CampaignError("bench reports another %s shape than the campaign's table" % array.name)
         workload.reg_bits = int(info[0]["reg_bits"])
+        workload.cfg_bits = int(info[0]["cfg_bits"])
         workload.program, workload.data = image_layout(image)
         read_access_log(access, workload)
         read_retired(lines, workload)
@@ -475,10 +481,13 @@ def draw(args, workloads):
                 break
         add("unread", "never read", workload, "dtcm", word, rng.sample(range(ARRAY["dtcm"].width), 2), cycle)
 
+    # A configuration upset raises the error NMI, and the kernels have no handler at its
+    # vector, so their register trials keep to the core's register files
     for _ in range(args.register):
         workload = rng.choice(workloads)
         cycle = rng.randint(1, workload.cycles)
-        bit = rng.randrange(workload.reg_bits) if workload.reg_bits else 0
+        drawn = workload.reg_bits - workload.cfg_bits if workload.kernel else workload.reg_bits
+        bit = rng.randrange(drawn) if drawn else 0
         add("register", "uniform", workload, "reg", bit, (), cycle)
     return trials
 
@@ -509,6 +518,8 @@ class Run:
     scrub_wait: dict = None
     syndrome: int = None
     register: str = ""
+    config_addr: int = None  # register address of an upset configuration entry
+    followed: int = 0  # packets whose slot 10 the model was told of
 
 
 def parse_run(code, lines):
@@ -520,6 +531,10 @@ def parse_run(code, lines):
             run.not_injected = fields.get("none", "")
             if " name=" in line:
                 run.register = line.split(" name=", 1)[1].split(" cycle=", 1)[0]
+            if "cfg_addr" in fields:
+                run.config_addr = int(fields["cfg_addr"], 16)
+        elif line.startswith("UPSET-FOLLOW"):
+            run.followed += 1
         elif line.startswith("UPSET-READOUT"):
             fields = dict(FIELDS.findall(line))
             run.snapshots[fields["phase"]] = fields
@@ -754,6 +769,31 @@ def check_cache_readout(trial, run, end):
     return problems
 
 
+def config_problems(run, end):
+    """A configuration entry with bad parity is reported once by its unit: kind 2 of its
+    source with its address in FE_ADDR and FE_SYND 0, CNT_REG, NMI_STATUS bit 3 and the NMI."""
+    problems = ["counter " + text for text in stray_counters(end, (CNT_REG,))]
+    unit = run.register.split(" ")[0]
+    if end.counters.get(CNT_REG, 0) != 1:
+        problems.append("CNT_REG %d, 1 expected" % end.counters.get(CNT_REG, 0))
+    if not end.valid:
+        problems.append("no capture")
+    elif end.source != SOURCE_AXI:
+        if end.kind != KIND_PARITY:
+            problems.append("kind %d, %d expected" % (end.kind, KIND_PARITY))
+        if end.source != CONFIG_SOURCE.get(unit, -1):
+            problems.append("source %d for %s" % (end.source, unit))
+        if end.address != run.config_addr:
+            problems.append("FE_ADDR %06x, %04x expected" % (end.address, run.config_addr))
+        if end.syndrome != 0:
+            problems.append("FE_SYND %02x" % end.syndrome)
+    if not end.nmi_status & NMI_CONFIG:
+        problems.append("NMI_STATUS %04x" % end.nmi_status)
+    if not run.nmi:
+        problems.append("no error NMI in the run")
+    return problems
+
+
 def check_readout(trial, run, fault_slot, fault_pc):
     """Returns (problems, reported). reported says that the error unit raised the NMI for an
     uncorrectable word that no packet consumed (kinds 6 and 7)."""
@@ -768,6 +808,8 @@ def check_readout(trial, run, fault_slot, fault_pc):
     if trial.kind in CACHE_KINDS:
         return problems + check_cache_readout(trial, run, end), False
 
+    if trial.array == "reg" and run.config_addr is not None:
+        return problems + config_problems(run, end), False
     if trial.array == "reg":
         problems += ["counter " + text for text in stray_counters(end, (CNT_REG,))]
         if fault_slot == 10:
@@ -860,7 +902,24 @@ def judge(trial, run, values):
         return (False, "not injected", "an upset injected", reason), []
     fault = run.fault or {}
     problems, _ = check_readout(trial, run, int(fault.get("slot", 0)), int(fault.get("pc", "0"), 16))
+    if trial.array == "reg" and run.config_addr is not None:
+        return config_verdict(run, problems), []
     return verdict(trial, run, values), problems
+
+
+def config_verdict(run, problems):
+    """A configuration upset is detected by its unit's event. The run must still match the
+    model, which takes slot 10 where the design does while the upset MPU register or XPAGE has
+    bad parity. A region with bad parity over the slot 10 handler faults the handler itself."""
+    expected = "kind 2 event, CNT_REG and the NMI, run as the model with slot 10 where consumed"
+    if problems:
+        return False, "not reported", expected, "; ".join(problems)
+    followed = ", slot 10 at %d packets" % run.followed if run.followed else ""
+    if run.passed:
+        return True, "reported" + (", slot 10" if run.followed else ""), expected, "event" + followed
+    if run.followed > 1 and run.mismatch is None and (run.code == "time-out" or "cycle limit" in run.failure):
+        return False, "handler denied", expected, "event%s, then no end: %s" % (followed, what_happened(run))
+    return False, "model differs", expected, "event%s, then %s" % (followed, what_happened(run))
 
 
 def cache_verdict(trial, run, values):
@@ -893,7 +952,8 @@ def cache_verdict(trial, run, values):
 # Misses of a weakness that dv/known_issues.txt lists are reported as KNOWN and do not fail the
 # run: a register upset that no check finds, and an error-unit readout whose only disagreement is
 # a DTCM word read at the SRAM but not counted
-KNOWN_MISSES = {("register", "silent"): "upset-reg-silent"}
+KNOWN_MISSES = {("register", "silent"): "upset-reg-silent",
+                ("register", "handler denied"): "weak-cfg-handler-denied"}
 KNOWN_UNCOUNTED = "upset-eu-uncounted"
 
 
