@@ -217,7 +217,9 @@ module hii_mpu
 
   assign supervisor_write = mmr_req_i.valid && mmr_req_i.write && !mmr_req_i.user;
 
-  `HII_ASSERT(ChangeOnSupervisorWrite_A, $changed(cfg_q) |-> $past(supervisor_write), clk_i, rst_ni)
+  // A stored region changes only by a supervisor write, or by an upset that its parity shows
+  `HII_ASSERT(ChangeOnSupervisorWrite_A, $changed(cfg_q) |-> $past(supervisor_write)
+                                         || |entry_error, clk_i, rst_ni)
   `HII_ASSERT(ErrorNeverSet_A, !mmr_rsp_o.error, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(ReqValidKnown_A, mmr_req_i.valid, clk_i, rst_ni)
   `HII_COVER(SupervisorWrite_C, reg_write, clk_i, rst_ni)
