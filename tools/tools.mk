@@ -48,5 +48,6 @@ SRAM_SIM_MODELS = tools/pdk_models.vlt -DHII_SRAM_MACRO -DFUNCTIONAL \
   -v $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
   -v $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_core_behavioral.v -y $(SRAM_MODEL_DIR)
 include tools/synth.mk
+include tools/pnr.mk
 
 include tools/formal.mk
