@@ -49,7 +49,13 @@ export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
   -exclude right:0-$(HII_BAND_LOW) -exclude right:$(HII_BAND_HIGH)-$(HII_DIE_HEIGHT)
 
 # PLACEMENT
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = 0.55
+
+# ROUTING
+# Only Metal5 runs over the macros below TopMetal1, and it runs across, so the
+# wires of the outer shelves could reach the middle only through the gaps of
+# the inner shelves. TopMetal1 carries them over the macros instead.
+export MAX_ROUTING_LAYER = TopMetal1
 
 # Reset pins are timed again from repair after global placement on
 export PRE_RESIZE_TCL = $(HII_PNR_DIR)/time_resets.tcl
