@@ -47,7 +47,8 @@ SymbiYosys proves the bank arbiter, the DTCM's DMA and debug port, the repeat co
 interlocks at small sizes, and the same properties run as concurrent assertions in simulation.
 What is still open is listed in `dv/known_issues.txt`: a pairing case that fails against the
 model, and the weaknesses of each unit and test. `hii_dsp_top` misses the 64 MHz
-clock by 0.16 ns in the synthesis estimate (see `syn/README.rst`).
+clock by 0.16 ns in the synthesis estimate, and meets it after layout, routed with no violation
+(see `syn/README.rst`).
 
 ## Documents
 
@@ -67,17 +68,19 @@ lint. `make elab` elaborates the top at its parameter ends. `make mutants` runs 
 test bugs of `dv/mutants`. `make formal` runs the proofs of `dv/formal` and `make formal-sva` the
 same properties as concurrent assertions in simulation; both are part of `make test`. CI runs
 `bash .ci/run`, which calls `make lint elab test mutants`.
-`make synth` synthesizes each unit at the IHP SG13G2 slow corner, and `make coverage` writes
-line, branch and covergroup figures of the CI runs to `build/coverage/report.txt`.
+`make synth` synthesizes each unit at the IHP SG13G2 slow corner, `make pnr` lays out
+`hii_dsp_top` with the stock OpenROAD flow and prints its slack, area and routing figures, and
+`make coverage` writes line, branch and covergroup figures of the CI runs to
+`build/coverage/report.txt`.
 
 CI leaves out the longer runs, each a make target of its own: `make top-long` (200 random
 programs of 800 packets), `make adc-long` (8 seeds of 64 ADC blocks), `make irq-random` (100
 random programs with random interrupt lines), `make upset` (the full upset campaign, about 45
-minutes on 4 cores), `make test-cache-sizes` (the cache programs at ICACHE_KB 4 and 16) and
-`make coverage`. CI runs their fixed-seed subsets: 20 random programs from the ITCM and 8 from
-external memory in `test-top`, 8 in `test-irq-random`, `test-adc`, and `test-upset`,
-`test-upset-double`, `test-upset-reg` and `test-upset-cache`. The tools each step uses are listed in
-`tools/README.rst`.
+minutes on 4 cores), `make test-cache-sizes` (the cache programs at ICACHE_KB 4 and 16),
+`make coverage` and `make pnr` (about 25 minutes on 4 cores). CI runs their fixed-seed subsets:
+20 random programs from the ITCM and 8 from external memory in `test-top`, 8 in `test-irq-random`,
+`test-adc`, and `test-upset`, `test-upset-double`, `test-upset-reg` and `test-upset-cache`. The
+tools each step uses are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -104,3 +107,4 @@ controller and debug were added and have not been run again since.
 | interlocks, repeat counters and bank-arbiter progress proven at small sizes | proven | 18 runs pass: 9 proofs unbounded, 5 bounded at 10 to 40 cycles and 4 cover runs (table in `doc/test_plan.rst`) | `make formal` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 23 minutes on 8 cores (lint, elab, 50 tests, 47 mutant rows); its mutant stage could not find row 3, whose statement now has a twin, and the row was re-pointed and killed alone afterwards | `bash .ci/run` |
 | core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | met by every unit and `hii_core` (0.05 ns); missed by `hii_dsp_top` by 0.16 ns on the DTCM's forced-read path (known issue `timing-top-forced-read`); see `syn/README.rst` | `make synth` |
+| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | setup 1.439 ns, hold 0.134 ns, 0 of 282,463 nets unrouted, 0 DRC violations, 0 antenna violations; shortest period 14.19 ns | `make pnr` |
