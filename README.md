@@ -77,7 +77,7 @@ CI leaves out the longer runs, each a make target of its own: `make top-long` (2
 programs of 800 packets), `make adc-long` (8 seeds of 64 ADC blocks), `make irq-random` (100
 random programs with random interrupt lines), `make upset` (the full upset campaign, about 45
 minutes on 4 cores), `make test-cache-sizes` (the cache programs at ICACHE_KB 4 and 16),
-`make coverage` and `make pnr` (about 25 minutes on 4 cores). CI runs their fixed-seed subsets:
+`make coverage` and `make pnr` (23 minutes on 4 cores). CI runs their fixed-seed subsets:
 20 random programs from the ITCM and 8 from external memory in `test-top`, 8 in `test-irq-random`,
 `test-adc`, and `test-upset`, `test-upset-double`, `test-upset-reg` and `test-upset-cache`. The
 tools each step uses are listed in `tools/README.rst`.
