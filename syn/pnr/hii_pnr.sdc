@@ -9,10 +9,11 @@ source [file join $hii_sdc_dir hii.sdc]
 # delays included, so layout replaces them with bounds on the crossing itself.
 unset_clock_groups -asynchronous -all
 
-# The held buses are sampled in the other domain no earlier than two of its
-# edges after the request or acknowledge that guards them leaves hii_sync.
-# One clk_i period on the data path alone, clock trees left out, keeps every
-# bit settled well before that edge and bounds the skew between bits.
+# The held buses change on the same edge as the request or acknowledge that
+# guards them, and the other domain takes them only once that signal has
+# passed hii_sync, two of its edges later at the earliest. One clk_i period on
+# the data path alone, clock trees left out, keeps every bit settled well
+# before then and bounds the skew between bits.
 set cdc_bound $clk_period
 set_max_delay -ignore_clock_latency $cdc_bound \
   -from [get_cells {u_dbg_cdc.cmd_q*}] -to [get_clocks clk_i] \
