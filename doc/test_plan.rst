@@ -110,7 +110,13 @@ and behind an external load, and fails above 14 cycles.
 ``make test-jtag-top`` drives the JTAG pins from a host model with a TCK period that is no
 multiple of the core clock: IDCODE and BYPASS, memory reads and writes while a program runs
 with the model following each write, debug against slave bursts on one bank, both resets alone
-in a command, and random programs halted and stepped with every register read over JTAG.
+in a command, and random programs halted and stepped with every register read over JTAG. Its
+programs are listed in ``dv/tests/cases/jtag/README.rst``. They also cover interrupt lines
+raised while the core is halted and during steps, steps of faulting and trapping packets,
+breakpoints on the wrong paths of mispredicted branches and behind a fault, debug reads of
+uncorrectable DTCM and ITCM words with the error unit's capture, counters and NMI, DMA beats
+into the ITCM against fetch, debug and merges, and fetch bus and cache code errors in the
+error unit.
 
 The ``dma_*`` programs run with a DMA host model on the AXI4 slave port, random valid gaps and
 backpressure, an AXI4 protocol checker on the port, and a reference of the slave written from

@@ -75,6 +75,14 @@ module tb_jtag_cases;
   logic [15:0] unit_shadow[int unsigned];
 
   // last retired packets
+  typedef struct {
+    logic [23:0] pc;
+    bit entry;
+    fault_e fault;
+    longint unsigned cycle;
+  } retired_t;
+
+  retired_t retired_log[$];  // every record since the case last cleared it
   logic [23:0] recent_pc[$];
   logic [23:0] last_pc = '0;
   bit last_entry = 0;
@@ -276,6 +284,22 @@ module tb_jtag_cases;
           "debug read of %s (%04h): status %s", name, register, status_name(status)));
     check(status !== StatusDone || value === expected, $sformatf(
           "debug read of %s (%04h) gave %04h, expected %04h", name, register, value, expected));
+  endtask
+
+  // FE_CLEAR clears valid and overflow and leaves the other fields
+  task automatic read_fe_valid(input bit valid, input string what);
+    logic [ 2:0] status;
+    logic [15:0] value;
+    command(OpReadMem, data_addr(FeStatus), 16'h0000, status, value);
+    check(status === StatusDone && value[15:14] == {valid, 1'b0}, $sformatf(
+          "%s: status %s, FE_STATUS %04h, expected valid %0b and no overflow",
+          what,
+          status_name(
+              status
+          ),
+          value,
+          valid
+          ));
   endtask
 
   task automatic read_counter(input int unsigned low, output logic [31:0] value,
@@ -992,6 +1016,9 @@ module tb_jtag_cases;
       if (tb_top.rst_n && tb_top.trace.valid) begin
         last_pc = tb_top.trace.pc;
         last_entry = tb_top.trace.entry;
+        retired_log.push_back('{tb_top.trace.pc, tb_top.trace.entry, tb_top.trace.fault,
+                                tb_top.cycle});
+        if (retired_log.size() > 4096) void'(retired_log.pop_front());
         last_wrote.delete();
         for (int i = 0; i < TraceMemWrites; i++) begin
           if (tb_top.trace.mems[i].valid) last_wrote[int'(tb_top.trace.mems[i].addr)] = 1;
@@ -1157,6 +1184,646 @@ module tb_jtag_cases;
   endtask
 
   // ---------------------------------------------------------------------------
+  // SHARED BY THE CASES BELOW
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PcTable = 'h3F80;  // packet addresses a program leaves for the bench
+  localparam int unsigned Vectors = 'h4000;  // vbr of the programs
+  localparam int unsigned WatchLimit = 20000;  // cycles a case waits for the program
+  localparam int unsigned FeAddrLo = 'h8201;
+  localparam int unsigned FeAddrHi = 'h8202;
+  localparam int unsigned FeClear = 'h8204;
+  localparam int unsigned CntItcmU = 'h8211;
+  localparam int unsigned CntTag = 'h8212;
+  localparam int unsigned CntData = 'h8213;
+  localparam int unsigned CntAxi = 'h8215;
+  localparam int unsigned CntDtcmU = 'h8230;
+
+  function automatic logic [23:0] table_pc(int unsigned n);
+    return 24'(tb_top.model_word(PcTable + n));
+  endfunction
+
+  function automatic logic [23:0] vector(int unsigned slot);
+    return 24'(Vectors + VectorSlotBytes * slot);
+  endfunction
+
+  task automatic set_breakpoint(input int unsigned n, input logic [23:0] pc);
+    write_dbg(6'(IdxBp0 + n), 0, pc[15:0], $sformatf("BP%0d", n));
+    write_dbg(6'(IdxBp0 + n), 1, 16'(pc[23:16]), $sformatf("BP%0d", n));
+  endtask
+
+  task automatic wait_packets(input int unsigned count);
+    for (int unsigned n = 0; n < WatchLimit && tb_top.packets < count; n++) core_cycles(1);
+    check(tb_top.packets >= count, $sformatf("the program retired only %0d of %0d packets",
+                                             tb_top.packets, count));
+  endtask
+
+  // Waits for a DTCM word of the model, which follows the retired packets
+  task automatic wait_model_word(input int unsigned word, input logic [15:0] value,
+                                 input string what);
+    for (int unsigned n = 0; n < WatchLimit && tb_top.model_word(word) != value; n++)
+      core_cycles(1);
+    check(tb_top.model_word(word) == value, $sformatf(
+          "%s: word %04h holds %04h, expected %04h", what, word, tb_top.model_word(word), value));
+  endtask
+
+  function automatic string record_text(retired_t record);
+    return $sformatf("%06h%s fault %0d", record.pc, record.entry ? " entry" : "", record.fault);
+  endfunction
+
+  // One step, with the records it retired; a packet that faults or traps brings its entry
+  task automatic step_records(input string what, output retired_t records[$]);
+    bit seen;
+    retired_log.delete();
+    expect_status(OpStep, '0, '0, StatusDone, what);
+    wait_halted(what, seen);
+    core_cycles(QuietCycles);
+    records = retired_log;
+  endtask
+
+  localparam logic [23:0] AnyPc = 24'hFFFFFF;
+
+  // A step that retires exactly one program packet, at pc unless AnyPc, with no fault and no
+  // entry
+  task automatic step_plain(input string what, input logic [23:0] pc = AnyPc);
+    retired_t records[$];
+    step_records(what, records);
+    if (records.size() != 1 || records[0].entry || records[0].fault != FaultNone) begin
+      string text;
+      text = "";
+      foreach (records[i]) text = {text, " ", record_text(records[i])};
+      check(0, $sformatf("%s: retired%s, expected one program packet", what, text));
+    end else if (pc != AnyPc) begin
+      check(records[0].pc == pc, $sformatf(
+            "%s: retired the packet at %06h, expected %06h", what, records[0].pc, pc));
+    end
+  endtask
+
+  // Runs for a while after a resume and expects no halt
+  task automatic run_without_halt(input int unsigned cycles_count, input string what);
+    int unsigned packets_before;
+    bit halted_seen;
+    expect_status(OpResume, '0, '0, StatusDone, $sformatf("resume for %s", what));
+    core_cycles(4);
+    tb_top.last_retire = tb_top.cycle;
+    hold_watchdog = 0;
+    packets_before = tb_top.packets;
+    halted_seen = 0;
+    for (int unsigned n = 0; n < cycles_count && !halted_seen; n++) begin
+      @(negedge tb_top.clk);
+      halted_seen = tb_top.halted === 1'b1;
+    end
+    check(!halted_seen, $sformatf("%s: the core halted with the next packet at %06h", what,
+                                  tb_top.iss.pc));
+    check(tb_top.packets > packets_before + 100, $sformatf(
+          "%s: only %0d packets retired", what, tb_top.packets - packets_before));
+    if (halted_seen) resume_core();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // jtag_irq: lines raised while the core is halted and while it steps
+  // ---------------------------------------------------------------------------
+  localparam int unsigned IrqEdge = 3;  // priority 3
+  localparam int unsigned IrqLevel = 4;  // priority 5
+  localparam int unsigned Ipend0 = 'h8140;
+  localparam int unsigned Irun = 'h8144;
+  localparam int unsigned IrqSteps = 4;
+
+  task automatic check_entries(input int unsigned edge_count, input int unsigned level_count,
+                               input string what);
+    check(tb_top.u_irq_check.entries[IrqEdge] == edge_count && tb_top.u_irq_check.entries[
+          IrqLevel] == level_count, $sformatf(
+          "%s: line %0d entered %0d times and line %0d %0d times, expected %0d and %0d",
+          what,
+          IrqEdge,
+          tb_top.u_irq_check.entries[IrqEdge],
+          IrqLevel,
+          tb_top.u_irq_check.entries[IrqLevel],
+          edge_count,
+          level_count
+          ));
+  endtask
+
+  // A held line drops after a time-out of the source model, so it is raised again
+  function automatic void hold_level();
+    tb_top.u_irq_source.raise_line(IrqLevel, 0, 1'b0, 0);
+  endfunction
+
+  task automatic wait_entries(input int unsigned edge_count, input int unsigned level_count);
+    for (int unsigned n = 0; n < WatchLimit; n++) begin
+      if (tb_top.u_irq_check.entries[IrqEdge] >= edge_count &&
+          tb_top.u_irq_check.entries[IrqLevel] >= level_count)
+        break;
+      core_cycles(1);
+    end
+    core_cycles(QuietCycles);
+  endtask
+
+  task automatic irq_case();
+    bit seen;
+    int unsigned level_first;
+    int unsigned updates_seen;
+
+    tb_top.u_jtag.reset_trst();
+    wait_packets(20);
+    for (int unsigned n = 0; n < WatchLimit && tb_top.iss.st1_bit(St1Intm); n++) core_cycles(1);
+
+    // both lines raised while halted: pending, not entered, and not taken by steps
+    halt_core(seen);
+    if (!seen) return;
+    tb_top.u_irq_source.raise_line(IrqEdge, 0, 1'b1, 3);
+    hold_level();
+    expect_quiet(QuietCycles, "lines raised while halted");
+    read_unit(Ipend0, 16'((1 << IrqEdge) | (1 << IrqLevel)), "IPEND[0] while halted");
+    read_unit(Irun, 16'h0000, "IRUN while halted");
+    check_entries(0, 0, "halted");
+    for (int unsigned n = 0; n < IrqSteps; n++) begin
+      hold_level();
+      step_plain($sformatf("step %0d with both lines pending", n));
+    end
+    check_entries(0, 0, "after the steps");
+
+    // after the resume the level line goes first, by its priority
+    hold_level();
+    retired_log.delete();
+    resume_core();
+    wait_entries(1, 1);
+    check_entries(1, 1, "after the resume");
+    level_first = 0;
+    foreach (retired_log[i]) begin
+      if (!retired_log[i].entry) continue;
+      if (retired_log[i].pc == vector(FirstIrqSlot + IrqLevel)) level_first = 1;
+      break;
+    end
+    check(level_first == 1, $sformatf(
+          "after the resume: the first entry is not line %0d, the higher priority", IrqLevel));
+
+    // an edge that arrives while a step runs waits for the resume
+    for (int unsigned round = 0; round < 3; round++) begin
+      halt_core(seen);
+      if (!seen) return;
+      updates_seen = tb_top.u_jtag.updates;
+      fork
+        step_plain($sformatf("step %0d with an edge arriving", round));
+        begin
+          wait (tb_top.u_jtag.updates != updates_seen);
+          core_cycles(random_below(12));
+          tb_top.u_irq_source.raise_line(IrqEdge, 0, 1'b1, 3);
+        end
+      join
+      step_plain($sformatf("step %0d after the edge", round));
+      check_entries(1 + round, 1, $sformatf("step %0d with an edge arriving", round));
+      read_unit(Ipend0, 16'(1 << IrqEdge), "IPEND[0] after the steps");
+      resume_core();
+      wait_entries(2 + round, 1);
+      check_entries(2 + round, 1, $sformatf("resume %0d after an edge in a step", round));
+    end
+    hold_watchdog = 0;
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // jtag_fault: steps of a faulting and a trapping packet, a breakpoint behind a fault
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FaultCount = 'h0100;
+
+  // A step of a packet that faults or traps runs its entry, and the core halts before the
+  // handler's first packet
+  task automatic step_into_entry(input logic [23:0] pc, input fault_e slot, input string what);
+    retired_t records[$];
+    string text;
+    step_records(what, records);
+    text = "";
+    foreach (records[i]) text = {text, " ", record_text(records[i])};
+    check(records.size() == 2 && records[0].pc == pc && !records[0].entry &&
+          records[0].fault == slot && records[1].entry && records[1].pc == vector(int'(slot)),
+          $sformatf(
+          "%s: retired%s, expected %06h fault %0d and the entry at %06h",
+          what,
+          text,
+          pc,
+          slot,
+          vector(int'(slot))
+          ));
+    check(tb_top.iss.pc == vector(int'(slot)), $sformatf(
+          "%s: halted with the next packet at %06h, expected the handler at %06h",
+          what,
+          tb_top.iss.pc,
+          vector(int'(slot))
+          ));
+    step_plain($sformatf("%s, the handler's first packet", what), vector(int'(slot)));
+  endtask
+
+  task automatic fault_case();
+    bit seen;
+    logic [23:0] fault_pc;
+    logic [23:0] behind_pc;
+    logic [23:0] resume_pc;
+    logic [23:0] trap_pc;
+    logic [15:0] faults_before;
+
+    tb_top.u_jtag.reset_trst();
+    wait_packets(40);
+    fault_pc  = table_pc(0);
+    behind_pc = table_pc(1);
+    resume_pc = table_pc(2);
+    trap_pc   = table_pc(3);
+    halt_core(seen);
+    if (!seen) return;
+
+    // halted before the faulting packet, then one step
+    set_breakpoint(0, fault_pc);
+    write_dbg(IdxDbgCtrl, 0, CtrlBp0, "breakpoint on the faulting packet");
+    resume_core_for_event("breakpoint on the faulting packet", seen);
+    if (!seen) return;
+    check(tb_top.iss.pc == fault_pc, $sformatf(
+          "breakpoint at %06h: halted with the next packet at %06h", fault_pc, tb_top.iss.pc));
+    step_into_entry(fault_pc, FaultDataAccess, "step of the faulting packet");
+
+    // the same for the trap
+    set_breakpoint(0, trap_pc);
+    resume_core_for_event("breakpoint on the trap", seen);
+    if (!seen) return;
+    check(tb_top.iss.pc == trap_pc, $sformatf(
+          "breakpoint at %06h: halted with the next packet at %06h", trap_pc, tb_top.iss.pc));
+    step_into_entry(trap_pc, FaultTrap, "step of the trap");
+
+    // the packet behind the fault never runs, so its breakpoint never halts
+    set_breakpoint(0, behind_pc);
+    faults_before = tb_top.model_word(FaultCount);
+    run_without_halt(6000, "breakpoint behind the faulting packet");
+    check(tb_top.model_word(FaultCount) > faults_before + 4, $sformatf(
+          "breakpoint behind the faulting packet: %0d faults taken meanwhile",
+          tb_top.model_word(FaultCount) - faults_before));
+
+    // the handler's return target does halt
+    halt_core(seen);
+    if (!seen) return;
+    set_breakpoint(1, resume_pc);
+    write_dbg(IdxDbgCtrl, 0, CtrlBp0 | (CtrlBp0 << 1), "breakpoints behind the fault and after it");
+    resume_core_for_event("breakpoint after the fault handler", seen);
+    if (!seen) return;
+    check(tb_top.iss.pc == resume_pc, $sformatf(
+          "breakpoint at %06h: halted with the next packet at %06h", resume_pc, tb_top.iss.pc));
+    write_dbg(IdxDbgCtrl, 0, 16'h0000, "breakpoints off");
+    resume_core();
+    hold_watchdog = 0;
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // jtag_bp_path: breakpoints on the wrong paths of mispredicted branches
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PathPasses = 'h0100;
+
+  task automatic bp_path_case();
+    bit seen;
+    logic [23:0] over_pc;
+    logic [15:0] passes_before;
+
+    tb_top.u_jtag.reset_trst();
+    wait_packets(20);
+    halt_core(seen);
+    if (!seen) return;
+    set_breakpoint(0, table_pc(0));
+    set_breakpoint(1, table_pc(1));
+    write_dbg(IdxDbgCtrl, 0, CtrlBp0 | (CtrlBp0 << 1), "breakpoints on both wrong paths");
+    passes_before = tb_top.model_word(PathPasses);
+    run_without_halt(8000, "breakpoints on wrong paths");
+    check(tb_top.model_word(PathPasses) > passes_before + 8, $sformatf(
+          "breakpoints on wrong paths: only %0d passes meanwhile",
+          tb_top.model_word(PathPasses) - passes_before));
+
+    // a breakpoint on the right path of the forward branch halts
+    halt_core(seen);
+    if (!seen) return;
+    over_pc = table_pc(2);
+    set_breakpoint(2, over_pc);
+    write_dbg(IdxDbgCtrl, 0, CtrlBp0 | (CtrlBp0 << 1) | (CtrlBp0 << 2), "breakpoint on the target");
+    resume_core_for_event("breakpoint on the branch target", seen);
+    if (!seen) return;
+    check(tb_top.iss.pc == over_pc, $sformatf(
+          "breakpoint at %06h: halted with the next packet at %06h", over_pc, tb_top.iss.pc));
+    step_plain("step from the branch target", over_pc);
+    write_dbg(IdxDbgCtrl, 0, 16'h0000, "breakpoints off");
+    resume_core();
+    hold_watchdog = 0;
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // jtag_ecc: debug reads of uncorrectable DTCM and ITCM words
+  // ---------------------------------------------------------------------------
+  localparam int unsigned EccWord = 'h2234;  // even word of its pair, never read by the program
+  localparam int unsigned EccItcmByte = 'h6800;  // ITCM word no packet runs
+  localparam int unsigned EccNmiCount = 'h3F10;
+  localparam logic [15:0] KindDmaDtcm = 16'h8601;  // valid, kind 6, source 1
+  localparam logic [15:0] KindDmaItcm = 16'h8600;  // valid, kind 6, source 0
+  localparam int unsigned BankBits = 4;  // DTCM of the default top
+  localparam int unsigned AddrBits = 15;
+  localparam int unsigned ItcmAddrBits = 13;
+  localparam int unsigned ItcmWidth = ImemCheckWidth + 32;
+
+  task automatic wait_nmi_entries(input int unsigned count, input string what);
+    for (int unsigned n = 0; n < 4000 && (tb_top.nmi_entries < count || tb_top.err_nmi); n++)
+      core_cycles(1);
+    check(tb_top.nmi_entries == count, $sformatf(
+          "%s: %0d error NMI entries, expected %0d", what, tb_top.nmi_entries, count));
+    check(tb_top.err_nmi === 1'b0, $sformatf(
+          "%s: err_nmi_o still high, the handler did not clear NMI_STATUS", what));
+  endtask
+
+  task automatic expect_error_read(input logic [21:0] addr, input string what);
+    expect_status(OpReadMem, addr, 16'h0000, StatusError, what);
+  endtask
+
+  task automatic ecc_case();
+    logic [BankBits-1:0] bank;
+    int unsigned row;
+    logic [15:0] value;
+    logic [ItcmWidth-1:0] itcm_clean;
+    logic [ItcmWidth-1:0] itcm_upset;
+    int unsigned itcm_word;
+
+    tb_top.u_jtag.reset_trst();
+    wait_packets(20);
+
+    // DTCM word with two flipped bits
+    tb_top.dtcm_place(AddrBits'(EccWord), bank, row);
+    tb_top.flip_dtcm_bits(EccWord, 22'(1 << 2 | 1 << 11));
+    tb_top.dtcm_poisoned[EccWord] = 1;
+    expect_error_read(data_addr(EccWord), "debug read of an uncorrectable DTCM word");
+    wait_nmi_entries(1, "debug read of an uncorrectable DTCM word");
+    read_unit(CntDtcmU + int'(bank), 16'h0001, $sformatf("CNT_DTCM_U[%0d]", bank));
+    read_unit(FeStatus, KindDmaDtcm, "FE_STATUS (valid, kind 6, DTCM)");
+    read_unit(FeAddrLo, 16'(EccWord), "FE_ADDR_LO");
+    read_unit(FeAddrHi, 16'(bank) << 8, "FE_ADDR_HI");
+    wait_model_word(EccNmiCount, 16'h0001, "NMI handler");
+
+    // the other word of the pair answers error too, and the error is the upset word's
+    write_unit(FeClear, 16'h0001);
+    write_unit(CntDtcmU + int'(bank), 16'h0000);
+    read_fe_valid(1'b0, "FE_STATUS after FE_CLEAR");
+    expect_error_read(data_addr(EccWord + 1), "debug read of the word beside an uncorrectable one");
+    wait_nmi_entries(2, "debug read of the word beside an uncorrectable one");
+    read_unit(CntDtcmU + int'(bank), 16'h0001, $sformatf("CNT_DTCM_U[%0d] after the pair read",
+                                                         bank));
+    read_unit(FeStatus, KindDmaDtcm, "FE_STATUS after the pair read");
+    read_unit(FeAddrLo, 16'(EccWord), "FE_ADDR_LO after the pair read");
+
+    // a debug write repairs the word
+    write_unit(FeClear, 16'h0001);
+    write_unit(CntDtcmU + int'(bank), 16'h0000);
+    write_dtcm(EccWord, 16'h6A6A);
+    read_dtcm(EccWord, value);
+    read_dtcm(EccWord + 1, value);
+    read_unit(CntDtcmU + int'(bank), 16'h0000, "CNT_DTCM_U after the repair");
+    read_fe_valid(1'b0, "FE_STATUS after the repair");
+
+    // ITCM word with two flipped bits: both halves answer error, and a write over it is refused
+    itcm_word  = EccItcmByte / 4;
+    itcm_clean = tb_top.u_dut.u_itcm.u_sram.peek(ItcmAddrBits'(itcm_word));
+    itcm_upset = itcm_clean ^ ItcmWidth'(1 << 3 | 1 << 20);
+    tb_top.u_dut.u_itcm.u_sram.poke(ItcmAddrBits'(itcm_word), itcm_upset);
+    expect_error_read(prog_addr(EccItcmByte), "debug read of an uncorrectable ITCM word");
+    wait_nmi_entries(3, "debug read of an uncorrectable ITCM word");
+    read_unit(CntItcmU, 16'h0001, "CNT_ITCM_U");
+    read_unit(FeStatus, KindDmaItcm, "FE_STATUS (valid, kind 6, ITCM)");
+    read_unit(FeAddrLo, 16'(itcm_word), "FE_ADDR_LO (ITCM word)");
+    read_unit(FeAddrHi, 16'h0000, "FE_ADDR_HI (ITCM word)");
+    write_unit(FeClear, 16'h0001);
+    expect_error_read(prog_addr(EccItcmByte + 2), "debug read of the upper half");
+    wait_nmi_entries(4, "debug read of the upper half");
+    read_unit(CntItcmU, 16'h0002, "CNT_ITCM_U after the upper half");
+    read_unit(FeStatus, KindDmaItcm, "FE_STATUS after the upper half");
+    expect_status(OpWriteMem, prog_addr(EccItcmByte), 16'h1234, StatusError,
+                  "debug write over an uncorrectable ITCM word");
+    core_cycles(QuietCycles);
+    check(tb_top.u_dut.u_itcm.u_sram.peek(ItcmAddrBits'(itcm_word)) === itcm_upset,
+          "a debug write over an uncorrectable ITCM word changed it");
+    for (int unsigned n = 0; n < 4000 && tb_top.err_nmi; n++) core_cycles(1);
+    tb_top.u_dut.u_itcm.u_sram.poke(ItcmAddrBits'(itcm_word), itcm_clean);
+    read_itcm(EccItcmByte);
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // jtag_itcm: DMA against fetch and debug on the ITCM
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ItcmDmaArea = 'h7000;  // DMA bytes, no packet runs them
+  localparam int unsigned ItcmDebugArea = 'h6000;  // debug bytes, no packet runs them
+  localparam int unsigned ItcmBeats = 32;
+  localparam int unsigned ItcmCommands = 16;
+  localparam int unsigned MergeCycles = 2;  // the read and write of a merge beyond one access
+
+  // Back-to-back DMA bursts into the ITCM beside debug commands, the longest W wait returned
+  task automatic itcm_phase(input bit dma_partial, input bit debug_writes, input string what,
+                            output longint unsigned longest);
+    logic [31:0] data[$];
+    logic [3:0] strb[$];
+    bit debug_done;
+    int unsigned bursts;
+    for (int unsigned n = 0; n < ItcmBeats; n++) begin
+      data.push_back(32'(32'h5A00_0000 + 32'h0001_0203 * n));
+      if (!dma_partial) strb.push_back(4'b1111);
+      else strb.push_back((n % 2 == 0) ? 4'b0011 : 4'b1100);
+    end
+    debug_done = 0;
+    bursts = 0;
+    w_gap_max = 0;
+    fork
+      while (!debug_done) begin
+        int unsigned tag;
+        w_watch = 1;
+        tag = tb_top.u_dma.start_write(4'd3, SlvItcmBase + 32'(ItcmDmaArea + 4 * ItcmBeats *
+                                                                (bursts % 4)), 3'd2, 2'b01, data,
+                                       strb);
+        tb_top.u_dma.wait_tag(tag);
+        check(!tb_top.u_dma.tag_aborted(tag) && tb_top.u_dma.tag_resp(tag, 0) == 2'b00,
+              $sformatf("%s: DMA burst into the ITCM failed", what));
+        bursts++;
+      end
+      begin
+        for (int unsigned n = 0; n < ItcmCommands; n++) begin
+          int unsigned byte_addr;
+          byte_addr = ItcmDebugArea + 2 * random_below(128);
+          if (debug_writes) write_itcm(byte_addr, 16'(random_below(1 << 16)));
+          else read_itcm(byte_addr);
+        end
+        debug_done = 1;
+      end
+    join
+    w_watch = 0;
+    longest = w_gap_max;
+    $display("jtag_itcm: %s: %0d bursts of %0d beats, longest W wait %0d cycles", what, bursts,
+             ItcmBeats, longest);
+  endtask
+
+  task automatic itcm_case();
+    longint unsigned longest;
+    tb_top.u_jtag.reset_trst();
+    tb_top.u_dma.configure(0, 0, 0, 1'b1);
+    wait_packets(40);
+
+    // the starvation bound plus one debug access ahead, as on the DTCM
+    itcm_phase(1'b0, 1'b0, "word writes beside debug reads", longest);
+    check(longest <= 64'(StarvationBound + 2), $sformatf(
+          "a DMA beat into the ITCM waited %0d cycles beside fetch and debug reads, bound %0d %s",
+          longest, StarvationBound, "plus one debug access"));
+
+    // a debug write ahead is a read, merge and write
+    itcm_phase(1'b0, 1'b1, "word writes beside debug writes", longest);
+    check(longest <= 64'(StarvationBound) + 64'(2 + MergeCycles), $sformatf(
+          "a DMA beat into the ITCM waited %0d cycles beside fetch and debug writes, bound %0d %s",
+          longest, StarvationBound, "plus the merge of one debug write"));
+
+    // each half-word beat is a merge of its own, and the next beat waits behind it
+    itcm_phase(1'b1, 1'b0, "half-word writes beside debug reads", longest);
+    check(longest <= 64'(StarvationBound) + 64'(2 + MergeCycles), $sformatf(
+          "a DMA beat into the ITCM waited %0d cycles behind a merge, bound %0d %s",
+          longest, StarvationBound, "plus one debug access and one merge"));
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // jtag_fetch_error: a fetch bus error and cache code errors in the error unit
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FetchGo = 'h3F01;
+  localparam int unsigned FetchFaults = 'h0100;
+  localparam logic [23:0] FetchBadPc = 24'h10_0200;  // first byte of the beat answering SLVERR
+  localparam logic [23:0] CacheDataPc = 24'h10_0110;  // words of the second loop
+  localparam logic [23:0] CacheTagPc = 24'h10_0124;
+  localparam int unsigned CacheSets = 256;  // ICACHE_KB 8, 16-byte lines, two ways
+  localparam int unsigned CacheLineWords = 4;
+
+  bit nmi_watch = 0;
+  bit nmi_seen = 0;
+
+  initial begin
+    forever begin
+      @(negedge tb_top.clk);
+      if (nmi_watch && tb_top.err_nmi === 1'b1) nmi_seen = 1;
+    end
+  end
+
+  function automatic logic [31:0] program_word(logic [23:0] pc);
+    return {tb_top.iss.pbyte(pc + 3), tb_top.iss.pbyte(pc + 2), tb_top.iss.pbyte(pc + 1),
+            tb_top.iss.pbyte(pc)};
+  endfunction
+
+  // The way whose data RAM holds the word at pc, -1 if neither does. The layout (a row per
+  // line word, data in the low 32 bits) is the one tb_upset assumes.
+  function automatic int cache_way(logic [23:0] pc);
+    int unsigned row;
+    row = (int'(pc) / 4) % (CacheSets * CacheLineWords);
+    if (tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q[row][31:0] == program_word(pc)) return 0;
+    if (tb_top.u_dut.u_icache.gen_way[1].u_data.mem_q[row][31:0] == program_word(pc)) return 1;
+    return -1;
+  endfunction
+
+  function automatic bit flip_cache_data(logic [23:0] pc);
+    int unsigned row;
+    int way;
+    row = (int'(pc) / 4) % (CacheSets * CacheLineWords);
+    way = cache_way(pc);
+    if (way == 0)
+      tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q[row][5] =
+          ~tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q[row][5];
+    else if (way == 1)
+      tb_top.u_dut.u_icache.gen_way[1].u_data.mem_q[row][5] =
+          ~tb_top.u_dut.u_icache.gen_way[1].u_data.mem_q[row][5];
+    return way >= 0;
+  endfunction
+
+  // Flips the lowest bit of the line's tag entry; the row holds both ways, way 0 low
+  function automatic bit flip_cache_tag(logic [23:0] pc);
+    int unsigned set;
+    int unsigned width;
+    int way;
+    set = (int'(pc) / 16) % CacheSets;
+    width = $bits(tb_top.u_dut.u_icache.u_tag.mem_q[0]) / 2;
+    way = cache_way(pc);
+    if (way < 0) return 0;
+    tb_top.u_dut.u_icache.u_tag.mem_q[set][way*width] =
+        ~tb_top.u_dut.u_icache.u_tag.mem_q[set][way*width];
+    return 1;
+  endfunction
+
+  task automatic read_fe_addr(output logic [23:0] addr);
+    logic [ 2:0] status;
+    logic [15:0] low;
+    logic [15:0] high;
+    command(OpReadMem, data_addr(FeAddrLo), 16'h0000, status, low);
+    check(status === StatusDone, "debug read of FE_ADDR_LO failed");
+    command(OpReadMem, data_addr(FeAddrHi), 16'h0000, status, high);
+    check(status === StatusDone, "debug read of FE_ADDR_HI failed");
+    check(high[15:8] == 8'h00, $sformatf("FE_ADDR_HI %04h names a DTCM bank", high));
+    addr = {high[7:0], low};
+  endtask
+
+  // A cache code error found while the second loop runs: one refetched event of its array
+  task automatic cache_upset(input bit tag, input logic [23:0] pc);
+    string name;
+    logic [23:0] addr;
+    name = tag ? "tag" : "data";
+    write_unit(FeClear, 16'h0001);
+    write_unit(CntData, 16'h0000);
+    write_unit(CntTag, 16'h0000);
+    read_fe_valid(1'b0, "FE_STATUS after FE_CLEAR");
+    core_cycles(400);
+    check(tag ? flip_cache_tag(pc) : flip_cache_data(pc), $sformatf(
+          "cache %s upset: no way holds the word at %06h", name, pc));
+    core_cycles(1000);
+    read_unit(tag ? CntTag : CntData, 16'h0001, tag ? "CNT_TAG" : "CNT_DATA");
+    read_unit(tag ? CntData : CntTag, 16'h0000, tag ? "CNT_DATA" : "CNT_TAG");
+    read_unit(FeStatus, tag ? 16'h8002 : 16'h8003, $sformatf(
+              "FE_STATUS after a cache %s upset (valid, kind 0, source %0d)", name, tag ? 2 : 3));
+    read_fe_addr(addr);
+    if (tag)
+      check(addr[23:4] == pc[23:4] && addr[1:0] == 2'b00, $sformatf(
+            "FE_ADDR %06h after a tag upset, expected a word of the line at %06h", addr, pc));
+    else
+      check(addr == pc, $sformatf("FE_ADDR %06h after a data upset, expected %06h", addr, pc));
+  endtask
+
+  task automatic fetch_error_case();
+    logic [23:0] addr;
+    tb_top.u_jtag.reset_trst();
+    nmi_watch = 1;
+
+    // the error beat is read by the alternate fill in every pass, but no packet uses it
+    wait_packets(600);
+    check(tb_top.u_axi_mem.read_errors != 0, "the beat that answers SLVERR was never read");
+    read_unit(FeStatus, 16'h0000, "FE_STATUS before the bad packet runs");
+    read_unit(CntAxi, 16'h0000, "CNT_AXI before the bad packet runs");
+
+    // the packet in the error beat runs: slot 7, kind 3, counted, no NMI
+    retired_log.delete();
+    write_dtcm(FetchGo, 16'h0001);
+    wait_model_word(FetchFaults, 16'h0001, "fetch bus error handler");
+    foreach (retired_log[i]) begin
+      if (retired_log[i].fault == FaultFetchBus)
+        $display("jtag_fetch_error: the packet at %06h faulted with slot 7 in cycle %0d",
+                 retired_log[i].pc, retired_log[i].cycle);
+    end
+    read_unit(FeStatus, 16'h8307, "FE_STATUS after the fetch bus error (valid, kind 3, source 7)");
+    read_fe_addr(addr);
+    check(addr == FetchBadPc, $sformatf(
+          "FE_ADDR %06h after the fetch bus error, expected %06h", addr, FetchBadPc));
+    read_unit(CntAxi, 16'h0001, "CNT_AXI after the fetch bus error");
+    read_unit(NmiStatus, 16'h0000, "NMI_STATUS after the fetch bus error");
+    write_unit(CntAxi, 16'h0000);
+
+    // code errors in resident lines of the second loop
+    cache_upset(1'b0, CacheDataPc);
+    cache_upset(1'b1, CacheTagPc);
+    read_unit(CntAxi, 16'h0000, "CNT_AXI after the cache upsets");
+    read_unit(NmiStatus, 16'h0000, "NMI_STATUS after the cache upsets");
+    check(!nmi_seen, "err_nmi_o rose for an error that requests no NMI");
+    nmi_watch = 0;
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // ENTRY
   // ---------------------------------------------------------------------------
   task automatic run(input string name);
@@ -1171,6 +1838,12 @@ module tb_jtag_cases;
       "jtag_reset": reset_case();
       "jtag_run": run_case();
       "jtag_step": step_case();
+      "jtag_irq": irq_case();
+      "jtag_fault": fault_case();
+      "jtag_bp_path": bp_path_case();
+      "jtag_ecc": ecc_case();
+      "jtag_itcm": itcm_case();
+      "jtag_fetch_error": fetch_error_case();
       default: check(0, $sformatf("no JTAG case %s", name));
     endcase
     if (tb_top.u_jtag.errors_seen())

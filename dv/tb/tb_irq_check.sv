@@ -171,8 +171,10 @@ module tb_irq_check #(
     history[int'(cycle%HistoryDepth)] = entry;
 
     // A winner above IRUN with INTM clear and no NMI request must retire an entry within
-    // live_span cycles: the 14-cycle limit to D, D to the trace, and slack
-    if (sure != NoLine && level(sure) > entry.running && !intm_now && !err_nmi_i) begin
+    // live_span cycles: the 14-cycle limit to D, D to the trace, and slack. Debug holds every
+    // entry off from its halt request until the resume.
+    if (sure != NoLine && level(sure) > entry.running && !intm_now && !err_nmi_i &&
+        !tb_top.u_jtag_cases.hold_watchdog && tb_top.halted !== 1'b1) begin
       if (sure != live_line) live_count = 0;
       live_line = sure;
       live_count++;

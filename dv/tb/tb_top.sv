@@ -709,6 +709,7 @@ module tb_top #(
     string option;
     int equals;
     fd = $fopen({"dv/tests/cases/top/", program_name(path), ".s"}, "r");
+    if (fd == 0) fd = $fopen({"dv/tests/cases/jtag/", program_name(path), ".s"}, "r");
     if (fd == 0) return;
     while ($fgets(
         line, fd
