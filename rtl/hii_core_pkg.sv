@@ -103,6 +103,20 @@ package hii_core_pkg;
     pc_t         ret_pc;
   } entry_req_t;
 
+  // Interrupt entry for the offered line or NMI, returning to ret_pc
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic entry_req_t irq_entry(input irq_offer_t offer, input pc_t ret_pc);
+    entry_req_t entry;
+    entry.valid = 1'b1;
+    entry.kind = EntryIrq;
+    entry.nmi = offer.nmi;
+    entry.slot = offer.slot;
+    entry.level = offer.level;
+    entry.ret_pc = ret_pc;
+    return entry;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // ---------------------------------------------------------------------------
   // FLOW STATE HELPERS
   // ---------------------------------------------------------------------------

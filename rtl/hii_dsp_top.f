@@ -30,6 +30,9 @@ hii_hazard.sv
 hii_pfu_dispatch.sv
 hii_pfu_alt.sv
 hii_pfu_irq.sv
+hii_pfu_commit.sv
+hii_pfu_resolve.sv
+hii_pfu_check.sv
 hii_pfu.sv
 hii_core_regs.sv
 hii_mpu_check.sv

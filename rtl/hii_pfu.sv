@@ -74,34 +74,6 @@ module hii_pfu
 );
 
   // ---------------------------------------------------------------------------
-  // HELPERS
-  // ---------------------------------------------------------------------------
-  // Helpers take whole state words and use a part of them.
-  // verilator lint_off UNUSEDSIGNAL
-
-
-  function automatic logic written(input reg_write_t [6:0] writes, input reg_idx_e idx);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned index = 0; index < 7; index++) begin
-      hit |= writes[index].valid && writes[index].idx == idx;
-    end
-    return hit;
-  endfunction
-
-  function automatic reg_write_t change(input reg_idx_e idx, input acc_t after,
-                                        input acc_t previous, input logic skip);
-    reg_write_t write;
-    write.valid = after != previous && !skip;
-    write.idx   = idx;
-    write.value = after;
-    return write;
-  endfunction
-
-
-  // verilator lint_on UNUSEDSIGNAL
-
-  // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
   flow_state_t       spec;
@@ -164,14 +136,6 @@ module hii_pfu
   assign vbr      = vbr_q[0];
   assign vbr_par  = vbr_par_q[0];
 
-  // An entry that finds vbr failing parity uses base 0, and the slot 14 entry
-  // that follows clears vbr.
-  always_comb begin
-    com_bad = flow_parity(com) ^ com_par;
-    vbr_bad = ^{vbr_par, vbr};
-    entry_base = vbr_bad ? '0 : vbr;
-  end
-
   // ---------------------------------------------------------------------------
   // IN-FLIGHT SUMMARY
   // ---------------------------------------------------------------------------
@@ -207,212 +171,89 @@ module hii_pfu
   // ---------------------------------------------------------------------------
   // W looks at the flow fields of its packet only
   // verilator lint_off UNUSEDSIGNAL
-  packet_t     w_pkt;
-  side_t       w_side;
+  packet_t    w_pkt;
+  side_t      w_side;
   // verilator lint_on UNUSEDSIGNAL
-  logic        w_leave;
-  logic        w_commit;
-  logic        w_except;
-  flow_state_t w_after;  // committed copy after the packet
-  logic        w_restart;  // D and fetch restart from W
-  redirect_t   w_redirect;
-  entry_req_t  w_entry;
-  logic        w_st1_write;
-  logic        w_trap;
+  logic       w_commit;
+  logic       w_restart;  // D and fetch restart from W
+  redirect_t  w_redirect;
+  entry_req_t w_entry;
+  logic       w_st1_write;
+  flow_par_t  ext_fields;
 
-  assign w_pkt = pkt_i[StW];
+  assign w_pkt  = pkt_i[StW];
   assign w_side = side_i[StW];
-  assign w_leave = w_pkt.valid && !hold_i[StW];
-  assign w_trap = w_pkt.flow.kind == FlowTrap && (w_fault_i == FaultNone || w_fault_i == FaultTrap);
-  assign w_commit = w_leave && w_fault_i == FaultNone && w_pkt.flow.kind != FlowTrap && !w_watch_i;
-  assign w_except = w_leave && !w_commit && !w_watch_i;
-  assign w_st1_write = written(w_ext_i, RegSt1);
 
-  // The committed copy takes only the D-state fields the packet wrote, because
-  // its snapshot can predate an older packet's W write of the others.
-  function automatic flow_state_t merge(input flow_state_t base, input flow_state_t snapshot,
-                                        input flow_state_t changed);
-    return merge_fields(base, snapshot, flow_parity_any(changed));
-  endfunction
-
-  // Fields the packet replaced whole, which take fresh parity
-  localparam flow_par_t RetFields = flow_field(RegReta) | flow_field(RegCfct);
-  localparam flow_par_t RetiFields = RetFields | flow_field(RegSt1) | flow_field(RegRptc);
-
-  flow_par_t w_fields;
-  flow_par_t w_replaced;
-
-  always_comb begin
-    flow_state_t after;
-    w_fields = flow_parity_any(w_side.changed);
-    if (w_side.entry == EntryFallback) begin
-      w_fields = FallbackFields;
-    end
-    after = merge_fields(com, w_side.state, w_fields);
-    w_replaced = w_fields;
-    unique case (w_pkt.flow.kind)
-      FlowRet: begin
-        after.reta = w_side.opnd_c[23:0];
-        after.cfct = w_side.opnd_d[15:0];
-        w_replaced |= RetFields;
-      end
-      FlowReti: begin
-        after = restore_flags(after, w_side.state.cfct);
-        after.reta = w_side.opnd_c[23:0];
-        after.cfct = w_side.opnd_d[15:0];
-        after.st1 = w_side.opnd_d[31:16] & St1WriteMask;
-        w_replaced |= RetiFields;
-      end
-      default: ;
-    endcase
-    w_after = apply_writes(after, w_ext_i);
-  end
-
-  always_comb begin
-    w_restart = 1'b0;
-    w_redirect = '0;
-    w_entry = '0;
-    if (w_except) begin
-      w_restart = 1'b1;
-      w_entry.valid = 1'b1;
-      if (w_side.entry != EntryNone) begin
-        // the frame push itself failed
-        w_entry.kind   = EntryFallback;
-        w_entry.slot   = 8'(FaultEntry);
-        w_entry.ret_pc = '0;
-      end else if (w_trap) begin
-        w_entry.kind   = EntryFault;
-        w_entry.slot   = 8'(FaultTrap);
-        w_entry.ret_pc = w_side.next_pc;
-      end else begin
-        w_entry.kind   = EntryFault;
-        w_entry.slot   = 8'(w_fault_i);
-        w_entry.ret_pc = w_pkt.pc;
-      end
-      w_redirect.valid  = 1'b1;
-      w_redirect.kind   = RedirFlush;
-      w_redirect.target = vector_of(entry_base, w_entry.slot);
-      w_redirect.user   = 1'b0;
-    end else if (w_watch_i) begin
-      // the core halts with the watched packet next, which runs again from D
-      w_restart = 1'b1;
-      w_redirect.valid = 1'b1;
-      w_redirect.kind = RedirFlush;
-      w_redirect.target = w_pkt.pc;
-      w_redirect.user = w_pkt.user;
-    end else if (w_commit) begin
-      if (w_pkt.flow.kind == FlowReti) begin
-        w_restart = 1'b1;
-        w_redirect.valid = 1'b1;
-        w_redirect.kind = RedirFlush;
-        w_redirect.target = w_side.state.reta;
-        w_redirect.user = w_after.st1[St1Um];
-      end else if (w_pkt.flow.kind == FlowIsync) begin
-        w_restart = 1'b1;
-        w_redirect.valid = 1'b1;
-        w_redirect.kind = RedirSync;
-        w_redirect.target = w_side.next_pc;
-        w_redirect.user = w_after.st1[St1Um];
-      end else if (w_st1_write) begin
-        // a mode change refetches under the new mode
-        w_restart = 1'b1;
-        w_redirect.valid = 1'b1;
-        w_redirect.kind = RedirFlush;
-        w_redirect.target = w_side.next_pc;
-        w_redirect.user = w_after.st1[St1Um];
-      end
-    end
-  end
+  hii_pfu_commit u_commit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .w_pkt_i     (w_pkt),
+      .w_side_i    (w_side),
+      .hold_w_i    (hold_i[StW]),
+      .w_fault_i   (w_fault_i),
+      .w_watch_i   (w_watch_i),
+      .dbg_write_i (dbg_write_i),
+      .w_ext_i     (w_ext_i),
+      .com_i       (com),
+      .com_par_i   (com_par),
+      .vbr_i       (vbr),
+      .vbr_par_i   (vbr_par),
+      .commit_o    (w_commit),
+      .restart_o   (w_restart),
+      .redirect_o  (w_redirect),
+      .entry_o     (w_entry),
+      .st1_write_o (w_st1_write),
+      .ext_fields_o(ext_fields),
+      .com_d_o     (com_d),
+      .com_par_d_o (com_par_d),
+      .vbr_d_o     (vbr_d),
+      .vbr_par_d_o (vbr_par_d),
+      .com_bad_o   (com_bad),
+      .vbr_bad_o   (vbr_bad),
+      .entry_base_o(entry_base),
+      .w_pfu_o     (w_pfu_o),
+      .irq_answer_o(irq_answer_o)
+  );
 
   assign w_commit_o = w_commit;
   assign w_flush_o  = w_restart;
 
-  // flow registers changed by the packet, unless an X result already names them
-  always_comb begin
-    reg_idx_e idx;
-    idx = RegA0;
-    w_pfu_o = '0;
-    if (w_commit) begin
-      w_pfu_o[0] =
-          change(RegReta, acc_t'(w_after.reta), acc_t'(com.reta), written(w_ext_i, RegReta));
-      w_pfu_o[1] =
-          change(RegCfct, acc_t'(w_after.cfct), acc_t'(com.cfct), written(w_ext_i, RegCfct));
-      w_pfu_o[2] = change(RegSt1, acc_t'(w_after.st1), acc_t'(com.st1), w_st1_write);
-      w_pfu_o[3] = change(RegRptc, acc_t'(w_after.rptc), acc_t'(com.rptc), 1'b0);
-      w_pfu_o[4] = change(RegBrc0, acc_t'(w_after.level[0].brc), acc_t'(com.level[0].brc),
-                          written(w_ext_i, RegBrc0));
-      w_pfu_o[5] = change(RegBrc1, acc_t'(w_after.level[1].brc), acc_t'(com.level[1].brc),
-                          written(w_ext_i, RegBrc1));
-      w_pfu_o[6] = change(RegRsa0, acc_t'(w_after.level[0].rsa), acc_t'(com.level[0].rsa),
-                          written(w_ext_i, RegRsa0));
-      w_pfu_o[7] = change(RegRea0, acc_t'(w_after.level[0].rea), acc_t'(com.level[0].rea),
-                          written(w_ext_i, RegRea0));
-      w_pfu_o[8] = change(RegRsa1, acc_t'(w_after.level[1].rsa), acc_t'(com.level[1].rsa),
-                          written(w_ext_i, RegRsa1));
-      w_pfu_o[9] = change(RegRea1, acc_t'(w_after.level[1].rea), acc_t'(com.level[1].rea),
-                          written(w_ext_i, RegRea1));
-      // a field that replaces an upset copy is written, also where the values agree
-      for (int unsigned index = 0; index < 10; index++) begin
-        idx = w_pfu_o[index].idx;
-        w_pfu_o[index].valid |= |(flow_field(idx) & com_bad & w_replaced) && !written(w_ext_i, idx);
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // R: BRANCH RESOLUTION
   // ---------------------------------------------------------------------------
-  packet_t r_pkt;
-  side_t   r_side;
-  logic    r_cond;
-  logic    r_par_fault;
-  logic    r_resolve;
-  logic    r_jump;
-  logic    r_ccall_skip;
-  logic    r_taken;
-  logic    r_mispredict;
-  pc_t     r_target;
+  // R looks at the flow fields of its packet only
+  // verilator lint_off UNUSEDSIGNAL
+  packet_t       r_pkt;
+  side_t         r_side;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          r_ccall_skip;
+  logic          r_mispredict;
+  pc_t           r_target;
+  logic          btb_mark_wrong;
+  logic    [2:0] btb_mark_len;
 
-  assign r_pkt = pkt_i[StR];
+  assign r_pkt  = pkt_i[StR];
   assign r_side = side_i[StR];
-  assign r_cond = r_pkt.flow.kind == FlowBcc || r_pkt.flow.kind == FlowCcall;
-  assign r_par_fault = r_pkt.valid && r_pkt.fault == FaultNone && |(r_pkt.regs.rd_r & r_par_bad_i);
-  assign r_resolve = r_pkt.valid && r_pkt.fault == FaultNone && !r_par_fault && r_cond &&
-                     !hold_i[StR];
-  assign r_jump = r_pkt.valid && r_pkt.fault == FaultNone && !hold_i[StR] &&
-                  (r_pkt.flow.kind == FlowB || r_pkt.flow.kind == FlowCall);
-  assign r_taken = cond_true(r_pkt.flow.cond, acc_r_i, t_r_i, st0_r_i, r_pkt.ptr_rd);
-  assign r_ccall_skip = r_resolve && r_pkt.flow.kind == FlowCcall && !r_taken;
-  assign r_mispredict = r_resolve && (r_taken != r_pkt.flow.pred_taken || r_ccall_skip) &&
-                        !w_restart;
-  assign r_target = r_taken ? r_pkt.flow.target : r_pkt.pc + pc_t'(r_pkt.len);
 
-  // ccall is dispatched as not taken. Taken, it makes the call's D-state
-  // changes here; not taken, its frame stores and sp step are dropped and the
-  // pointer file is rebuilt without them.
-  always_comb begin
-    r_pkt_o  = r_pkt;
-    r_side_o = r_side;
-    if (r_par_fault) begin
-      r_pkt_o.fault = FaultParity;
-      r_side_o.par_reg = first_reg(r_pkt.regs.rd_r & r_par_bad_i);
-    end
-    if (r_resolve && r_pkt.flow.kind == FlowCcall) begin
-      if (r_taken) begin
-        r_side_o.state = clear_levels(r_side.state);
-        r_side_o.state.reta = r_pkt.pc + pc_t'(r_pkt.len);
-        r_side_o.state.cfct = flags_of(r_side.state);
-        r_side_o.next_pc = r_pkt.flow.target;
-        r_side_o.changed = r_side.changed | (r_side_o.state ^ r_side.state);
-      end else begin
-        r_pkt_o.wr_e.valid = 1'b0;
-        r_pkt_o.wr_f.valid = 1'b0;
-        r_pkt_o.ad_wr = '0;
-        r_pkt_o.st_e.sel = StNone;
-        r_pkt_o.st_f.sel = StNone;
-      end
-    end
-  end
+  hii_pfu_resolve u_resolve (
+      .r_pkt_i     (r_pkt),
+      .r_side_i    (r_side),
+      .hold_r_i    (hold_i[StR]),
+      .restart_i   (w_restart),
+      .acc_r_i     (acc_r_i),
+      .t_r_i       (t_r_i),
+      .st0_r_i     (st0_r_i),
+      .r_par_bad_i (r_par_bad_i),
+      .r_pkt_o     (r_pkt_o),
+      .r_side_o    (r_side_o),
+      .ccall_skip_o(r_ccall_skip),
+      .mispredict_o(r_mispredict),
+      .target_o    (r_target),
+      .mark_wrong_i(btb_mark_wrong),
+      .mark_pc_i   (window_i.pc),
+      .mark_len_i  (btb_mark_len),
+      .btb_update_o(btb_update_d)
+  );
 
   assign r_mispredict_o = r_mispredict;
 
@@ -504,74 +345,36 @@ module hii_pfu
       .npc_loop_o     (d_npc_loop)
   );
 
-  // Queued bytes that are not from the expected address are refetched. A BTB
-  // mark inside a packet refetches it on the sequential path.
-  always_comb begin
-    d_redirect = cand_redirect;
-    if (!cand_valid && !idle_q && !redirect_q.valid && win_valid && npc_known_q &&
-        window_i.pc != npc_q) begin
-      d_redirect.valid  = 1'b1;
-      d_redirect.kind   = npc_loop_q ? RedirLoop : RedirDecode;
-      d_redirect.target = npc_q;
-      d_redirect.user   = spec.st1[St1Um];
-    end else if (!cand_valid && !idle_q && !redirect_q.valid && win_match && dec_btb_wrong_i) begin
-      d_redirect.valid  = 1'b1;
-      d_redirect.kind   = RedirDecode;
-      d_redirect.target = window_i.pc;
-      d_redirect.user   = spec.st1[St1Um];
-    end
-  end
+  packet_t  d_pkt;
+  reg_idx_e d_par_reg;
 
-  // Parity of the speculative state the packet reads in D: the modes and the
-  // rpt state always, each level's flag and end, its count and start while it
-  // is active, and reta and cfct for calls, returns and entries. The
-  // committed st1 is checked too, because the interrupt take reads its INTM.
-  // An entry saves only the flags and reads vbr.
-  flow_par_t spec_par_bad;
-  flow_par_t spec_par_read;
-  logic      com_st1_fail;
-  logic      vbr_fail;
-  packet_t   d_pkt;
-  reg_idx_e  d_par_reg;
-
-  always_comb begin
-    spec_par_bad = flow_parity(spec) ^ spec_par;
-    spec_par_read = '0;
-    spec_par_read[0] = 1'b1;
-    spec_par_read[3] = 1'b1;
-    for (int unsigned level = 0; level < 2; level++) begin
-      spec_par_read[6+3*level] = 1'b1;
-      spec_par_read[4+3*level] = spec.level[level].active && !cand_entry;
-      spec_par_read[5+3*level] = spec.level[level].active && !cand_entry;
-    end
-    if (cand_entry || cand_pkt.flow.kind inside {FlowCall, FlowCcall, FlowRet, FlowReti}) begin
-      spec_par_read[1] = 1'b1;
-      spec_par_read[2] = 1'b1;
-    end
-    com_st1_fail = com_bad[0];
-    vbr_fail = cand_entry && vbr_bad;
-    // The slot 14 entry reads none of them and must never fault, or a bad
-    // register would send it back to itself.
-    if (cand_entry && cand_req.kind == EntryFallback) begin
-      spec_par_read = '0;
-      com_st1_fail = 1'b0;
-      vbr_fail = 1'b0;
-    end
-    d_pkt = cand_pkt;
-    if (|(spec_par_bad & spec_par_read)) begin
-      d_par_reg = flow_field_reg(spec_par_bad & spec_par_read);
-    end else if (com_st1_fail) begin
-      d_par_reg = RegSt1;
-    end else begin
-      d_par_reg = RegVbr;
-    end
-    // The repeat-state faults of dispatch come from the state checked here,
-    // so parity outranks them. Decode faults keep their rank.
-    if ((cand_entry || dec_pkt_i.fault == FaultNone) &&
-        (|(spec_par_bad & spec_par_read) || com_st1_fail || vbr_fail)) begin
-      d_pkt.fault = FaultParity;
-    end
-  end
+  hii_pfu_check u_check (
+      .window_i        (window_i),
+      .dec_btb_taken_i (dec_btb_taken_i),
+      .dec_btb_wrong_i (dec_btb_wrong_i),
+      .dec_fault_i     (dec_pkt_i.fault),
+      .open_i          (!idle_q && !redirect_q.valid),
+      .win_match_i     (win_match),
+      .npc_i           (npc_q),
+      .npc_known_i     (npc_known_q),
+      .npc_loop_i      (npc_loop_q),
+      .spec_i          (spec),
+      .spec_par_i      (spec_par),
+      .com_st1_bad_i   (com_bad[0]),
+      .vbr_bad_i       (vbr_bad),
+      .cand_valid_i    (cand_valid),
+      .cand_entry_i    (cand_entry),
+      .cand_fallback_i (cand_req.kind == EntryFallback),
+      .cand_pkt_i      (cand_pkt),
+      .cand_next_pc_i  (cand_side.next_pc),
+      .cand_redirect_i (cand_redirect),
+      .dispatch_i      (dispatch),
+      .redirect_o      (d_redirect),
+      .pkt_o           (d_pkt),
+      .par_reg_o       (d_par_reg),
+      .btb_mark_wrong_o(btb_mark_wrong),
+      .btb_mark_len_o  (btb_mark_len)
+  );
 
   assign d_valid_o = cand_valid;
   assign d_entry_o = cand_entry;
@@ -640,47 +443,22 @@ module hii_pfu
   assign consume_o = dispatch && !cand_entry && !repeat_again ? dec_pkt_i.len : 4'd0;
   assign user_o = spec.st1[St1Um];
 
-  // BTB mark on a packet that does not leave the sequential path, or inside one
-  logic       btb_mark_wrong;
-  logic [2:0] btb_mark_len;
-
-  always_comb begin
-    btb_mark_len = '0;
-    for (int index = WindowBytes - 1; index >= 0; index--) begin
-      if (window_i.bytes[index].valid && window_i.bytes[index].btb_taken) begin
-        btb_mark_len = 3'(index + 1);
-      end
-    end
-    btb_mark_wrong = win_match && !idle_q && !redirect_q.valid &&
-                     (dec_btb_wrong_i || dispatch && !cand_entry && dec_btb_taken_i &&
-                      cand_side.next_pc == window_i.pc + pc_t'(cand_pkt.len)) &&
-                     btb_mark_len != '0;
-  end
-
   // ---------------------------------------------------------------------------
   // NEXT STATE
   // ---------------------------------------------------------------------------
-  flow_par_t ext_fields;
-
-  always_comb begin
-    ext_fields = '0;
-    for (int unsigned index = 0; index < 7; index++) begin
-      if (w_ext_i[index].valid) begin
-        ext_fields |= flow_field(w_ext_i[index].idx);
-      end
-    end
-  end
+  // A restore takes only the D-state fields the kept packets wrote, because
+  // their snapshots can predate an older packet's W write of the others.
+  function automatic flow_state_t merge(input flow_state_t base, input flow_state_t snapshot,
+                                        input flow_state_t changed);
+    return merge_fields(base, snapshot, flow_parity_any(changed));
+  endfunction
 
   always_comb begin
     spec_d = spec;
-    com_d = com;
-    vbr_d = vbr;
-    vbr_par_d = vbr_par;
     npc_d = npc_q;
     npc_known_d = npc_known_q;
     npc_loop_d = npc_loop_q;
     redirect_d = '0;
-    btb_update_d = '0;
     loop_load_d = 1'b0;
     idle_d = idle_q;
     entry_d = entry_q;
@@ -688,30 +466,16 @@ module hii_pfu
     // W commit: the committed copy follows the packet, and both copies take
     // the X results and window writes
     if (w_commit) begin
-      com_d  = w_after;
       spec_d = apply_writes(spec, w_ext_i);
       if (w_pkt.flow.kind == FlowRet) begin
-        spec_d.reta = w_after.reta;
-        spec_d.cfct = w_after.cfct;
+        spec_d.reta = com_d.reta;
+        spec_d.cfct = com_d.cfct;
       end
       if (w_pkt.flow.kind == FlowIdle) begin
         idle_d = 1'b1;
       end
     end else if (dbg_write_i) begin
-      com_d  = apply_writes(com, w_ext_i);
       spec_d = apply_writes(spec, w_ext_i);
-    end
-    if (w_commit || dbg_write_i) begin
-      for (int unsigned index = 0; index < 7; index++) begin
-        if (w_ext_i[index].valid && w_ext_i[index].idx == RegVbr) begin
-          vbr_d = {w_ext_i[index].value[PcWidth-1:3], 3'b000};
-          vbr_par_d = ^w_ext_i[index].value[PcWidth-1:3];
-        end
-      end
-    end
-    if (w_commit && w_side.entry == EntryFallback && vbr_bad) begin
-      vbr_d = '0;
-      vbr_par_d = 1'b0;
     end
     // An interrupt taken before idle commits ends the sleep too, even if its
     // line has dropped since.
@@ -759,12 +523,7 @@ module hii_pfu
       npc_d = take_pc;
       npc_known_d = 1'b1;
       npc_loop_d = ac1_flush || pkt_i[StAd].valid ? 1'b0 : npc_loop_q;
-      entry_d.valid = 1'b1;
-      entry_d.kind = EntryIrq;
-      entry_d.nmi = irq_offer_i.nmi;
-      entry_d.slot = irq_offer_i.slot;
-      entry_d.level = irq_offer_i.level;
-      entry_d.ret_pc = take_pc;
+      entry_d = irq_entry(irq_offer_i, take_pc);
     end else begin
       if (dispatch) begin
         spec_d = cand_side.state;
@@ -789,7 +548,7 @@ module hii_pfu
       // A debug write reloads the loop registers of fetch, and a mode change refetches
       if (dbg_write_i) begin
         loop_load_d = 1'b1;
-        if (npc_known_q && written(w_ext_i, RegSt1)) begin
+        if (npc_known_q && w_st1_write) begin
           redirect_d.valid = 1'b1;
           redirect_d.kind = RedirFlush;
           redirect_d.target = npc_q;
@@ -800,10 +559,6 @@ module hii_pfu
     end
 
     // parity follows every update, and a restore takes the committed bits
-    // The slot 14 entry gives fresh parity to every field it reloads, also
-    // where the value stays the same, which ends an upset there.
-    com_par_d = carry_parity(com_bad, com_d,
-                             w_commit ? w_replaced | ext_fields : dbg_write_i ? ext_fields : '0);
     if (w_restart || wait_take) begin
       spec_par_d = com_par_d;
     end else if (r_mispredict || preempt) begin
@@ -817,22 +572,6 @@ module hii_pfu
                                (dispatch && cand_entry && cand_req.kind == EntryFallback ?
                                 FallbackFields : '0)
       );
-    end
-
-    // BTB learns every resolved conditional branch
-    if ((r_resolve || r_jump) && !w_restart) begin
-      btb_update_d.valid = 1'b1;
-      btb_update_d.pc = r_pkt.pc;
-      btb_update_d.target = r_pkt.flow.target;
-      btb_update_d.taken = r_taken || r_jump;
-      btb_update_d.len = r_pkt.len[2:0];
-    end else if (btb_mark_wrong && !w_restart && !r_mispredict) begin
-      // weaken a BTB mark where no taken branch ends
-      btb_update_d.valid = 1'b1;
-      btb_update_d.pc = window_i.pc;
-      btb_update_d.target = window_i.pc;
-      btb_update_d.taken = 1'b0;
-      btb_update_d.len = btb_mark_len;
     end
   end
 
@@ -901,20 +640,9 @@ module hii_pfu
   assign btb_update_o = btb_update_q;
   assign loop_load_o = loop_load_q;
   assign com_state_o = com;
-  assign com_par_bad_o = flow_parity(com) ^ com_par;
+  assign com_par_bad_o = com_bad;
   assign vbr_o = vbr;
-  assign vbr_par_bad_o = ^{vbr_par, vbr};
-  always_comb begin
-    irq_answer_o = '0;
-    if (w_commit && w_side.entry == EntryIrq) begin
-      irq_answer_o.ack   = 1'b1;
-      irq_answer_o.nmi   = w_side.nmi;
-      irq_answer_o.slot  = w_side.slot;
-      irq_answer_o.level = w_side.level;
-    end
-    irq_answer_o.reti = w_commit && w_pkt.flow.kind == FlowReti;
-  end
-
+  assign vbr_par_bad_o = vbr_bad;
   assign preempt_o = preempt;
   assign idle_o = idle_q && pipe_empty && !entry_q.valid && !redirect_q.valid;
 
@@ -950,9 +678,7 @@ module hii_pfu
   `HII_ASSERT(NoDispatchOnRedirect_A, !(dispatch && !cand_entry && redirect_q.valid), clk_i, rst_ni)
   `HII_ASSERT(ConsumeFits_A, consume_o <= 4'(MaxPacketBytes) || cand_pkt.fault != FaultNone, clk_i,
               rst_ni)
-  `HII_ASSERT(FaultCommitsNothing_A, !(w_commit && w_fault_i != FaultNone), clk_i, rst_ni)
   `HII_ASSERT(OneRestart_A, !(w_restart && r_mispredict), clk_i, rst_ni)
-  `HII_ASSERT(OneAnswer_A, !(irq_answer_o.ack && irq_answer_o.reti), clk_i, rst_ni)
   `HII_ASSERT(PreemptAlone_A, !(preempt && dispatch), clk_i, rst_ni)
   `HII_ASSERT(WaitTakeHeld_A, wait_take |-> hold_i[StD] && !w_restart && !r_mispredict, clk_i,
               rst_ni)

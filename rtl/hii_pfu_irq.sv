@@ -65,11 +65,16 @@ module hii_pfu_irq
     keep_changed = '0;
     keep_changed_held = '0;
     for (int stage = NumStages - 1; stage >= 32'(StAc1); stage--) begin
+      flow_state_t state;
+      flow_state_t changed;
+      // R passes on the packet as resolved
+      state   = stage == 32'(StR) ? r_state_i : side_i[stage].state;
+      changed = stage == 32'(StR) ? r_changed_i : side_i[stage].changed;
       if (keep[stage]) begin
-        keep_state = stage == 32'(StR) ? r_state_i : side_i[stage].state;
-        keep_changed |= stage == 32'(StR) ? r_changed_i : side_i[stage].changed;
+        keep_state = state;
+        keep_changed |= changed;
         if (stage != 32'(StW) || hold_w_i) begin
-          keep_changed_held |= stage == 32'(StR) ? r_changed_i : side_i[stage].changed;
+          keep_changed_held |= changed;
         end
       end
     end
@@ -107,15 +112,7 @@ module hii_pfu_irq
   assign wait_take_o = irq_offer_i.valid && (irq_offer_i.nmi || !com_i.st1[St1Intm]) &&
                        wait_ready_i;
 
-  always_comb begin
-    wait_entry = '0;
-    wait_entry.valid = 1'b1;
-    wait_entry.kind = EntryIrq;
-    wait_entry.nmi = irq_offer_i.nmi;
-    wait_entry.slot = irq_offer_i.slot;
-    wait_entry.level = irq_offer_i.level;
-    wait_entry.ret_pc = wait_pc_i;
-  end
+  assign wait_entry = irq_entry(irq_offer_i, wait_pc_i);
 
   assign wait_entry_o = wait_entry;
   assign wait_level_o = irq_offer_i.nmi ? kept_level_t'(NmiLevel) : kept_level_t'(wait_entry.level);

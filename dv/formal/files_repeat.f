@@ -5,6 +5,9 @@
 ../../rtl/hii_pfu_dispatch.sv
 ../../rtl/hii_pfu_alt.sv
 ../../rtl/hii_pfu_irq.sv
+../../rtl/hii_pfu_commit.sv
+../../rtl/hii_pfu_resolve.sv
+../../rtl/hii_pfu_check.sv
 ../../rtl/hii_pfu.sv
 repeat_program.sv
 repeat_reference.sv

@@ -523,7 +523,7 @@ module tb_core;
         ac1_reads_from_faulted++;
       end
       if (u_core.pkt_q[StR].valid && u_core.pkt_q[StR].pc == cases[broken-1].reader &&
-          (u_core.r_mispredict || u_core.u_pfu.r_resolve)) begin
+          (u_core.r_mispredict || u_core.u_pfu.u_resolve.r_resolve)) begin
         resolved_from_faulted++;
       end
     end
