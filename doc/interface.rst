@@ -310,7 +310,8 @@ Kind Name           Event
 The first error is captured when FE_STATUS is not valid. Events of one cycle are taken in
 source order ITCM, DTCM, core, cache, AXI, MPU, ICFG, XPAGE, ICCTRL, watchdog setup, and every event that finds the capture valid, or
 loses to an earlier source in its cycle, sets the overflow bit. FE_ADDR holds the word address
-in a TCM, the program byte address for the cache and a fetch bus error, the address of the
+in a TCM, the program byte address for the cache, the address of the packet that used the
+bytes for a fetch bus error, the address of the
 faulting packet for a register parity error, the register's data word address for a
 configuration parity error (FE_SYND is then 0), and the data word address for a load or store
 bus error. Every event counts in its array's counter, also while the capture is full.

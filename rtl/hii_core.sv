@@ -753,11 +753,12 @@ module hii_core
   );
 
   // ---------------------------------------------------------------------------
-  // REGISTER PARITY EVENT
+  // REGISTER PARITY AND FETCH BUS EVENTS
   // ---------------------------------------------------------------------------
   // One event when W takes a parity fault, also for an entry whose frame push
   // falls back to slot 14. The register is the first one that failed on the
-  // way down the pipeline.
+  // way down the pipeline. A packet that faults on refill bytes with an error
+  // response reports the fetch bus error at its own address.
   reg_idx_e w_parity_reg;
   logic     w_cfg_parity;
 
@@ -773,6 +774,11 @@ module hii_core
       err_event_o.kind     = ErrParity;
       err_event_o.addr     = pkt_q[StW].pc;
       err_event_o.syndrome = 7'(w_parity_reg);
+    end else if (w_leave && w_fault == FaultFetchBus) begin
+      err_event_o.valid = 1'b1;
+      err_event_o.array = ArrAxi;
+      err_event_o.kind  = ErrFetchBus;
+      err_event_o.addr  = pkt_q[StW].pc;
     end
   end
 
