@@ -34,7 +34,8 @@ module hii_secded_dec #(
     assign flip[column] = (syndrome == Columns[column][CHECK_WIDTH-1:0]);
   end
 
-  assign check_error = $onehot(syndrome);
+  // A flipped check bit leaves one syndrome bit set. The proof front end cannot read $onehot.
+  assign check_error = syndrome != '0 && (syndrome & (syndrome - 1'b1)) == '0;
 
   assign data_o      = data ^ flip;
   assign syndrome_o  = syndrome;
