@@ -107,6 +107,7 @@ module hii_dmem #(
   logic [Requesters-1:0] req_block;
   logic [Requesters-1:0] grant;
   logic read_gate;
+  logic read_hold;  // core and scrubber reads wait for a starved DMA or debug read
   logic ext_force;
 
   hii_dmem_arb #(
@@ -311,7 +312,7 @@ module hii_dmem #(
     assign req_row[ReqRead+port] = row;
     assign req_write[ReqRead+port] = 1'b0;
     assign req_code[ReqRead+port] = '0;
-    assign req_block[ReqRead+port] = !read_gate;
+    assign req_block[ReqRead+port] = !read_gate || read_hold;
   end
 
   assign rdata_b_o  = rdata[0];
@@ -337,7 +338,7 @@ module hii_dmem #(
   logic ext_reject;
   logic ext_no_bank;
   logic ext_accept;
-  logic ext_read_room;  // the event queue can take a forced read
+  logic ext_read_room_q;  // the event queue can take a forced read
   logic ext_meets_w;
   logic [BANKS-1:0] ext_banks;
   logic [$clog2(StarveLimit+1)-1:0] starve_q;
@@ -359,6 +360,8 @@ module hii_dmem #(
   assign ext_half[1] = !ext_req_i.write || &ext_req_i.strb[3:2];
   assign ext_no_bank = ext_req_i.valid && (ext_reject || ext_half == 2'b00);
   assign ext_force = 32'(starve_q) >= StarveLimit;
+  assign read_hold = ext_req_i.valid &&
+      (ext_force || !ext_req_i.write && 32'(starve_q) + 1 == StarveLimit);
 
   for (genvar half = 0; half < 2; half++) begin : gen_ext_enc
     hii_secded_enc #(
@@ -402,7 +405,7 @@ module hii_dmem #(
     assign req_write[Req] = ext_req_i.write;
     assign req_code[Req] = ext_code;
     if (slot == 0) begin : gen_forced
-      assign req_block[Req] = !ext_req_i.write && !ext_read_room;
+      assign req_block[Req] = !ext_req_i.write && !ext_read_room_q;
     end else begin : gen_normal
       assign req_block[Req] = !ext_req_i.write && !read_gate || ext_meets_w;
     end
@@ -572,6 +575,7 @@ module hii_dmem #(
   logic [BankWidth-1:0] scrub_bank;
   logic [RowWidth-1:0] scrub_row;
   logic [CodeWidth-1:0] scrub_code;
+  logic scrub_reading;
   logic scrub_err_valid;
   logic scrub_err_uncorr;
   logic [BankWidth-1:0] scrub_err_bank;
@@ -587,7 +591,7 @@ module hii_dmem #(
       .mmr_req_i      (mmr_req_i),
       .mmr_rsp_o      (mmr_rsp_o),
       .itcm_scrub_en_o(itcm_scrub_en_o),
-      .read_gate_i    (read_gate),
+      .read_gate_i    (read_gate && !read_hold),
       .req_valid_o    (scrub_valid),
       .req_write_o    (scrub_write),
       .req_bank_o     (scrub_bank),
@@ -597,6 +601,7 @@ module hii_dmem #(
       .write_en_i     (write_en),
       .write_row_i    (sram_addr),
       .sram_rdata_i   (sram_rdata),
+      .reading_o      (scrub_reading),
       .err_valid_o    (scrub_err_valid),
       .err_uncorr_o   (scrub_err_uncorr),
       .err_bank_o     (scrub_err_bank),
@@ -668,13 +673,18 @@ module hii_dmem #(
 
   assign read_gate = 32'(ev_free) >= EventReserve;
 
-  // Events that reads already granted may still add, two for every packet or beat and one
-  // for the scrubber. A forced read needs room for these and its own two only, so it never
-  // waits for the queue to drain below the full reserve.
+  // FORCED READ ROOM
+  // The room of a forced read is decided a cycle early into a flop, which keeps the read ports'
+  // pending checks and the queue count off the bank arbiter. To lose no room in between, core
+  // and scrubber reads wait in the cycle after a DMA or debug read has waited 7 cycles and in
+  // every forced cycle, also of a write, since a kept read can follow it. The room is given
+  // only after such a cycle and covers the events of the reads under way (two for every packet
+  // or beat, one for the scrubber's word, two for a forced read taken in that cycle) and the
+  // forced read's own two.
   logic [AheadWidth-1:0] ev_ahead;
 
   always_comb begin
-    ev_ahead = AheadWidth'(1);
+    ev_ahead = AheadWidth'(scrub_reading);
     for (int unsigned port = 0; port < ReadPorts; port++) begin
       ev_ahead = ev_ahead + AheadWidth'(2 * rd_checks[port]);
     end
@@ -684,9 +694,18 @@ module hii_dmem #(
     if (ext_s2_valid_q && ext_s2_q.read) begin
       ev_ahead = ev_ahead + AheadWidth'(2);
     end
+    if (ext_force && !ext_req_i.write) begin
+      ev_ahead = ev_ahead + AheadWidth'(2);
+    end
   end
 
-  assign ext_read_room = 32'(ev_free) >= 32'(ev_ahead) + 2;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ext_read_room_q <= 1'b0;
+    end else begin
+      ext_read_room_q <= read_hold && 32'(ev_free) + 32'(ev_valid) >= 32'(ev_ahead) + 2;
+    end
+  end
 
   always_comb begin
     hii_pkg::err_kind_e kind;
@@ -717,7 +736,7 @@ module hii_dmem #(
   logic ext_force_free;  // forced request with room for a read
 
   assign ext_force_free = ext_force && ext_req_i.valid && !ext_no_bank &&
-      (ext_req_i.write || ext_read_room);
+      (ext_req_i.write || ext_read_room_q);
 
   `HII_ASSERT(ForcedTaken_A, ext_force_free |-> ext_accept, clk_i, rst_ni)
   `HII_ASSERT(WritesDoneOnLeave_A, !w_hold_o |-> (wr_pending & ~wr_taken) == '0, clk_i, rst_ni)

@@ -27,6 +27,7 @@ module hii_dmem_scrub #(
     input  logic              [                  BANKS-1:0][ RowWidth-1:0] write_row_i,
     input  logic              [                  BANKS-1:0][CodeWidth-1:0] sram_rdata_i,
     // error report
+    output logic                                                           reading_o,
     output logic                                                           err_valid_o,
     output logic                                                           err_uncorr_o,
     output logic              [              BankWidth-1:0]                err_bank_o,
@@ -243,6 +244,7 @@ module hii_dmem_scrub #(
   assign req_row_o   = row;
   assign req_code_o  = code_q;
 
+  assign reading_o    = state_q == StWait || state_q == StCheck;
   assign err_valid_o  = state_q == StCheck && (single || double);
   assign err_uncorr_o = double;
   assign err_bank_o   = bank;

@@ -1118,6 +1118,39 @@ module tb_dmem #(
     check_memory(word & ~1, word | 1);
   endtask
 
+  // Core and scrubber reads wait in the cycle after a DMA read has waited 7 cycles and while it
+  // is forced. Against reads of its bank the DMA read then takes the bank in that cycle; behind
+  // stores, core reads of other banks lose that cycle and the forced one.
+  task automatic test_starve_read_holds();
+    int word;
+    int start_holds;
+    int at;
+    begin_test("starved DMA read holds core reads");
+    word = word_at(5, 90);
+    fresh_word(word, 16'h5A5A);
+    at = cycle + 2;
+    for (int index = 0; index < 14; index++) begin
+      push_packet(at, '0, read_of(word_at(5, 91 + index), 1'b0), '0);
+    end
+    push_dma(at, 1'b0, word, 32'h0, 4'hF);
+    start_holds = ac1_hold_count;
+    drain();
+    check(last_dma_wait == 7, $sformatf("DMA read waited %0d cycles, expected 7", last_dma_wait));
+    check(ac1_hold_count - start_holds == 1, $sformatf(
+          "core held %0d cycles by the DMA read, expected 1", ac1_hold_count - start_holds));
+    at = cycle + 2;
+    for (int index = 0; index < 14; index++) begin
+      push_store(at, write_of(word_at(5, 91 + index), 1'b0, 32'(16'h5500 + index)), '0);
+      push_packet(at, '0, read_of(word_at(3, 91 + index), 1'b0), '0);
+    end
+    push_dma(at, 1'b0, word, 32'h0, 4'hF);
+    start_holds = ac1_hold_count;
+    drain();
+    check(last_dma_wait == 8, $sformatf("DMA read waited %0d cycles, expected 8", last_dma_wait));
+    check(ac1_hold_count - start_holds == 2, $sformatf(
+          "core reads of other banks held %0d cycles, expected 2", ac1_hold_count - start_holds));
+  endtask
+
   // Core reads of words with two upsets fill the event queue, and a starved DMA read still
   // takes its bank within the bound
   task automatic test_starve_events();
@@ -1705,6 +1738,7 @@ module tb_dmem #(
     test_dma_race();
     test_starve_kept();
     test_starve_stores();
+    test_starve_read_holds();
     test_starve_events();
     test_ecc();
     test_writeback_cancel();
