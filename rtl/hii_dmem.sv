@@ -360,8 +360,7 @@ module hii_dmem #(
   assign ext_half[1] = !ext_req_i.write || &ext_req_i.strb[3:2];
   assign ext_no_bank = ext_req_i.valid && (ext_reject || ext_half == 2'b00);
   assign ext_force = 32'(starve_q) >= StarveLimit;
-  assign read_hold = ext_req_i.valid &&
-      (ext_force || !ext_req_i.write && 32'(starve_q) + 1 == StarveLimit);
+  assign read_hold = ext_req_i.valid && 32'(starve_q) + 1 >= StarveLimit;
 
   for (genvar half = 0; half < 2; half++) begin : gen_ext_enc
     hii_secded_enc #(
@@ -676,11 +675,11 @@ module hii_dmem #(
   // FORCED READ ROOM
   // The room of a forced read is decided a cycle early into a flop, which keeps the read ports'
   // pending checks and the queue count off the bank arbiter. To lose no room in between, core
-  // and scrubber reads wait in the cycle after a DMA or debug read has waited 7 cycles and in
-  // every forced cycle, also of a write, since a kept read can follow it. The room is given
-  // only after such a cycle and covers the events of the reads under way (two for every packet
-  // or beat, one for the scrubber's word, two for a forced read taken in that cycle) and the
-  // forced read's own two.
+  // and scrubber reads wait in the cycle after a DMA or debug request has waited 7 cycles and
+  // in every forced cycle, also of a write, since a debug read can go ahead of a waiting DMA
+  // write or follow a forced access. The room is given only after such a cycle and covers the
+  // events of the reads under way (two for every packet or beat, one for the scrubber's word,
+  // two for a forced read taken in that cycle) and the forced read's own two.
   logic [AheadWidth-1:0] ev_ahead;
 
   always_comb begin

@@ -1032,7 +1032,7 @@ module tb_dmem #(
     push_store(at, write_of(word & ~1, 1'b1, 32'h1357_2468), '0);
     push_dma(at, 1'b0, word & ~1, 32'h0, 4'hF);
     drain();
-    // starved DMA: reads of its bank every cycle, the DMA takes it after eight cycles
+    // starved DMA: reads of its bank every cycle; core reads yield once it has waited seven
     at = cycle + 2;
     for (int index = 0; index < 14; index++) begin
       push_packet(at, '0, read_of(word_at(3, 41 + index), 1'b0), '0);
@@ -1040,7 +1040,7 @@ module tb_dmem #(
     push_dma(at, 1'b1, word & ~1, {16'h7E7E, 16'h7E7E}, word[0] ? 4'hC : 4'h3);
     start_holds = ac1_hold_count;
     drain();
-    check(last_dma_wait == 8, $sformatf("starved DMA waited %0d cycles", last_dma_wait));
+    check(last_dma_wait == 7, $sformatf("starved DMA waited %0d cycles", last_dma_wait));
     check(ac1_hold_count - start_holds == 1, $sformatf(
           "core held %0d cycles by the DMA", ac1_hold_count - start_holds));
     check(current(word).value == 16'h7E7E, "starved DMA written");
@@ -1056,8 +1056,9 @@ module tb_dmem #(
     check(current(word).value == 16'h0F0F, "DMA write before the losing read");
   endtask
 
-  // A debug access taken ahead of a waiting DMA request keeps the starvation count, so the
-  // DMA request is forced in the next cycle instead of waiting out the bound again
+  // A debug access taken ahead of a waiting DMA request keeps the starvation count, so core
+  // reads still yield to the DMA request in the next cycle instead of it waiting out the bound
+  // again
   task automatic test_starve_kept();
     int word;
     int start_holds;
@@ -1075,8 +1076,8 @@ module tb_dmem #(
     start_holds = ac1_hold_count;
     drain();
     keep_on = 0;
-    check(last_dma_accept - at == 9, $sformatf(
-          "the request behind the first was taken %0d cycles after both arrived, expected 9",
+    check(last_dma_accept - at == 8, $sformatf(
+          "the request behind the first was taken %0d cycles after both arrived, expected 8",
           last_dma_accept - at
           ));
     check(ac1_hold_count - start_holds == 2, $sformatf(
@@ -1118,9 +1119,9 @@ module tb_dmem #(
     check_memory(word & ~1, word | 1);
   endtask
 
-  // Core and scrubber reads wait in the cycle after a DMA read has waited 7 cycles and while it
-  // is forced. Against reads of its bank the DMA read then takes the bank in that cycle; behind
-  // stores, core reads of other banks lose that cycle and the forced one.
+  // Core and scrubber reads wait in the cycle after a DMA request has waited 7 cycles and while
+  // it is forced. Against reads of its bank the DMA read then takes the bank in that cycle;
+  // behind stores, core reads of other banks lose that cycle and the forced one.
   task automatic test_starve_read_holds();
     int word;
     int start_holds;
