@@ -24,22 +24,22 @@ covers: mode cover
 covers: depth 20
 
 [engines]
-progress: smtbmc yices
+progress: abc bmc3
 store_order: abc bmc3
 progress_reads: abc pdr
-progress_ecc: smtbmc yices
+progress_ecc: abc bmc3
 responses: abc pdr
 covers: smtbmc yices
 split: abc pdr
 
 [script]
-progress: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv secded_dec_clean.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G CHECK=0
-progress_reads: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv secded_dec_clean.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G CHECK=0 -G CORE_STORES=0
-progress_ecc: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp --blackboxed-module hii_secded_dec hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G CHECK=0 -G CORE_STORES=0
-store_order: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv secded_dec_clean.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G CHECK=1
-responses: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv secded_dec_clean.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G CHECK=2
-split: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv secded_dec_clean.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G CHECK=4
-covers: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv secded_dec_clean.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G CHECK=3
+progress: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=0
+progress_reads: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=0 -G CORE_STORES=0
+progress_ecc: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=0 -G CORE_STORES=0 -G UPSETS=1
+store_order: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=1
+responses: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=2
+split: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=4
+covers: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_dmem_scrub.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=3
 hierarchy -top formal_dmem
 cutpoint -blackbox
 prep -top formal_dmem
@@ -49,7 +49,6 @@ prep -top formal_dmem
 ../../rtl/hii_secded_pkg.sv
 ../../rtl/hii_secded_enc.sv
 ../../rtl/hii_secded_dec.sv
-secded_dec_clean.sv
 ../../rtl/hii_sram_sp.sv
 ../../rtl/hii_ecc_queue.sv
 ../../rtl/hii_dmem_arb.sv

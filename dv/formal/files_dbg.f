@@ -9,7 +9,7 @@
 ../../rtl/hii_dmem_wb.sv
 ../../rtl/hii_dmem_scrub.sv
 ../../rtl/hii_dmem.sv
-secded_dec_clean.sv
+../../rtl/hii_secded_dec.sv
 ../../rtl/hii_dbg_arb.sv
 formal_dbg.sv
 sva_dbg.sv

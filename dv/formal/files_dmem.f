@@ -9,7 +9,7 @@
 ../../rtl/hii_dmem_wb.sv
 ../../rtl/hii_dmem_scrub.sv
 ../../rtl/hii_dmem.sv
-secded_dec_clean.sv
+../../rtl/hii_secded_dec.sv
 formal_dmem.sv
 sva_dmem.sv
 tb_sva_dmem.sv

@@ -3,6 +3,7 @@ module formal_dmem #(
     parameter int unsigned DTCM_WORDS = 8192,
     parameter int unsigned BANKS = 8,
     parameter bit CORE_STORES = 1'b1,  // the core may store in W
+    parameter bit UPSETS = 1'b0,  // words read from the banks may hold flipped bits
     parameter int unsigned CHECK = 0  // 0 progress, 1 store order, 2 responses, 3 covers, 4 split
 ) (
     input logic               clk_i,
@@ -277,6 +278,28 @@ module formal_dmem #(
 
   // PROPERTIES
 `ifdef FORMAL
+  // DECODED WORDS
+  // Data and syndrome at every SECDED decoder of the DTCM: two words of each read port, two of
+  // the DMA and debug port and the scrubber's word
+  localparam int unsigned Decoders = 2 * 3 + 2 + 1;
+
+  logic [Decoders-1:0][hii_pkg::WordWidth-1:0] decoded_data;
+  logic [Decoders-1:0][hii_pkg::DmemCheckWidth-1:0] decoded_syndrome;
+
+  for (genvar half = 0; half < 2; half++) begin : gen_decoded
+    for (genvar port = 0; port < 3; port++) begin : gen_port
+      assign decoded_data[2*port+half] =
+          u_dmem.gen_rd[port].u_port.gen_dec[half].u_dec.code_i[hii_pkg::WordWidth-1:0];
+      assign decoded_syndrome[2*port+half] =
+          u_dmem.gen_rd[port].u_port.gen_dec[half].u_dec.syndrome_o;
+    end
+    assign decoded_data[6+half] = u_dmem.gen_ext_dec[half].u_dec.code_i[hii_pkg::WordWidth-1:0];
+    assign decoded_syndrome[6+half] = u_dmem.gen_ext_dec[half].u_dec.syndrome_o;
+  end
+
+  assign decoded_data[8] = u_dmem.u_scrub.u_dec.code_i[hii_pkg::WordWidth-1:0];
+  assign decoded_syndrome[8] = u_dmem.u_scrub.u_dec.syndrome_o;
+
   logic started_q;
 
   initial started_q = 1'b0;
@@ -288,6 +311,14 @@ module formal_dmem #(
   always @(posedge clk_i) begin
     // reset in the first cycle only
     assume (rst_ni == started_q);
+    // Without upsets no decoder finds an error, as when every word read is a codeword. With
+    // them, decoded words hold zero data and free check bits, which reach every syndrome,
+    // since only the decoder's verdict matters to these properties.
+    if (!UPSETS) begin
+      assume (decoded_syndrome == '0);
+    end else begin
+      assume (decoded_data == '0);
+    end
     if (started_q) begin
       // W keeps its stores while held
       if (w_held_q) begin
