@@ -736,16 +736,20 @@ cycle                                           so the DMA value is kept. A DMA 
                                                 before it and is not written again
 DMA or debug against the core on a bank         the core wins. A request that has waited 8 cycles
                                                 is forced and takes the bank ahead of the core.
-                                                The core's AC1 read waits one cycle, and W, when
-                                                it has a store, writes nothing in that cycle
-                                                and holds one cycle more, also within a split.
-                                                When such a debug access goes ahead of a
-                                                waiting DMA request, the DMA request takes the
-                                                bank in the next cycle, so the AC1 read and W
-                                                wait two cycles. A forced read needs room in the
-                                                error event queue only for the reads already
-                                                under way, so errors from core reads never delay
-                                                it past the bound
+                                                Core and scrubber reads of every bank wait in a
+                                                forced cycle and in the cycle after a request
+                                                has waited 7 cycles, so a request kept off its
+                                                bank only by core reads is taken in that cycle.
+                                                W, when it has a store, writes nothing in a
+                                                forced cycle and holds one cycle more, also
+                                                within a split. When such a
+                                                debug access goes ahead of a waiting DMA
+                                                request, the DMA request takes the bank in the
+                                                next cycle, so the AC1 read and W wait two
+                                                cycles. A forced read needs room in the error
+                                                event queue only for the reads under way in the
+                                                cycle before, so errors from core reads never
+                                                delay it past the bound
 DMA against fetch on the ITCM                   fetch wins, with the same starvation bound
 alternate-path fill against sequential fetch    the fill goes first
 debug against DMA                               debug first. A DMA request that loses holds and is
