@@ -11,7 +11,7 @@ covers
 progress: mode bmc
 progress: depth 24
 store_order: mode bmc
-store_order: depth 20
+store_order: depth 24
 progress_reads: mode prove
 progress_ecc: mode bmc
 progress_ecc: depth 40

@@ -29,7 +29,7 @@ proofs=(
   "dmem_progress dmem.sby progress bounded:24"
   "dmem_progress_reads dmem.sby progress_reads unbounded"
   "dmem_progress_ecc dmem.sby progress_ecc bounded:40"
-  "dmem_store_order dmem.sby store_order bounded:20"
+  "dmem_store_order dmem.sby store_order bounded:24"
   "dmem_responses dmem.sby responses unbounded"
   "dmem_split dmem.sby split unbounded"
   "dmem_covers dmem.sby covers cover:20"
