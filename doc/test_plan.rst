@@ -207,9 +207,10 @@ Proof                   States                                          Depth   
 ``dmem_progress``       a DMA or debug request that keeps asking is     24           runs
                         accepted after at most 8 refused cycles
 ``dmem_progress_reads`` the same with no core stores in W               unbounded    runs
-``dmem_progress_ecc``   the same with the SECDED decoder cut, so reads  40           runs
-                        may find errors
-``dmem_store_order``    once a DMA write has covered a word of a W      20           runs
+``dmem_progress_ecc``   the same with decoded words of zero data and    40           runs
+                        free check bits, so every read may find any
+                        error
+``dmem_store_order``    once a DMA write has covered a word of a W      24           runs
                         store, W never writes that store afterwards, so
                         the DMA value is kept, and a DMA write that is
                         not forced waits for the banks of a W store
@@ -250,11 +251,15 @@ Proof                   States                                          Depth   
 We state these assumptions:
 
 - Reset is applied in the first cycle only.
-- DTCM proofs run at 8 banks and 8192 words, and the debug port proofs assume a debug request at
-  most every 16 cycles, one access per command. The SRAMs are cut, so read data is free, and
-  except in ``dmem_progress_ecc`` the SECDED decoder is replaced by one that finds no error. W
+- DTCM proofs run at 8 banks and 64 words (8 rows per bank, so 3-bit rows), and the debug port
+  proofs assume a debug request at most every 16 cycles, one access per command. The address,
+  bank and row logic is the same at every size. The SRAMs are cut and every proof reads the
+  shipped SECDED decoder. Except in ``dmem_progress_ecc`` no decoder may find an error, as when
+  every word read is a codeword. In ``dmem_progress_ecc`` decoded words hold zero data and free
+  check bits, which reach every syndrome, since only the decoder's verdict decides progress. W
   keeps its stores while held, a refused DMA or debug request keeps asking unchanged, and core
-  reads and the scrub register bus are free.
+  reads and the scrub register bus are free. The debug-port covers allow core stores, because
+  with core reads alone no request is refused for more than 7 cycles.
 - The interlock harness models the stage registers with the update rule of ``hii_core`` (a held
   stage keeps its packet, a stage behind a hold or flush takes a bubble), with packets that name
   4 registers and 3-bit word addresses. Restarts follow the contract that ``hii_hazard``
