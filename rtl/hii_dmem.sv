@@ -107,7 +107,7 @@ module hii_dmem #(
   logic [Requesters-1:0] req_block;
   logic [Requesters-1:0] grant;
   logic read_gate;
-  logic read_hold;  // core and scrubber reads wait for a starved DMA or debug read
+  logic read_hold;  // core and scrubber reads wait for a starved DMA or debug request
   logic ext_force;
 
   hii_dmem_arb #(
