@@ -290,7 +290,8 @@ Address      Name        Reset   Fields
 The source field is 0 ITCM, 1 DTCM, 2 cache tag, 3 cache data, 4 data-unit registers
 (accumulators, t0 to t3, trn0, trn1), 5 address-unit registers (pointers, circular registers,
 st2), 6 program-flow registers (st0, st1, repeat registers, reta, cfct, vbr), 7 AXI master,
-8 MPU registers, 9 ICFG, 10 XPAGE, 11 ICCTRL and 12 watchdog setup (WDT_CTRL, WDT_LOAD).
+8 MPU registers, 9 ICFG, 10 XPAGE, 11 ICCTRL, 12 watchdog setup (WDT_CTRL, WDT_LOAD), 13 scrub
+setup (SCRUB_CTRL, SCRUB_RATE) and 14 debug registers (DBG_CTRL, BPn, WPn).
 The kind field is:
 
 ==== ============== =================================================================
@@ -299,7 +300,7 @@ Kind Name           Event
 0    corrected      single-bit TCM error corrected, or cache code error refetched
 1    uncorrectable  uncorrectable word read by fetch or a core read port
 2    parity         register parity error, reported by the packet that faulted, or a
-                    configuration register with bad parity (sources 8 to 12)
+                    configuration register with bad parity (sources 8 to 14)
 3    fetch bus      AXI error response on refill bytes that a packet used
 4    load bus       AXI error response on an external load
 5    store bus      AXI error response on a posted store
@@ -308,17 +309,19 @@ Kind Name           Event
 ==== ============== =================================================================
 
 The first error is captured when FE_STATUS is not valid. Events of one cycle are taken in
-source order ITCM, DTCM, core, cache, AXI, MPU, ICFG, XPAGE, ICCTRL, watchdog setup, and every event that finds the capture valid, or
-loses to an earlier source in its cycle, sets the overflow bit. FE_ADDR holds the word address
+source order ITCM, DTCM, core, cache, AXI, MPU, ICFG, XPAGE, ICCTRL, scrub setup, debug
+registers and watchdog setup. Every event that finds the capture valid, or loses to an earlier
+source in its cycle, sets the overflow bit. FE_ADDR holds the word address
 in a TCM, the program byte address for the cache and a fetch bus error, the address of the
 faulting packet for a register parity error, the register's data word address for a
-configuration parity error (FE_SYND is then 0), and the data word address for a load or store
+configuration parity error, or its debug register index for source 14 (FE_SYND is then 0), and the data word address for a load or store
 bus error. Every event counts in its array's counter, also while the capture is full.
 Counters saturate at 0xFFFF and are cleared by a write of any value.
 
 Kinds 1 and 2 are reported for the packet that reads the item, which faults precisely if it
 commits. Kinds 6 and 7, an uncorrectable error that no packet consumes, set NMI_STATUS bit 1,
-kind 5 sets bit 2 and a configuration parity event (kind 2, sources 8 to 12) sets bit 3. The watchdog counts down in units of 256 cycles while it is enabled and
+kind 5 sets bit 2 and a configuration parity event (kind 2, sources 8 to 14) sets bit 3. The
+watchdog counts down in units of 256 cycles while it is enabled and
 the core is not halted by debug. On reaching zero the first time it sets NMI_STATUS bit 0 and
 reloads from WDT_LOAD. Reaching zero again before software restarts the count asserts
 reset_req_o, which stays asserted until rst_ni. Writing 0x5A5A to WDT_CTRL and enabling the
@@ -391,6 +394,13 @@ ICCTRL                       11     0x8310       the cache acts as disabled, wit
                                                  (Instruction cache)
 WDT_CTRL enable bit          12     0x8240       the watchdog counts as enabled (Error unit)
 WDT_LOAD                     12     0x8241       a reload takes 1 (Error unit)
+SCRUB_CTRL                   13     0x8320       no DTCM or ITCM scrub step starts, as after reset
+SCRUB_RATE                   13     0x8321       a DTCM scrub step that starts takes the reset rate
+                                                 0x0100
+DBG_CTRL                     14     0x0039       acts as its reset value 0: halt-on-reset is off
+                                                 and no breakpoint or watchpoint matches
+BPn, n 0 to 3                14     0x003A + n   breakpoint n does not match
+WPn, n 0 to 1                14     0x003E + n   watchpoint n does not match
 ============================ ====== ============ =====================================================
 
 Each unit checks its entries all the time, whether or not anything uses them. The check of an
@@ -413,9 +423,19 @@ that waits before it. FE_STATUS, CNT_REG and NMI_STATUS show it from cycle c + 3
 NMI is requested from that cycle. Reads return the stored value as it stands, since the parity
 bit is not visible.
 
+The debug registers are reached by register commands only, so their FE_ADDR is the register
+index. BPn and WPn hold one parity bit for each part (bits 15:0 and bits 31:16 of the command
+data), and the register has bad parity while either part has. A write of one part refreshes
+that part's parity bit. It counts as a write of the entry only when the other part has good
+parity, so a register with an upset part stays bad, and is not reported again, until that part
+is written. The parity bits are reset with the registers by trst_ni. The check flags and the
+events belong to the clk_i domain and are reset by rst_ni, so an entry that is still bad after
+rst_ni is reported again. Halt-on-reset is taken from the stored bits and parity bit of
+DBG_CTRL directly rather than from the check flag, so a bad DBG_CTRL does not halt the core in
+the first cycles after rst_ni either.
+
 The other registers of the units hold state rather than configuration (pending and running
-bits, counters, captures and the watchdog count) and have no parity. SCRUB_CTRL and SCRUB_RATE of
-the DTCM and the debug registers at indices 0x39 to 0x3F have no parity either.
+bits, counters, captures, the watchdog count, SCRUB_ADDR and SCRUB_FIXED) and have no parity.
 
 Vectors and exceptions
 ----------------------
@@ -710,6 +730,7 @@ Index     Name     Fields
 
 Bits that these registers do not hold read as zero and ignore writes. The registers are reset
 by trst_ni only and keep their values through rst_ni, so halt-on-reset acts at the next reset.
+They hold parity bits as configuration registers (see Configuration parity).
 
 Run control
 ~~~~~~~~~~~

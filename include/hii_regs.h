@@ -116,6 +116,14 @@
 #define HII_FE_CLEAR          0x8204u
 #define HII_FE_STATUS_VALID   (1u << 15)
 #define HII_FE_STATUS_UNCORR  (1u << 8)
+#define HII_FE_STATUS_SOURCE  0x000Fu
+#define HII_FE_SRC_MPU        8u
+#define HII_FE_SRC_ICFG       9u
+#define HII_FE_SRC_XPAGE      10u
+#define HII_FE_SRC_ICCTRL     11u
+#define HII_FE_SRC_WDT        12u
+#define HII_FE_SRC_SCRUB      13u
+#define HII_FE_SRC_DBG        14u
 #define HII_CNT_ITCM_C        0x8210u
 #define HII_CNT_ITCM_U        0x8211u
 #define HII_CNT_TAG           0x8212u
