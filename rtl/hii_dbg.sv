@@ -10,7 +10,7 @@ module hii_dbg
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    input  logic                           dbg_rst_ni,      // trst_ni, synchronized to clk_i
+    input  logic                           dbg_rst_ni,       // trst_ni, synchronized to clk_i
     // command from the crossing
     input  logic                           cmd_valid_i,
     input  dbg_cmd_t                       cmd_i,
@@ -39,13 +39,22 @@ module hii_dbg
     input  dbg_reg_rsp_t                   reg_rsp_i,
     output dbg_bp_t      [Breakpoints-1:0] bp_o,
     output dbg_wp_t      [Watchpoints-1:0] wp_o,
-    output logic                           halt_on_reset_o
+    output logic                           halt_on_reset_o,
+    // debug register parity
+    output err_event_t                     cfg_event_o
 );
 
   localparam int unsigned ItcmByteWidth = $clog2(ITCM_WORDS) + 2;
   localparam int unsigned DtcmAddrWidth = $clog2(DTCM_WORDS);
   localparam int unsigned CounterWidth = 32;
   localparam int unsigned CntOffsetWidth = 2;
+
+  // Parity entries, one per register from DBG_CTRL up
+  localparam int unsigned EntryCtrl = 0;
+  localparam int unsigned EntryBp0 = 1;
+  localparam int unsigned EntryWp0 = EntryBp0 + Breakpoints;
+  localparam int unsigned Entries = EntryWp0 + Watchpoints;
+  localparam int unsigned Parts = 2;  // bits 15:0 and bits 31:16 of BPn and WPn
 
   typedef enum logic [2:0] {
     DbgIdle,
@@ -143,43 +152,152 @@ module hii_dbg
     end
   end
 
+  logic ctrl_write;
+  logic [Breakpoints-1:0][Parts-1:0] bp_write;
+  logic [Watchpoints-1:0][Parts-1:0] wp_write;
+
+  always_comb begin
+    ctrl_write = local_write && reg_part == PartLow && reg_index == RegDbgCtrl;
+    bp_write   = '0;
+    wp_write   = '0;
+    for (int unsigned bp = 0; bp < Breakpoints; bp++) begin
+      if (local_write && reg_index == RegBp0 + RegIdxWidth'(bp)) begin
+        bp_write[bp][0] = reg_part == PartLow;
+        bp_write[bp][1] = reg_part == PartHigh;
+      end
+    end
+    for (int unsigned wp = 0; wp < Watchpoints; wp++) begin
+      if (local_write && reg_index == RegWp0 + RegIdxWidth'(wp)) begin
+        wp_write[wp][0] = reg_part == PartLow;
+        wp_write[wp][1] = reg_part == PartHigh;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge dbg_rst_ni) begin
     if (!dbg_rst_ni) begin
       ctrl_q    <= '0;
       bp_addr_q <= '0;
       wp_addr_q <= '0;
       wp_mask_q <= '0;
-    end else if (local_write) begin
-      if (reg_part == PartLow) begin
-        if (reg_index == RegDbgCtrl) begin
-          ctrl_q <= cmd_i.data[CtrlWidth-1:0];
-        end else if (reg_index < RegWp0) begin
-          bp_addr_q[bp_index][15:0] <= cmd_i.data;
-        end else begin
-          wp_addr_q[wp_index] <= cmd_i.data;
+    end else begin
+      if (ctrl_write) begin
+        ctrl_q <= cmd_i.data[CtrlWidth-1:0];
+      end
+      for (int unsigned bp = 0; bp < Breakpoints; bp++) begin
+        if (bp_write[bp][0]) begin
+          bp_addr_q[bp][15:0] <= cmd_i.data;
         end
-      end else if (reg_part == PartHigh) begin
-        if (reg_index != RegDbgCtrl && reg_index < RegWp0) begin
-          bp_addr_q[bp_index][23:16] <= cmd_i.data[7:0];
-        end else if (reg_index >= RegWp0) begin
-          wp_mask_q[wp_index] <= cmd_i.data;
+        if (bp_write[bp][1]) begin
+          bp_addr_q[bp][23:16] <= cmd_i.data[7:0];
+        end
+      end
+      for (int unsigned wp = 0; wp < Watchpoints; wp++) begin
+        if (wp_write[wp][0]) begin
+          wp_addr_q[wp] <= cmd_i.data;
+        end
+        if (wp_write[wp][1]) begin
+          wp_mask_q[wp] <= cmd_i.data;
         end
       end
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // DEBUG REGISTER PARITY
+  // ---------------------------------------------------------------------------
+  // A part write refreshes its own parity bit and counts as a write of the entry only while
+  // the other part is good, so that an upset part keeps its register bad until it is written.
+  logic ctrl_par_q;
+  logic [Breakpoints-1:0][Parts-1:0] bp_par_q;
+  logic [Watchpoints-1:0][Parts-1:0] wp_par_q;
+  logic ctrl_error;
+  logic [Breakpoints-1:0][Parts-1:0] bp_error;
+  logic [Watchpoints-1:0][Parts-1:0] wp_error;
+  logic [Entries-1:0] entry_write;
+  logic [Entries-1:0] entry_error;
+  logic [Entries-1:0] entry_bad;
+
+  always_ff @(posedge clk_i or negedge dbg_rst_ni) begin
+    if (!dbg_rst_ni) begin
+      ctrl_par_q <= 1'b0;
+      bp_par_q   <= '0;
+      wp_par_q   <= '0;
+    end else begin
+      if (ctrl_write) begin
+        ctrl_par_q <= ^cmd_i.data[CtrlWidth-1:0];
+      end
+      for (int unsigned bp = 0; bp < Breakpoints; bp++) begin
+        if (bp_write[bp][0]) begin
+          bp_par_q[bp][0] <= ^cmd_i.data;
+        end
+        if (bp_write[bp][1]) begin
+          bp_par_q[bp][1] <= ^cmd_i.data[7:0];
+        end
+      end
+      for (int unsigned wp = 0; wp < Watchpoints; wp++) begin
+        for (int unsigned part = 0; part < Parts; part++) begin
+          if (wp_write[wp][part]) begin
+            wp_par_q[wp][part] <= ^cmd_i.data;
+          end
+        end
+      end
+    end
+  end
+
+  assign ctrl_error = ^{ctrl_q, ctrl_par_q};
+  assign entry_error[EntryCtrl] = ctrl_error;
+  assign entry_write[EntryCtrl] = ctrl_write;
+
+  for (genvar bp = 0; bp < Breakpoints; bp++) begin : gen_bp_parity
+    assign bp_error[bp][0] = config_parity_error(bp_addr_q[bp][15:0], bp_par_q[bp][0]);
+    assign bp_error[bp][1] = config_parity_error(word_t'(bp_addr_q[bp][23:16]), bp_par_q[bp][1]);
+    assign entry_error[EntryBp0+bp] = |bp_error[bp];
+    assign entry_write[EntryBp0+bp] = (bp_write[bp][0] && !bp_error[bp][1]) ||
+        (bp_write[bp][1] && !bp_error[bp][0]);
+  end
+
+  for (genvar wp = 0; wp < Watchpoints; wp++) begin : gen_wp_parity
+    assign wp_error[wp][0] = config_parity_error(wp_addr_q[wp], wp_par_q[wp][0]);
+    assign wp_error[wp][1] = config_parity_error(wp_mask_q[wp], wp_par_q[wp][1]);
+    assign entry_error[EntryWp0+wp] = |wp_error[wp];
+    assign entry_write[EntryWp0+wp] = (wp_write[wp][0] && !wp_error[wp][1]) ||
+        (wp_write[wp][1] && !wp_error[wp][0]);
+  end
+
+  hii_cfg_check #(
+      .ENTRIES(Entries),
+      .ARRAY  (ArrDbg),
+      .BASE   (daddr_t'(RegDbgCtrl))
+  ) u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .parity_error_i(entry_error),
+      .write_i       (entry_write),
+      .bad_o         (entry_bad),
+      .event_o       (cfg_event_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MATCH ENABLES
+  // ---------------------------------------------------------------------------
+  // A bad DBG_CTRL acts as its reset value, and a bad BPn or WPn does not match
   for (genvar bp = 0; bp < Breakpoints; bp++) begin : gen_bp
-    assign bp_o[bp].enable = ctrl_q[CtrlBpEnable+bp];
-    assign bp_o[bp].addr   = bp_addr_q[bp];
+    assign bp_o[bp].enable = ctrl_q[CtrlBpEnable+bp] && !entry_bad[EntryCtrl] &&
+        !entry_bad[EntryBp0+bp];
+    assign bp_o[bp].addr = bp_addr_q[bp];
   end
 
   for (genvar wp = 0; wp < Watchpoints; wp++) begin : gen_wp
-    assign wp_o[wp].enable = ctrl_q[CtrlWpEnable+wp];
-    assign wp_o[wp].addr   = wp_addr_q[wp];
-    assign wp_o[wp].mask   = wp_mask_q[wp];
+    assign wp_o[wp].enable = ctrl_q[CtrlWpEnable+wp] && !entry_bad[EntryCtrl] &&
+        !entry_bad[EntryWp0+wp];
+    assign wp_o[wp].addr = wp_addr_q[wp];
+    assign wp_o[wp].mask = wp_mask_q[wp];
   end
 
-  assign halt_on_reset_o = ctrl_q[CtrlHaltOnReset];
+  // Taken from the stored parity, because the check flags are still clear in the first cycle
+  // after rst_ni while the registers keep their values
+  assign halt_on_reset_o = ctrl_q[CtrlHaltOnReset] && !ctrl_error;
 
   // ---------------------------------------------------------------------------
   // EXECUTION
@@ -414,5 +532,11 @@ module hii_dbg
   `HII_ASSERT_KNOWN(DoneKnown_A, cmd_done_o, clk_i, rst_ni)
   `HII_COVER(TcmWait_C, state_q == DbgTcm && !tcm_ready, clk_i, rst_ni)
   `HII_COVER(MmrWait_C, mmr_req_o.valid && !mmr_gnt_i, clk_i, rst_ni)
+
+  // A debug register changes only by a write or trst_ni, or by an upset that its parity shows
+  `HII_ASSERT(ChangeOnWrite_A, $changed({ctrl_q, bp_addr_q, wp_addr_q, wp_mask_q}) |-> $past
+                               (local_write) || !dbg_rst_ni || !$past(dbg_rst_ni) || |entry_error,
+              clk_i, rst_ni)
+  `HII_COVER(PartWriteOverBadPart_C, |(bp_write & bp_error), clk_i, rst_ni)
 
 endmodule

@@ -35,7 +35,8 @@ module hii_dmem #(
     output hii_pkg::mmr_rsp_t   mmr_rsp_o,
     output logic                itcm_scrub_en_o,
     // errors
-    output hii_pkg::err_event_t err_event_o
+    output hii_pkg::err_event_t err_event_o,
+    output hii_pkg::err_event_t cfg_event_o
 );
 
   localparam int unsigned Words = DTCM_WORDS / BANKS;
@@ -597,6 +598,7 @@ module hii_dmem #(
       .write_en_i     (write_en),
       .write_row_i    (sram_addr),
       .sram_rdata_i   (sram_rdata),
+      .cfg_event_o    (cfg_event_o),
       .err_valid_o    (scrub_err_valid),
       .err_uncorr_o   (scrub_err_uncorr),
       .err_bank_o     (scrub_err_bank),

@@ -8,30 +8,31 @@ module hii_dmem_scrub #(
     localparam int unsigned RowWidth   = ADDR_WIDTH - BankWidth,
     localparam int unsigned CodeWidth  = hii_pkg::WordWidth + hii_pkg::DmemCheckWidth
 ) (
-    input  logic                                                           clk_i,
-    input  logic                                                           rst_ni,
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
     // registers
-    input  hii_pkg::mmr_req_t                                              mmr_req_i,
-    output hii_pkg::mmr_rsp_t                                              mmr_rsp_o,
-    output logic                                                           itcm_scrub_en_o,
+    input  hii_pkg::mmr_req_t                                                mmr_req_i,
+    output hii_pkg::mmr_rsp_t                                                mmr_rsp_o,
+    output logic                                                             itcm_scrub_en_o,
     // arbiter
-    input  logic                                                           read_gate_i,
-    output logic                                                           req_valid_o,
-    output logic                                                           req_write_o,
-    output logic              [              BankWidth-1:0]                req_bank_o,
-    output logic              [               RowWidth-1:0]                req_row_o,
-    output logic              [              CodeWidth-1:0]                req_code_o,
-    input  logic                                                           grant_i,
+    input  logic                                                             read_gate_i,
+    output logic                                                             req_valid_o,
+    output logic                                                             req_write_o,
+    output logic                [              BankWidth-1:0]                req_bank_o,
+    output logic                [               RowWidth-1:0]                req_row_o,
+    output logic                [              CodeWidth-1:0]                req_code_o,
+    input  logic                                                             grant_i,
     // banks
-    input  logic              [                  BANKS-1:0]                write_en_i,
-    input  logic              [                  BANKS-1:0][ RowWidth-1:0] write_row_i,
-    input  logic              [                  BANKS-1:0][CodeWidth-1:0] sram_rdata_i,
+    input  logic                [                  BANKS-1:0]                write_en_i,
+    input  logic                [                  BANKS-1:0][ RowWidth-1:0] write_row_i,
+    input  logic                [                  BANKS-1:0][CodeWidth-1:0] sram_rdata_i,
     // error report
-    output logic                                                           err_valid_o,
-    output logic                                                           err_uncorr_o,
-    output logic              [              BankWidth-1:0]                err_bank_o,
-    output logic              [               RowWidth-1:0]                err_row_o,
-    output logic              [hii_pkg::DmemCheckWidth-1:0]                err_syndrome_o
+    output hii_pkg::err_event_t                                              cfg_event_o,
+    output logic                                                             err_valid_o,
+    output logic                                                             err_uncorr_o,
+    output logic                [              BankWidth-1:0]                err_bank_o,
+    output logic                [               RowWidth-1:0]                err_row_o,
+    output logic                [hii_pkg::DmemCheckWidth-1:0]                err_syndrome_o
 );
 
   // ---------------------------------------------------------------------------
@@ -57,14 +58,20 @@ module hii_dmem_scrub #(
   localparam int unsigned RegAddr = 2;
   localparam int unsigned RegFixed = 3;
   localparam hii_pkg::word_t RateReset = 16'h0100;
+  localparam int unsigned CtrlWidth = 2;
+  localparam int unsigned CtrlDtcm = 0;
+  localparam int unsigned CtrlItcm = 1;
 
-  logic [1:0] ctrl_q;
+  logic [CtrlWidth-1:0] ctrl_q;
   hii_pkg::word_t rate_q;
   hii_pkg::word_t fixed_q;
   logic [ADDR_WIDTH-1:0] addr_q;
   logic selected;
   logic [3:0] offset;
   logic reg_write;
+  logic ctrl_write;
+  logic rate_write;
+  hii_pkg::word_t rate_wdata;
   logic fixed_inc;
   logic unused_user;
   hii_pkg::word_t [1:0] rdata;
@@ -101,17 +108,21 @@ module hii_dmem_scrub #(
     end
   end
 
+  assign ctrl_write = reg_write && reg_hit(offset, mmr_req_i.pair, RegCtrl);
+  assign rate_write = reg_write && reg_hit(offset, mmr_req_i.pair, RegRate);
+  assign rate_wdata = mmr_req_i.pair ? mmr_req_i.wdata_hi : mmr_req_i.wdata;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_q  <= '0;
       rate_q  <= RateReset;
       fixed_q <= '0;
     end else begin
-      if (reg_write && reg_hit(offset, mmr_req_i.pair, RegCtrl)) begin
-        ctrl_q <= mmr_req_i.wdata[1:0];
+      if (ctrl_write) begin
+        ctrl_q <= mmr_req_i.wdata[CtrlWidth-1:0];
       end
-      if (reg_write && reg_hit(offset, mmr_req_i.pair, RegRate)) begin
-        rate_q <= mmr_req_i.pair ? mmr_req_i.wdata_hi : mmr_req_i.wdata;
+      if (rate_write) begin
+        rate_q <= rate_wdata;
       end
       if (reg_write && reg_hit(offset, mmr_req_i.pair, RegFixed)) begin
         fixed_q <= '0;
@@ -121,7 +132,61 @@ module hii_dmem_scrub #(
     end
   end
 
-  assign itcm_scrub_en_o = ctrl_q[1];
+  // ---------------------------------------------------------------------------
+  // SETUP PARITY
+  // ---------------------------------------------------------------------------
+  // A bad SCRUB_CTRL stops both scrubbers as after reset, and a bad SCRUB_RATE gives the reset
+  // rate
+  localparam int unsigned EntryCtrl = 0;
+  localparam int unsigned EntryRate = 1;
+  localparam int unsigned Entries = 2;
+
+  logic ctrl_par_q;
+  logic rate_par_q;
+  logic [Entries-1:0] entry_write;
+  logic [Entries-1:0] entry_error;
+  logic [Entries-1:0] entry_bad;
+  logic [CtrlWidth-1:0] ctrl_used;
+  hii_pkg::word_t rate_used;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_par_q <= 1'b0;
+      rate_par_q <= ^RateReset;
+    end else begin
+      if (ctrl_write) begin
+        ctrl_par_q <= ^mmr_req_i.wdata[CtrlWidth-1:0];
+      end
+      if (rate_write) begin
+        rate_par_q <= ^rate_wdata;
+      end
+    end
+  end
+
+  assign entry_write[EntryCtrl] = ctrl_write;
+  assign entry_write[EntryRate] = rate_write;
+  assign entry_error[EntryCtrl] = hii_pkg::config_parity_error(
+      hii_pkg::word_t'(ctrl_q), ctrl_par_q
+  );
+  assign entry_error[EntryRate] = hii_pkg::config_parity_error(rate_q, rate_par_q);
+
+  hii_cfg_check #(
+      .ENTRIES(Entries),
+      .ARRAY  (hii_pkg::ArrScrub),
+      .BASE   (hii_pkg::MmrDmemBase)
+  ) u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .parity_error_i(entry_error),
+      .write_i       (entry_write),
+      .bad_o         (entry_bad),
+      .event_o       (cfg_event_o)
+  );
+
+  assign ctrl_used = entry_bad[EntryCtrl] ? '0 : ctrl_q;
+  assign rate_used = entry_bad[EntryRate] ? RateReset : rate_q;
+
+  assign itcm_scrub_en_o = ctrl_used[CtrlItcm];
 
   // ---------------------------------------------------------------------------
   // STEPS
@@ -152,7 +217,7 @@ module hii_dmem_scrub #(
   assign bank  = {addr_q[ADDR_WIDTH-1:RowWidth+1], addr_q[0]};
   assign row   = addr_q[RowWidth:1];
   assign hit   = write_en_i[bank] && write_row_i[bank] == row;
-  assign start = state_q == StIdle && ctrl_q[0] && timer_q == '0;
+  assign start = state_q == StIdle && ctrl_used[CtrlDtcm] && timer_q == '0;
 
   hii_secded_dec #(
       .DATA_WIDTH (hii_pkg::WordWidth),
@@ -183,7 +248,7 @@ module hii_dmem_scrub #(
       StIdle: begin
         if (start) begin
           state_d = StRead;
-          timer_d = rate_q != '0 ? rate_q - 1'b1 : '0;
+          timer_d = rate_used != '0 ? rate_used - 1'b1 : '0;
         end
       end
       StRead: begin
@@ -252,5 +317,12 @@ module hii_dmem_scrub #(
   `HII_ASSERT(GrantOnRequest_A, grant_i |-> req_valid_o, clk_i, rst_ni)
   `HII_ASSERT(NoWriteAfterNewer_A, grant_i && req_write_o |-> !stale_q, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(StateKnown_A, state_q, clk_i, rst_ni)
+
+  // The setup changes only by a write, or by an upset that its parity shows
+  `HII_ASSERT(SetupChangeOnWrite_A, $changed({ctrl_q, rate_q}) |-> $past(ctrl_write || rate_write)
+                                    || |entry_error, clk_i, rst_ni)
+  `HII_ASSERT(BadSetupStopsStart_A, entry_bad[EntryCtrl] |-> !start && !itcm_scrub_en_o, clk_i,
+              rst_ni)
+  `HII_COVER(BadRate_C, entry_bad[EntryRate] && start, clk_i, rst_ni)
 
 endmodule

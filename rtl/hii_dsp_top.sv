@@ -267,6 +267,7 @@ module hii_dsp_top
   logic       dmem_dma_ready;
   tcm_rsp_t   dmem_dma_rsp;
   err_event_t dmem_err;
+  err_event_t scrub_cfg_err;
   mmr_req_t   dmem_mmr_req;
   mmr_rsp_t   dmem_mmr_rsp;
 
@@ -317,7 +318,8 @@ module hii_dsp_top
       .mmr_req_i      (dmem_mmr_req),
       .mmr_rsp_o      (dmem_mmr_rsp),
       .itcm_scrub_en_o(itcm_scrub_en),
-      .err_event_o    (dmem_err)
+      .err_event_o    (dmem_err),
+      .cfg_event_o    (scrub_cfg_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -584,6 +586,7 @@ module hii_dsp_top
   err_event_t [ErrSources-1:0] err_events;
   err_event_t                  mpu_err;
   err_event_t                  icfg_err;
+  err_event_t                  dbg_cfg_err;
 
   always_comb begin
     err_events               = '0;
@@ -596,6 +599,8 @@ module hii_dsp_top
     err_events[ErrSrcIcfg]   = icfg_err;
     err_events[ErrSrcXpage]  = xpage_err;
     err_events[ErrSrcIcctrl] = icctrl_err;
+    err_events[ErrSrcScrub]  = scrub_cfg_err;
+    err_events[ErrSrcDbg]    = dbg_cfg_err;
   end
 
   hii_err_unit #(
@@ -749,7 +754,8 @@ module hii_dsp_top
       .reg_rsp_i      (dbg_reg_rsp),
       .bp_o           (dbg_bp),
       .wp_o           (dbg_wp),
-      .halt_on_reset_o(dbg_halt_on_reset)
+      .halt_on_reset_o(dbg_halt_on_reset),
+      .cfg_event_o    (dbg_cfg_err)
   );
 
   hii_dbg_arb u_itcm_dbg_arb (

@@ -733,7 +733,9 @@ package hii_pkg;
     ArrIcfg   = 4'd9,
     ArrXpage  = 4'd10,
     ArrIcctrl = 4'd11,
-    ArrWdt    = 4'd12
+    ArrWdt    = 4'd12,
+    ArrScrub  = 4'd13,
+    ArrDbg    = 4'd14
   } array_e;
 
   typedef enum logic [2:0] {
@@ -760,7 +762,7 @@ package hii_pkg;
   } err_event_t;
 
   // Event inputs of the error unit, one event per source and cycle
-  localparam int unsigned ErrSources = 9;
+  localparam int unsigned ErrSources = 11;
   localparam int unsigned ErrSrcItcm = 0;
   localparam int unsigned ErrSrcDtcm = 1;
   localparam int unsigned ErrSrcCore = 2;
@@ -770,10 +772,12 @@ package hii_pkg;
   localparam int unsigned ErrSrcIcfg = 6;
   localparam int unsigned ErrSrcXpage = 7;
   localparam int unsigned ErrSrcIcctrl = 8;
+  localparam int unsigned ErrSrcScrub = 9;
+  localparam int unsigned ErrSrcDbg = 10;
 
   // Configuration register sources report register parity only
   function automatic logic err_config(array_e array);
-    return array inside {ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt};
+    return array inside {ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt, ArrScrub, ArrDbg};
   endfunction
 
   // Odd number of ones in a stored entry and its parity bit
