@@ -43,13 +43,14 @@ module hii_cfg_check
     end
   end
 
+  // The reported bit falls with the flag, also when a second upset restores the parity
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bad_q      <= '0;
       reported_q <= '0;
     end else begin
       bad_q      <= parity_error_i & ~write_i;
-      reported_q <= bad_q & ~write_i & (reported_q | pick);
+      reported_q <= parity_error_i & ~write_i & (reported_q | pick);
     end
   end
 
@@ -83,8 +84,8 @@ module hii_cfg_check
   `HII_ASSERT(ReportedIsBad_A, (reported_q & ~bad_q) == '0, clk_i, rst_ni)
   `HII_ASSERT(OnePick_A, $countones(pick) <= 1, clk_i, rst_ni)
   `HII_ASSERT(EventFromWaiting_A, |waiting |=> event_o.valid, clk_i, rst_ni)
-  `HII_ASSERT(ReportedOnce_A, |pick |=> (reported_q & $past(pick)) == $past(pick) || |($past
-                              (write_i) & $past(pick)), clk_i, rst_ni)
+  `HII_ASSERT(ReportedOnce_A, |pick |=> (reported_q & $past(pick)) == $past
+                              (pick & parity_error_i & ~write_i), clk_i, rst_ni)
   `HII_ASSERT_KNOWN(EventValidKnown_A, event_o.valid, clk_i, rst_ni)
   `HII_COVER(TwoWaiting_C, $countones(waiting) >= 2, clk_i, rst_ni)
   `HII_COVER(WriteClearsBad_C, |(bad_q & write_i), clk_i, rst_ni)
