@@ -56,6 +56,8 @@ module formal_dbg #(
       .mem_keep_o (mem_keep)
   );
 
+  hii_pkg::err_event_t unused_scrub_cfg_event;
+
   hii_dmem #(
       .DTCM_WORDS(DTCM_WORDS),
       .BANKS     (BANKS)
@@ -85,7 +87,8 @@ module formal_dbg #(
       .mmr_req_i      (mmr_req_i),
       .mmr_rsp_o      (mmr_rsp),
       .itcm_scrub_en_o(itcm_scrub_en),
-      .err_event_o    (err_event)
+      .err_event_o    (err_event),
+      .cfg_event_o    (unused_scrub_cfg_event)
   );
 
   // MONITOR STATE

@@ -37,6 +37,8 @@ module formal_dmem #(
   logic itcm_scrub_en;
   err_event_t err_event;
 
+  hii_pkg::err_event_t unused_scrub_cfg_event;
+
   hii_dmem #(
       .DTCM_WORDS(DTCM_WORDS),
       .BANKS     (BANKS)
@@ -66,7 +68,8 @@ module formal_dmem #(
       .mmr_req_i      (mmr_req_i),
       .mmr_rsp_o      (mmr_rsp),
       .itcm_scrub_en_o(itcm_scrub_en),
-      .err_event_o    (err_event)
+      .err_event_o    (err_event),
+      .cfg_event_o    (unused_scrub_cfg_event)
   );
 
   // WORDS OF THE W STORES

@@ -305,6 +305,8 @@ module tb_core;
       .err_event_o(itcm_err)
   );
 
+  hii_pkg::err_event_t unused_scrub_cfg_event;
+
   hii_dmem #(
       .DTCM_WORDS(DtcmWords),
       .BANKS     (Banks)
@@ -334,7 +336,8 @@ module tb_core;
       .mmr_req_i      (mmr_req),
       .mmr_rsp_o      (mmr_rsp),
       .itcm_scrub_en_o(scrub_en),
-      .err_event_o    (dmem_err)
+      .err_event_o    (dmem_err),
+      .cfg_event_o    (unused_scrub_cfg_event)
   );
 
   // ---------------------------------------------------------------------------

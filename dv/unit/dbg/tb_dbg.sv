@@ -109,6 +109,8 @@ module tb_dbg;
       .rsp_i      (rsp)
   );
 
+  hii_pkg::err_event_t cfg_event;
+
   hii_dbg #(
       .ITCM_WORDS(ItcmWords),
       .DTCM_WORDS(DtcmWords)
@@ -139,7 +141,8 @@ module tb_dbg;
       .reg_rsp_i      (reg_rsp),
       .bp_o           (bp),
       .wp_o           (wp),
-      .halt_on_reset_o(halt_on_reset)
+      .halt_on_reset_o(halt_on_reset),
+      .cfg_event_o    (cfg_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -582,6 +585,158 @@ module tb_dbg;
   endtask
 
   // ---------------------------------------------------------------------------
+  // REGISTER PARITY
+  // ---------------------------------------------------------------------------
+  // Stored bits are flipped by hierarchy just after an edge, as an upset would. The event
+  // must follow two edges later, once, with the register index in its address.
+  hii_pkg::err_event_t cfg_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && cfg_event.valid) begin
+      cfg_log.push_back(cfg_event);
+    end
+  end
+
+  task automatic expect_cfg_event(logic [5:0] index, string what);
+    @(posedge clk);
+    #1;
+    expect_true(!cfg_event.valid, $sformatf("%s: event one cycle after the upset", what));
+    @(posedge clk);
+    #1;
+    expect_true(cfg_event.valid && cfg_event.array == ArrDbg && cfg_event.kind == ErrParity &&
+                    cfg_event.addr == 24'(index) && cfg_event.syndrome == '0,
+                $sformatf("%s: event %p two cycles after the upset, index %h expected", what,
+                          cfg_event, index));
+    @(posedge clk);
+    #1;
+    expect_true(cfg_log.size() == 1, $sformatf("%s: %0d events logged", what, cfg_log.size()));
+    cfg_log.delete();
+  endtask
+
+  task automatic expect_no_cfg_event(string what);
+    expect_true(cfg_log.size() == 0, $sformatf("%s: %0d more events, first at %h", what,
+                                               cfg_log.size(),
+                                               cfg_log.size() != 0 ? cfg_log[0].addr : '0));
+    cfg_log.delete();
+  endtask
+
+  task automatic check_register_parity();
+    logic [2:0] status;
+    logic [15:0] rdata;
+
+    halted = 1'b1;
+    expect_status(3'd5, 22'h39, 16'h007F, StDone, "DBG_CTRL write");
+    for (int bp_index = 0; bp_index < 4; bp_index++) begin
+      expect_status(3'd5, 22'h3A + 22'(bp_index), 16'h0100 + 16'(bp_index), StDone, "BP low");
+      expect_status(3'd5, 22'h7A + 22'(bp_index), 16'h0021, StDone, "BP high");
+    end
+    for (int wp_index = 0; wp_index < 2; wp_index++) begin
+      expect_status(3'd5, 22'h3E + 22'(wp_index), 16'h0400 + 16'(wp_index), StDone, "WP addr");
+      expect_status(3'd5, 22'h7E + 22'(wp_index), 16'h0003, StDone, "WP mask");
+    end
+    repeat (4) @(posedge clk);
+    expect_no_cfg_event("writes");
+
+    // BP1 low part: no match while bad, the stored value reads back, a write of the part fixes it
+    @(posedge clk);
+    #1;
+    u_dbg.bp_addr_q[1][3] = ~u_dbg.bp_addr_q[1][3];
+    expect_true(bp[1].enable, "BP1 still enabled in the cycle of its upset");
+    expect_cfg_event(6'h3B, "BP1 bit 3");
+    expect_true(!bp[1].enable && bp[0].enable && bp[2].enable && wp[0].enable,
+                "only BP1 stops matching");
+    run(3'd4, 22'h3B, '0, status, rdata);
+    expect_true(status == StDone && rdata == 16'h0109, $sformatf("BP1 reads %h", rdata));
+    expect_no_cfg_event("BP1 bit 3, once");
+    expect_status(3'd5, 22'h3B, 16'h0101, StDone, "BP1 low rewritten");
+    repeat (2) @(posedge clk);
+    expect_true(bp[1].enable && bp[1].addr == 24'h21_0101, "BP1 matches again");
+    expect_no_cfg_event("BP1 rewritten");
+
+    // BP2 high part parity: a write of the other part leaves the register bad
+    @(posedge clk);
+    #1;
+    u_dbg.bp_par_q[2][1] = ~u_dbg.bp_par_q[2][1];
+    expect_cfg_event(6'h3C, "BP2 high parity");
+    expect_status(3'd5, 22'h3C, 16'h0202, StDone, "BP2 low over a bad high part");
+    repeat (2) @(posedge clk);
+    expect_true(!bp[2].enable, "BP2 matches after a write of its good part");
+    expect_no_cfg_event("BP2 low write");
+    expect_status(3'd5, 22'h7C, 16'h0021, StDone, "BP2 high rewritten");
+    repeat (2) @(posedge clk);
+    expect_true(bp[2].enable && bp[2].addr == 24'h21_0202, "BP2 matches again");
+    expect_no_cfg_event("BP2 rewritten");
+
+    // WP0 mask and WP1 address parity
+    @(posedge clk);
+    #1;
+    u_dbg.wp_mask_q[0][5] = ~u_dbg.wp_mask_q[0][5];
+    expect_cfg_event(6'h3E, "WP0 mask bit 5");
+    expect_true(!wp[0].enable && wp[1].enable, "only WP0 stops matching");
+    @(posedge clk);
+    #1;
+    u_dbg.wp_par_q[1][0] = ~u_dbg.wp_par_q[1][0];
+    expect_cfg_event(6'h3F, "WP1 address parity");
+    expect_true(!wp[1].enable, "WP1 stops matching");
+    expect_status(3'd5, 22'h7E, 16'h0003, StDone, "WP0 mask rewritten");
+    expect_status(3'd5, 22'h3F, 16'h0401, StDone, "WP1 address rewritten");
+    repeat (2) @(posedge clk);
+    expect_true(wp[0].enable && wp[1].enable, "watchpoints match again");
+    expect_no_cfg_event("watchpoints rewritten");
+
+    // DBG_CTRL: reset value while bad, halt-on-reset off at once
+    @(posedge clk);
+    #1;
+    u_dbg.ctrl_q[3] = ~u_dbg.ctrl_q[3];
+    #1;
+    expect_true(!halt_on_reset, "halt-on-reset in the cycle of a DBG_CTRL upset");
+    expect_cfg_event(6'h39, "DBG_CTRL bit 3");
+    for (int bp_index = 0; bp_index < 4; bp_index++) begin
+      expect_true(!bp[bp_index].enable, $sformatf("BP%0d matches with DBG_CTRL bad", bp_index));
+    end
+    expect_true(!wp[0].enable && !wp[1].enable, "a watchpoint matches with DBG_CTRL bad");
+
+    // an entry still bad after rst_ni is reported again, and halt-on-reset stays off
+    halted   = 1'b0;
+    rst_n_in = 1'b0;
+    repeat (3) @(posedge clk);
+    cfg_log.delete();
+    rst_n_in = 1'b1;
+    repeat (8) @(posedge clk);
+    expect_true(!halt_on_reset, "halt-on-reset after rst_ni with DBG_CTRL bad");
+    expect_true(cfg_log.size() == 1 && cfg_log[0].addr == 24'h39, $sformatf(
+                "%0d events after rst_ni with DBG_CTRL bad", cfg_log.size()));
+    cfg_log.delete();
+    halted = 1'b1;
+    expect_status(3'd5, 22'h39, 16'h007F, StDone, "DBG_CTRL rewritten");
+    repeat (2) @(posedge clk);
+    expect_true(halt_on_reset && bp[3].enable && wp[1].enable, "DBG_CTRL acts again");
+    expect_no_cfg_event("DBG_CTRL rewritten");
+
+    // two registers at once: the lower index first
+    @(posedge clk);
+    #1;
+    u_dbg.bp_par_q[0][0] = ~u_dbg.bp_par_q[0][0];
+    u_dbg.ctrl_par_q = ~u_dbg.ctrl_par_q;
+    expect_cfg_event(6'h39, "DBG_CTRL and BP0");
+    expect_true(cfg_event.valid && cfg_event.addr == 24'h3A, $sformatf(
+                "BP0 a cycle after DBG_CTRL: %p", cfg_event));
+    repeat (4) @(posedge clk);
+    cfg_log.delete();
+
+    // trst_ni clears the registers and their parity
+    trst_n_in = 1'b0;
+    repeat (3) @(posedge clk);
+    trst_n_in = 1'b1;
+    repeat (4) @(posedge clk);
+    expect_true(u_dbg.entry_bad == '0, "entries bad after trst_ni");
+    expect_no_cfg_event("trst_ni");
+    tck_step(1'b1);
+    tap_init();
+    halted = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // RESETS
   // ---------------------------------------------------------------------------
   // trst_ni in the middle of a DTCM write: the write completes and its result is dropped
@@ -965,6 +1120,7 @@ module tb_dbg;
 
     check_memory();
     check_registers();
+    check_register_parity();
     check_trst_mid_command();
     check_rst_mid_command();
     check_sticky();

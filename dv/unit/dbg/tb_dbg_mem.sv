@@ -67,6 +67,8 @@ module tb_dbg_mem;
   mmr_rsp_t unused_dmem_mmr_rsp;
   logic unused_itcm_scrub_en;
 
+  hii_pkg::err_event_t unused_dbg_cfg_event;
+
   hii_dbg #(
       .ITCM_WORDS(ItcmWords),
       .DTCM_WORDS(DtcmWords)
@@ -97,7 +99,8 @@ module tb_dbg_mem;
       .reg_rsp_i      ('0),
       .bp_o           (unused_bp),
       .wp_o           (unused_wp),
-      .halt_on_reset_o(unused_halt_on_reset)
+      .halt_on_reset_o(unused_halt_on_reset),
+      .cfg_event_o    (unused_dbg_cfg_event)
   );
 
   hii_dbg_arb u_itcm_arb (
@@ -146,6 +149,8 @@ module tb_dbg_mem;
       .err_event_o(itcm_err)
   );
 
+  hii_pkg::err_event_t unused_scrub_cfg_event;
+
   hii_dmem #(
       .DTCM_WORDS(DtcmWords),
       .BANKS     (Banks)
@@ -175,7 +180,8 @@ module tb_dbg_mem;
       .mmr_req_i      ('0),
       .mmr_rsp_o      (unused_dmem_mmr_rsp),
       .itcm_scrub_en_o(unused_itcm_scrub_en),
-      .err_event_o    (dtcm_err)
+      .err_event_o    (dtcm_err),
+      .cfg_event_o    (unused_scrub_cfg_event)
   );
 
   // DMA in the upper halves: ITCM requests count 32-bit words, DTCM requests even words

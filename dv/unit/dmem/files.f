@@ -1,3 +1,4 @@
+tb_lint.vlt
 -F ../../../rtl/prim.f
 ../../../rtl/hii_pkg.sv
 ../../../rtl/hii_ecc_queue.sv

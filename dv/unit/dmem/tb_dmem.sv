@@ -35,6 +35,8 @@ module tb_dmem #(
 
   always #5 clk = ~clk;
 
+  hii_pkg::err_event_t cfg_event;
+
   hii_dmem #(
       .DTCM_WORDS(DTCM_WORDS),
       .BANKS     (BANKS)
@@ -64,7 +66,8 @@ module tb_dmem #(
       .mmr_req_i      (mmr_req),
       .mmr_rsp_o      (mmr_rsp),
       .itcm_scrub_en_o(itcm_scrub_en),
-      .err_event_o    (err_event)
+      .err_event_o    (err_event),
+      .cfg_event_o    (cfg_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -1641,6 +1644,126 @@ module tb_dmem #(
     check_memory(0, span - 1);
   endtask
 
+  // SCRUB_CTRL and SCRUB_RATE upsets: one event each at cycle c + 2, the reset rate or no
+  // step while bad, and a write that makes the entry good again
+  task automatic expect_setup_event(daddr_t addr, string what);
+    @(posedge clk);
+    #1;
+    check(!cfg_event.valid, $sformatf("%s: event in the cycle after the upset", what));
+    @(posedge clk);
+    #1;
+    check(cfg_event.valid && cfg_event.array == ArrScrub && cfg_event.kind == ErrParity &&
+          cfg_event.addr == 24'(addr) && cfg_event.syndrome == '0 && cfg_event.bank == '0,
+          $sformatf("%s: event %p, expected kind 2 of source 13 at %h", what, cfg_event, addr));
+  endtask
+
+  task automatic expect_no_setup_event(int cycles, string what);
+    int seen;
+    seen = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+      seen += int'(cfg_event.valid);
+    end
+    check(seen == 0, $sformatf("%s: %0d more events", what, seen));
+  endtask
+
+  task automatic test_scrub_setup_parity();
+    int times[$];
+    int enabled_at;
+    bit steps_of_one;
+    logic [15:0] value;
+    begin_test("scrub setup parity");
+    drain();
+    for (int index = 0; index < 64; index++) begin
+      if (current(index).errs != 0) begin
+        fresh_word(index, current(index).value);
+      end
+    end
+
+    // SCRUB_RATE: the reset rate while bad, back to the written rate after a write
+    scrub_restart(16'd8, enabled_at);
+    mmr_write(0, 16'h0003);
+    check(itcm_scrub_en, "ITCM scrub enable off after SCRUB_CTRL 3");
+    @(posedge clk);
+    #1;
+    u_dut.u_scrub.rate_q[2] = ~u_dut.u_scrub.rate_q[2];
+    expect_setup_event(MmrDmemBase + 16'd1, "SCRUB_RATE bit 2");
+    expect_no_setup_event(20, "SCRUB_RATE bit 2");
+    mmr_read(1, value);
+    check(value == 16'd12, $sformatf("SCRUB_RATE reads %h, the stored 000c expected", value));
+    // the first sample counts as an advance from zero
+    scrub_advances(3 * 256 + 20, times, steps_of_one);
+    check(times.size() >= 4, $sformatf("%0d steps at the reset rate", times.size() - 1));
+    for (int index = 2; index < times.size(); index++) begin
+      check(times[index] - times[index-1] == 256, $sformatf(
+            "step %0d cycles after the one before with SCRUB_RATE bad, 256 expected",
+            times[index] - times[index-1]));
+    end
+    mmr_write(1, 16'd8);
+    expect_no_setup_event(4, "SCRUB_RATE rewritten");
+    scrub_advances(400, times, steps_of_one);
+    check(times.size() >= 4 && times[times.size()-1] - times[times.size()-2] == 8, $sformatf(
+          "%0d steps in 400 cycles after SCRUB_RATE was rewritten", times.size()));
+
+    // SCRUB_CTRL: a stored bit and then the parity bit; no step starts and the ITCM scrubber
+    // is off while bad
+    for (int upset = 0; upset < 2; upset++) begin
+      @(posedge clk);
+      #1;
+      if (upset == 0) u_dut.u_scrub.ctrl_q[1] = ~u_dut.u_scrub.ctrl_q[1];
+      else u_dut.u_scrub.ctrl_par_q = ~u_dut.u_scrub.ctrl_par_q;
+      @(posedge clk);
+      #1;
+      check(!itcm_scrub_en, "ITCM scrub enable still on the cycle after a SCRUB_CTRL upset");
+      check(!cfg_event.valid, "SCRUB_CTRL: event in the cycle after the upset");
+      @(posedge clk);
+      #1;
+      check(cfg_event.valid && cfg_event.array == ArrScrub && cfg_event.kind == ErrParity &&
+            cfg_event.addr == 24'(MmrDmemBase), $sformatf("SCRUB_CTRL upset %0d: event %p",
+                                                           upset, cfg_event));
+      wait_cycles(20);
+      begin
+        logic [15:0] start_addr;
+        mmr_read(2, start_addr);
+        wait_cycles(100);
+        mmr_read(2, value);
+        check(value == start_addr, $sformatf(
+              "SCRUB_ADDR moved from %h to %h with SCRUB_CTRL bad", start_addr, value));
+      end
+      check(!itcm_scrub_en, "ITCM scrub enable on with SCRUB_CTRL bad");
+      mmr_write(0, 16'h0003);
+      expect_no_setup_event(4, "SCRUB_CTRL rewritten");
+      check(itcm_scrub_en, "ITCM scrub enable off after SCRUB_CTRL was rewritten");
+      scrub_advances(100, times, steps_of_one);
+      check(times.size() >= 8, $sformatf("%0d steps after SCRUB_CTRL was rewritten",
+                                         times.size()));
+    end
+
+    // both entries in one cycle: the lower address first, the other a cycle later
+    @(posedge clk);
+    #1;
+    u_dut.u_scrub.ctrl_par_q = ~u_dut.u_scrub.ctrl_par_q;
+    u_dut.u_scrub.rate_par_q = ~u_dut.u_scrub.rate_par_q;
+    expect_setup_event(MmrDmemBase, "both entries, SCRUB_CTRL");
+    @(posedge clk);
+    #1;
+    check(cfg_event.valid && cfg_event.addr == 24'(MmrDmemBase + 16'd1), $sformatf(
+          "both entries, SCRUB_RATE: event %p", cfg_event));
+    expect_no_setup_event(10, "both entries");
+
+    // a second upset of the same entry makes it good, and a third is reported again
+    u_dut.u_scrub.rate_q[0] = ~u_dut.u_scrub.rate_q[0];
+    expect_no_setup_event(4, "SCRUB_RATE back to good parity");
+    u_dut.u_scrub.rate_q[0] = ~u_dut.u_scrub.rate_q[0];
+    expect_setup_event(MmrDmemBase + 16'd1, "SCRUB_RATE bad again");
+    mmr_write(0, 16'h0000);
+    mmr_write(1, 16'h0100);
+    expect_no_setup_event(4, "setup rewritten");
+    drain();
+    check_memory(0, 63);
+  endtask
+
   task automatic test_random(int cycles, int flip_rate);
     begin_test($sformatf("random flips %0d", flip_rate));
     p_pkt = 70;
@@ -1712,6 +1835,7 @@ module tb_dmem #(
     test_event_flood();
     test_scrub_cancel();
     test_scrub_pacing();
+    test_scrub_setup_parity();
     test_random(6000, 0);
     test_random(6000, 40);
     test_reset();

@@ -153,7 +153,8 @@ module tb_err_unit #(
       ArrDtcm: return (event_in.kind == ErrCorrected ? CntDtcmC : CntDtcmU) + int'(event_in.bank);
       ArrTag: return CntTag;
       ArrData: return CntData;
-      ArrRegDu, ArrRegAgu, ArrRegPfu, ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt: return CntReg;
+      ArrRegDu, ArrRegAgu, ArrRegPfu, ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt, ArrScrub, ArrDbg:
+      return CntReg;
       ArrAxi: return CntAxi;
       default: return -1;
     endcase
@@ -459,7 +460,7 @@ module tb_err_unit #(
     err_kind_e kind;
     int bank;
     err_kind_e tcm_kinds[4] = '{ErrCorrected, ErrUncorrected, ErrDma, ErrScrub};
-    array_e config_arrays[4] = '{ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl};
+    array_e config_arrays[6] = '{ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrScrub, ArrDbg};
     bank = 0;
     // the configuration sources send register parity of their own registers only
     if (source >= DataSources) begin
@@ -1106,6 +1107,58 @@ module tb_err_unit #(
   endtask
 
   // Random events, register traffic, halts, acknowledges and resets
+  // One parity event of every configuration input: its source number, address, CNT_REG,
+  // NMI_STATUS bit 3 and the request; then the scrub setup and debug inputs in one cycle
+  task automatic test_config_sources();
+    logic [15:0] value;
+    array_e arrays[6] = '{ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrScrub, ArrDbg};
+    logic [23:0] addresses[6] = '{24'h008185, 24'h008102, 24'h008300, 24'h008310, 24'h008321,
+                                  24'h00003D};
+    begin_test("configuration sources");
+    for (int index = 0; index < 6; index++) begin
+      int source;
+      source = ErrSrcMpu + index;
+      write_reg(FeClear, 16'h0001);
+      write_reg(CntReg, 16'h0000);
+      write_reg(NmiStatus, 16'h000F);
+      if (nmi_req) begin
+        ack_next = 1;
+        tick();
+      end
+      ev_next[source] = make_event(arrays[index], ErrParity, 0, addresses[index], '0);
+      tick();
+      check(nmi_req, $sformatf("source %0d: no error NMI request", int'(arrays[index])));
+      read_reg(FeStatus, value);
+      check(value == (16'h8000 | 16'(ErrParity) << 8 | 16'(arrays[index])), $sformatf(
+            "source %0d: FE_STATUS %h", int'(arrays[index]), value));
+      read_reg(FeAddrLo, value);
+      check(value == addresses[index][15:0], $sformatf("source %0d: FE_ADDR_LO %h",
+                                                       int'(arrays[index]), value));
+      read_reg(FeSynd, value);
+      check(value == 16'h0000, $sformatf("source %0d: FE_SYND %h", int'(arrays[index]), value));
+      read_reg(CntReg, value);
+      check(value == 16'h0001, $sformatf("source %0d: CNT_REG %h", int'(arrays[index]), value));
+      read_reg(NmiStatus, value);
+      check(value == 16'h0008, $sformatf("source %0d: NMI_STATUS %h", int'(arrays[index]),
+                                         value));
+    end
+    write_reg(FeClear, 16'h0001);
+    ev_next[ErrSrcDbg] = make_event(ArrDbg, ErrParity, 0, 24'h000039, '0);
+    ev_next[ErrSrcScrub] = make_event(ArrScrub, ErrParity, 0, 24'h008320, '0);
+    tick();
+    read_reg(FeStatus, value);
+    check(value == (16'hC000 | 16'(ErrParity) << 8 | 16'(ArrScrub)), $sformatf(
+          "scrub setup and debug in one cycle: FE_STATUS %h", value));
+    read_reg(CntReg, value);
+    check(value == 16'h0003, $sformatf("scrub setup and debug in one cycle: CNT_REG %h", value));
+    write_reg(NmiStatus, 16'h000F);
+    write_reg(FeClear, 16'h0001);
+    if (nmi_req) begin
+      ack_next = 1;
+      tick();
+    end
+  endtask
+
   task automatic test_random(int phases, int phase_cycles);
     begin_test("random");
     seen_lost = 0;
@@ -1201,6 +1254,7 @@ module tb_err_unit #(
     test_nmi();
     test_watchdog();
     test_watchdog_parity();
+    test_config_sources();
     test_pairs();
     test_random(100, 3000);
     $display("tb_err_unit DTCM_BANKS=%0d", DTCM_BANKS);

@@ -207,6 +207,8 @@ module tb_sys_slave #(
       .err_event_o(itcm_event)
   );
 
+  hii_pkg::err_event_t unused_scrub_cfg_event;
+
   hii_dmem #(
       .DTCM_WORDS(DTCM_WORDS),
       .BANKS     (BANKS)
@@ -236,7 +238,8 @@ module tb_sys_slave #(
       .mmr_req_i      ('0),
       .mmr_rsp_o      (dmem_mmr_rsp),
       .itcm_scrub_en_o(itcm_scrub_en),
-      .err_event_o    (dtcm_event)
+      .err_event_o    (dtcm_event),
+      .cfg_event_o    (unused_scrub_cfg_event)
   );
 
   tb_slave_regs u_regs (
