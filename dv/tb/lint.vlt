@@ -18,3 +18,5 @@ lint_off -rule MULTIDRIVEN -file "*rtl/hii_intc.sv"
 lint_off -rule MULTIDRIVEN -file "*rtl/hii_xmem.sv"
 lint_off -rule MULTIDRIVEN -file "*rtl/hii_icache.sv"
 lint_off -rule MULTIDRIVEN -file "*rtl/hii_err_unit.sv"
+lint_off -rule MULTIDRIVEN -file "*rtl/hii_dmem_scrub.sv"
+lint_off -rule MULTIDRIVEN -file "*rtl/hii_dbg.sv"

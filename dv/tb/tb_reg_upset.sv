@@ -31,6 +31,8 @@ module tb_reg_upset;
     GroupXpage,
     GroupIcctrl,
     GroupWdt,
+    GroupScrub,
+    GroupDbg,
     NumGroups
   } group_e;
 
@@ -43,6 +45,13 @@ module tb_reg_upset;
   localparam int unsigned XpageBits = 15;
   localparam int unsigned IcctrlBits = 2;
   localparam daddr_t WdtCtrlAddr = MmrErrBase + 16'h0040;
+  localparam int unsigned ScrubCtrlBits = 2;
+  // Debug parts: DBG_CTRL, then bits 15:0 and 31:16 of each BPn and WPn, each with its parity bit
+  localparam int unsigned DbgCtrlBits = hii_dbg_pkg::CtrlWidth;
+  localparam int unsigned DbgBreakpoints = hii_dbg_pkg::Breakpoints;
+  localparam int unsigned DbgWatchpoints = hii_dbg_pkg::Watchpoints;
+  localparam int unsigned DbgParts = 1 + 2 * (DbgBreakpoints + DbgWatchpoints);
+  localparam int unsigned DbgWp0Part = 1 + 2 * DbgBreakpoints;
 
   // Bits 15, 14 and 5:0 of MPU_ATTR and bits 0, 1 and 6:4 of ICFG are stored
   function automatic int unsigned attr_position(input int unsigned n);
@@ -75,7 +84,8 @@ module tb_reg_upset;
       GroupPfuSpec, GroupPfuCom: return NumFlowFields;
       GroupMpu: return MpuRegions * MpuFields;
       GroupIcfg: return irq_lines();
-      GroupWdt: return 2;
+      GroupWdt, GroupScrub: return 2;
+      GroupDbg: return DbgParts;
       default: return 1;
     endcase
   endfunction
@@ -106,6 +116,11 @@ module tb_reg_upset;
       GroupXpage: return XpageBits;
       GroupIcctrl: return IcctrlBits;
       GroupWdt: return index == 0 ? 1 : WordWidth;
+      GroupScrub: return index == 0 ? ScrubCtrlBits : WordWidth;
+      GroupDbg: begin
+        if (index == 0) return DbgCtrlBits;
+        return index < DbgWp0Part && index % 2 == 0 ? 8 : WordWidth;
+      end
       default: return WordWidth;
     endcase
   endfunction
@@ -152,6 +167,8 @@ module tb_reg_upset;
       GroupIcfg: return "icfg";
       GroupXpage: return "xpage";
       GroupIcctrl: return "icctrl";
+      GroupScrub: return "scrub";
+      GroupDbg: return "dbg";
       default: return "wdt";
     endcase
   endfunction
@@ -167,6 +184,8 @@ module tb_reg_upset;
       GroupIcfg: return MmrIntcBase + daddr_t'(index);
       GroupXpage: return MmrXmemBase;
       GroupIcctrl: return MmrCacheBase;
+      GroupScrub: return MmrDmemBase + daddr_t'(index);
+      GroupDbg: return daddr_t'(hii_dbg_pkg::RegDbgCtrl) + daddr_t'((index + 1) / 2);
       default: return WdtCtrlAddr + daddr_t'(index);
     endcase
   endfunction
@@ -178,6 +197,12 @@ module tb_reg_upset;
       GroupIcfg: return $sformatf("icfg%0d", index);
       GroupXpage: return "xpage";
       GroupIcctrl: return "icctrl";
+      GroupScrub: return index == 0 ? "scrub_ctrl" : "scrub_rate";
+      GroupDbg: begin
+        if (index == 0) return "dbg_ctrl";
+        if (index < DbgWp0Part) return $sformatf("bp%0d part %0d", (index - 1) / 2, (index - 1) % 2);
+        return $sformatf("wp%0d part %0d", (index - DbgWp0Part) / 2, (index - DbgWp0Part) % 2);
+      end
       default: return index == 0 ? "wdt_ctrl" : "wdt_load";
     endcase
   endfunction
@@ -249,6 +274,45 @@ module tb_reg_upset;
     tb_top.u_dut.u_mpu.cfg_q[index/MpuFields] = region;
   endfunction
 
+  function automatic void flip_dbg(input int unsigned index, input int unsigned position);
+    int unsigned point;
+    int unsigned part;
+    if (index == 0) begin
+      tb_top.u_dut.u_dbg.ctrl_q[position] = ~tb_top.u_dut.u_dbg.ctrl_q[position];
+    end else if (index < DbgWp0Part) begin
+      point = (index - 1) / 2;
+      part  = (index - 1) % 2;
+      tb_top.u_dut.u_dbg.bp_addr_q[point][16*part+position] =
+          ~tb_top.u_dut.u_dbg.bp_addr_q[point][16*part+position];
+    end else begin
+      point = (index - DbgWp0Part) / 2;
+      part  = (index - DbgWp0Part) % 2;
+      if (part == 0) begin
+        tb_top.u_dut.u_dbg.wp_addr_q[point][position] =
+            ~tb_top.u_dut.u_dbg.wp_addr_q[point][position];
+      end else begin
+        tb_top.u_dut.u_dbg.wp_mask_q[point][position] =
+            ~tb_top.u_dut.u_dbg.wp_mask_q[point][position];
+      end
+    end
+  endfunction
+
+  function automatic void flip_dbg_parity(input int unsigned index);
+    int unsigned point;
+    int unsigned part;
+    if (index == 0) begin
+      tb_top.u_dut.u_dbg.ctrl_par_q = ~tb_top.u_dut.u_dbg.ctrl_par_q;
+    end else if (index < DbgWp0Part) begin
+      point = (index - 1) / 2;
+      part  = (index - 1) % 2;
+      tb_top.u_dut.u_dbg.bp_par_q[point][part] = ~tb_top.u_dut.u_dbg.bp_par_q[point][part];
+    end else begin
+      point = (index - DbgWp0Part) / 2;
+      part  = (index - DbgWp0Part) % 2;
+      tb_top.u_dut.u_dbg.wp_par_q[point][part] = ~tb_top.u_dut.u_dbg.wp_par_q[point][part];
+    end
+  endfunction
+
   function automatic void flip_config(input group_e group, input int unsigned index,
                                       input int unsigned position);
     unique case (group)
@@ -269,6 +333,16 @@ module tb_reg_upset;
       GroupIcctrl: begin
         tb_top.u_dut.u_icache.ctrl_q[position] = ~tb_top.u_dut.u_icache.ctrl_q[position];
       end
+      GroupScrub: begin
+        if (index == 0) begin
+          tb_top.u_dut.u_dmem.u_scrub.ctrl_q[position] =
+              ~tb_top.u_dut.u_dmem.u_scrub.ctrl_q[position];
+        end else begin
+          tb_top.u_dut.u_dmem.u_scrub.rate_q[position] =
+              ~tb_top.u_dut.u_dmem.u_scrub.rate_q[position];
+        end
+      end
+      GroupDbg: flip_dbg(index, position);
       default: begin
         if (index == 0) begin
           tb_top.u_dut.u_err_unit.wdt_enable_q = ~tb_top.u_dut.u_err_unit.wdt_enable_q;
@@ -291,6 +365,14 @@ module tb_reg_upset;
       end
       GroupXpage: tb_top.u_dut.u_xmem.page_par_q = ~tb_top.u_dut.u_xmem.page_par_q;
       GroupIcctrl: tb_top.u_dut.u_icache.ctrl_par_q = ~tb_top.u_dut.u_icache.ctrl_par_q;
+      GroupScrub: begin
+        if (index == 0) begin
+          tb_top.u_dut.u_dmem.u_scrub.ctrl_par_q = ~tb_top.u_dut.u_dmem.u_scrub.ctrl_par_q;
+        end else begin
+          tb_top.u_dut.u_dmem.u_scrub.rate_par_q = ~tb_top.u_dut.u_dmem.u_scrub.rate_par_q;
+        end
+      end
+      GroupDbg: flip_dbg_parity(index);
       default: begin
         if (index == 0) begin
           tb_top.u_dut.u_err_unit.wdt_enable_par_q = ~tb_top.u_dut.u_err_unit.wdt_enable_par_q;

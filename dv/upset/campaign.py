@@ -84,7 +84,7 @@ CACHE_REPEATED = "more than one event"
 TIMING_ONLY = "same_cycles: the blocks took different times"
 
 # Configuration registers: source of their parity event (Interface, Configuration parity)
-CONFIG_SOURCE = {"mpu": 8, "icfg": 9, "xpage": 10, "icctrl": 11, "wdt": 12}
+CONFIG_SOURCE = {"mpu": 8, "icfg": 9, "xpage": 10, "icctrl": 11, "wdt": 12, "scrub": 13, "dbg": 14}
 NMI_CONFIG = 1 << 3
 
 # Register indices (Instruction set, Registers)
