@@ -21,7 +21,8 @@ RAM wrapper                          test-sram,            read, write, hold, bi
 synchronizers and clock gate         test-sync,            latency, reset release, gating         runs
                                      test-clock-gate
 DTCM                                 test-dmem,            banks, arbitration, ECC write-back,    runs
-                                     test-dmem-small       DMA ordering, scrubber
+                                     test-dmem-small       DMA ordering, scrubber, scrub setup
+                                                           parity (reset rate, no step)
 ITCM                                 test-itcm,            fetch, ECC, partial DMA writes         runs
                                      test-itcm-small
 front end                            test-fe               queue, BTB, alternate buffers, loops   runs
@@ -37,6 +38,7 @@ error unit                           test-err,             capture, overflow, ev
                                      test-err-banks8       watchdog, NMI request and acknowledge,
                                                            reset in traffic, watchdog setup
                                                            parity (forced count, reload 1),
+                                                           every configuration source,
                                                            against a model in the bench
 system slave                         test-slave,           random bursts of every type and size,  runs
                                      test-slave-small      strobes, both channels at once,
@@ -78,7 +80,9 @@ debug path                           test-dbg,             memory commands throu
                                                            no multiple of the core clock's, status
                                                            codes, trst_ni and rst_ni alone in a
                                                            command, counters, debug-first
-                                                           arbitration on the real ITCM and DTCM
+                                                           arbitration on the real ITCM and DTCM,
+                                                           debug register parity (no match,
+                                                           both parts, rst_ni, trst_ni)
 instruction-set model                test-iss              hand-worked cases from the spec,       runs
                                                            entry kinds in cfct, the P byte of
                                                            illegal instructions, MPU regions and
@@ -181,7 +185,7 @@ the consuming packet precisely, with that packet the first difference from the m
 reported by the error unit with the error NMI.
 
 Register trials also flip a stored bit or the parity bit of a configuration register: the MPU
-registers, ICFG, XPAGE, ICCTRL and the watchdog setup. Such an upset must be reported once by
+registers, ICFG, XPAGE, ICCTRL, the watchdog setup, the scrub setup and the debug registers. Such an upset must be reported once by
 its unit (kind 2 of its source, FE_ADDR at the register, FE_SYND 0, CNT_REG 1, NMI_STATUS bit
 3 and the error NMI), and the run must still match the model packet by packet. The model keeps
 no configuration parity, so the bench forces slot 10 on the model at every packet where the
