@@ -23,6 +23,9 @@ SYNTH_LEFS := $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
 # Arrays go onto the SRAM macros and the clock gate onto sg13g2_lgcp_1
 SYNTH_DEFINES := HII_SRAM_MACRO HII_SYNTH_CELLS
 
+# Stages of each build, which eqcheck reads as hints
+SYNTH_STAGES ?= stages
+
 SYNTH_WORDS = -list $(SYNTH_LIST) -sdc $(SYNTH_SDC) -threads $(SYNTH_THREADS) \
   -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) \
   -lib $(SYNTH_STDCELL_LIB) $(addprefix -lib ,$(SYNTH_SRAM_LIBS)) \
@@ -45,6 +48,7 @@ synth-$(1): check-synth-inputs
 	@mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "synth-$(1): log in $(SYNTH_DIR)/$(1)/synth.log"
 	@TMPDIR=/tmp $(GATESYN) tools/synth.tcl -top $(1) -out $(SYNTH_DIR)/$(1) $(SYNTH_WORDS) \
+	  $(if $(SYNTH_STAGES),-stages $(SYNTH_DIR)/$(1)/$(SYNTH_STAGES)) \
 	  >$(SYNTH_DIR)/$(1)/synth.log 2>&1 || \
 	  { grep -E '^ERROR' $(SYNTH_DIR)/$(1)/synth.log | head -20 >&2; \
 	    echo "synth-$(1): FAILED" >&2; exit 1; }

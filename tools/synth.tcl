@@ -1,6 +1,7 @@
 # ARGUMENTS
 # -lib, -lef and -define name one file or macro each and may be repeated
-set settings [dict create top {} list {} sdc {} out {} threads 1 effort medium goal balanced]
+set settings [dict create top {} list {} sdc {} out {} threads 1 effort medium goal balanced \
+  stages {}]
 set libs {}
 set lefs {}
 set defines {}
@@ -14,7 +15,7 @@ foreach {key value} $argv {
     -lib {lappend libs $value}
     -lef {lappend lefs $value}
     -define {lappend defines $value}
-    -top - -list - -sdc - -out - -threads - -effort - -goal {
+    -top - -list - -sdc - -out - -threads - -effort - -goal - -stages {
       dict set settings [string range $key 1 end] $value
     }
     default {
@@ -113,7 +114,12 @@ foreach clock [all_clocks] {
 close $handle
 
 # BUILD
-synthesize -effort [dict get $settings effort] -goal [dict get $settings goal]
+# The inner stages guide eqcheck and leave the netlist as it is
+set build_options [list -effort [dict get $settings effort] -goal [dict get $settings goal]]
+if {[dict get $settings stages] ne {}} {
+  lappend build_options -stages [dict get $settings stages]
+}
+synthesize {*}$build_options
 
 write_netlist $out/$top.v
 report_results > $out/results.txt
