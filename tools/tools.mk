@@ -50,3 +50,5 @@ SRAM_SIM_MODELS = tools/pdk_models.vlt -DHII_SRAM_MACRO -DFUNCTIONAL \
 include tools/synth.mk
 
 include tools/formal.mk
+include tools/eqcheck.mk
+include tools/xstart.mk
