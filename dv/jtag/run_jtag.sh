@@ -2,6 +2,7 @@
 # Usage: run_jtag.sh TESTBENCH OUT_DIR [PLUSARGS...]
 # Runs every program of dv/jtag/ with its JTAG case, then RANDOM_SEEDS random programs of
 # RANDOM_PACKETS packets stepped over JTAG, RUN_JOBS at a time, and reports them in order.
+# RUN_TIMEOUT bounds each run in seconds (900 by default).
 set -uo pipefail
 
 bench="$1"
@@ -12,6 +13,7 @@ random_seeds="${RANDOM_SEEDS:-4}"
 random_packets="${RANDOM_PACKETS:-200}"
 run_jobs="${RUN_JOBS:-2}"
 max_cycles=4000000
+run_timeout="${RUN_TIMEOUT:-900}"
 
 mkdir -p "$out"
 rm -f "$out"/*.result
@@ -26,12 +28,12 @@ known_reason() {
 run_one() {
   local name="$1" log="$out/$1.log" code=0 verdict detail reason
   if [[ "$name" == jtag_step_* ]]; then
-    timeout 900 "$bench" +random="$random_packets" +seed="${name#jtag_step_}" +dma=jtag_step \
+    timeout "$run_timeout" "$bench" +random="$random_packets" +seed="${name#jtag_step_}" +dma=jtag_step \
       +max_cycles="$max_cycles" "${plusargs[@]}" >"$log" 2>&1 || code=$?
   elif python3 dv/asm/hiias.py "dv/jtag/$name.s" -o "$out/$name.img" -l "$out/$name.lst" \
     >"$log" 2>&1; then
     # the seed sets the TCK period and phase, so each program runs at its own
-    timeout 900 "$bench" +prog="$out/$name.img" +seed="$(cksum <<<"$name" | cut -c1-4)" \
+    timeout "$run_timeout" "$bench" +prog="$out/$name.img" +seed="$(cksum <<<"$name" | cut -c1-4)" \
       +max_cycles="$max_cycles" "${plusargs[@]}" >>"$log" 2>&1 || code=$?
   else
     code=assembler
@@ -64,7 +66,7 @@ for ((seed = 1; seed <= random_seeds; seed++)); do
   names+=("jtag_step_$seed")
 done
 
-export bench out random_packets max_cycles known_issues
+export bench out random_packets max_cycles run_timeout known_issues
 export -f run_one known_reason
 printf '%s\0' "${names[@]}" | xargs -0 -n 1 -P "$run_jobs" bash -c \
   'plusargs=("${@:1:$#-1}"); run_one "${@: -1}"' run_one "$@"

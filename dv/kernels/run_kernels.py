@@ -14,7 +14,7 @@ sys.path.insert(0, HERE)
 import hiias  # noqa: E402
 import models  # noqa: E402
 
-RUN_TIMEOUT = 600
+RUN_TIMEOUT = int(os.environ.get("RUN_TIMEOUT", "600"))
 TARGET_MACS_PER_CYCLE = 1.9
 MAC_COUNT = {0x17: 1, 0x18: 1, 0x19: 1, 0x36: 2, 0x37: 2, 0x38: 2}
 WRITE = re.compile(r"\[([0-9a-fA-F]{4})\]=([0-9a-fA-F]{4})")

@@ -4,6 +4,7 @@
 # RANDOM_EXT_SEEDS more whose code runs from external program memory through the cache.
 # CASES picks the listed programs by a name pattern (every program by default).
 # Programs run RUN_JOBS at a time (every core by default) and are reported in a fixed order.
+# RUN_TIMEOUT bounds each run in seconds (300 by default).
 # FAIL_FAST=1 starts no run after the first failure. COVERAGE_DIR collects one coverage
 # file per run from a coverage build of the testbench.
 set -uo pipefail
@@ -16,6 +17,7 @@ random_seeds="${RANDOM_SEEDS:-20}"
 random_packets="${RANDOM_PACKETS:-300}"
 random_ext_seeds="${RANDOM_EXT_SEEDS:-8}"
 run_jobs="${RUN_JOBS:-$(nproc)}"
+run_timeout="${RUN_TIMEOUT:-300}"
 passed=0
 failed=0
 known=0
@@ -79,13 +81,13 @@ run_one() {
   fi
 
   if [[ "$kind" == random ]]; then
-    timeout 300 "$bench" +random="$random_packets" +seed="${name#random_}" "${coverage[@]}" \
+    timeout "$run_timeout" "$bench" +random="$random_packets" +seed="${name#random_}" "${coverage[@]}" \
       "${plusargs[@]}" >"$log" 2>&1 || code=$?
   elif [[ "$kind" == random_ext ]]; then
-    timeout 300 "$bench" +random="$random_packets" +random_ext +seed="${name#random_ext_}" \
+    timeout "$run_timeout" "$bench" +random="$random_packets" +random_ext +seed="${name#random_ext_}" \
       "${coverage[@]}" "${plusargs[@]}" >"$log" 2>&1 || code=$?
   elif [[ -f "$image" ]]; then
-    timeout 300 "$bench" +prog="$image" "${coverage[@]}" "${plusargs[@]}" >>"$log" 2>&1 ||
+    timeout "$run_timeout" "$bench" +prog="$image" "${coverage[@]}" "${plusargs[@]}" >>"$log" 2>&1 ||
       code=$?
   else
     code=assembler
@@ -135,7 +137,7 @@ for ((seed = 1; seed <= random_ext_seeds; seed++)); do
   kinds+=(random_ext)
 done
 
-export bench random_packets known_issues
+export bench random_packets run_timeout known_issues
 export -f run_one known_reason
 for index in "${!names[@]}"; do
   printf '%s\0%s\0' "${names[$index]}" "${kinds[$index]}"

@@ -78,9 +78,14 @@ module tb_top #(
   logic s_axi_bvalid, s_axi_bready, s_axi_arvalid, s_axi_arready;
   logic s_axi_rlast, s_axi_rvalid, s_axi_rready;
 
+  // The netlist is built at the default parameters and has none
+`ifndef TB_GATE
   hii_dsp_top #(
       .ICACHE_KB(IcacheKb)
   ) u_dut (
+`else
+  hii_dsp_top u_dut (
+`endif
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .fetch_en_i     (fetch_en),
@@ -413,16 +418,19 @@ module tb_top #(
   );
 
   // ---------------------------------------------------------------------------
-  // UPSET INJECTION
+  // UPSET INJECTION AND FUNCTIONAL COVERAGE
   // ---------------------------------------------------------------------------
+  // Both read signals inside the RTL, so a gate-level build (TB_GATE) leaves them out and
+  // reaches the TCM words through the SRAM macro models instead
+`ifndef TB_GATE
   tb_upset u_upset ();
 
-  tb_cache_reset u_cache_reset ();
-
-  // ---------------------------------------------------------------------------
-  // FUNCTIONAL COVERAGE
-  // ---------------------------------------------------------------------------
   tb_cover u_cover ();
+`else
+  tb_gate_tcm u_gate_tcm ();
+`endif
+
+  tb_cache_reset u_cache_reset ();
 
   // ---------------------------------------------------------------------------
   // SECDED CODES
@@ -487,9 +495,14 @@ module tb_top #(
   for (genvar b = 0; b < DtcmBanks; b++) begin : gen_bank_load
     initial begin
       wait (load_go);
+`ifndef TB_GATE
       u_dut.u_dmem.gen_bank[b].u_sram.fill(dtcm_zero);
       foreach (bank_code[b][row])
       u_dut.u_dmem.gen_bank[b].u_sram.poke(RowBits'(row), bank_code[b][row]);
+`else
+      u_gate_tcm.dtcm_fill(b, dtcm_zero);
+      foreach (bank_code[b][row]) u_gate_tcm.dtcm_poke(b, row, bank_code[b][row]);
+`endif
       banks_loaded++;
 
       // final sweep: the data bits of every word of the bank against the model
@@ -502,7 +515,11 @@ module tb_top #(
         logic [BankBits-1:0] bank;
         bank = BankBits'(b);
         addr = {bank[BankBits-1:1], RowBits'(row), bank[0]};
+`ifndef TB_GATE
         code = u_dut.u_dmem.gen_bank[b].u_sram.peek(RowBits'(row));
+`else
+        code = u_gate_tcm.dtcm_peek(b, row);
+`endif
         dtcm_seen[int'(addr)] = code[15:0];
         if (code[15:0] !== iss.get_mem(int'(addr))) begin
           if (sweep_errors == 0)
@@ -520,8 +537,13 @@ module tb_top #(
         @(upset_go);
         if (upset_bank == b) begin
           logic [DmemCheckWidth+15:0] code;
+`ifndef TB_GATE
           code = u_dut.u_dmem.gen_bank[b].u_sram.peek(RowBits'(upset_row));
           u_dut.u_dmem.gen_bank[b].u_sram.poke(RowBits'(upset_row), code ^ upset_mask);
+`else
+          code = u_gate_tcm.dtcm_peek(b, upset_row);
+          u_gate_tcm.dtcm_poke(b, upset_row, code ^ upset_mask);
+`endif
           upsets_done++;
         end
       end
@@ -646,7 +668,9 @@ module tb_top #(
       pass = why == "";
     end
     finished = 1;
+`ifndef TB_GATE
     u_upset.end_of_test(pass);
+`endif
     if (pass) begin
       $display("PASS %s: %0d packets, %0d cycles, halted at pc %06h", prog_path, packets, cycle,
                iss.pc);
@@ -1828,7 +1852,11 @@ module tb_top #(
 
     // ITCM: zeros, then the program words
     encode_itcm(32'h0, icode);
+`ifndef TB_GATE
     u_dut.u_itcm.u_sram.fill(icode);
+`else
+    u_gate_tcm.itcm_fill(icode);
+`endif
     foreach (image.prog[a]) begin
       if (a < ItcmBytes) itcm_words[a>>2] = 32'h0;
     end
@@ -1837,7 +1865,11 @@ module tb_top #(
         word[8*i+:8] = image.prog.exists(4 * w + i) ? image.prog[4*w+i] : 8'h00;
       end
       encode_itcm(word, icode);
+`ifndef TB_GATE
       u_dut.u_itcm.u_sram.poke($clog2(ItcmWords)'(w), icode);
+`else
+      u_gate_tcm.itcm_poke(w, icode);
+`endif
     end
 
     // DTCM: zeros, then the data words, bank by bank
