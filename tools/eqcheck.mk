@@ -13,11 +13,12 @@ EQCHECK_UNITS ?= hii_dsp_top
 EQCHECK_WALL  ?= 5400
 EQCHECK_THREADS ?= $(SYNTH_THREADS)
 EQCHECK_MODE  ?= replace
-EQCHECK_GOLDEN_X ?= dont_care
 
-# Both clocks of the top. With two clocks the job runs with control_rule off, so pulses on
-# clocks and resets and the crossings between the domains are not judged.
-EQCHECK_CLOCKS ?= clk_i tck_i
+# The clocks of each unit, clk_i unless named here. A unit with one clock runs with
+# control_rule on. Both clocks of the top are listed, and its job runs with control_rule off, so
+# pulses on clocks and resets and the crossings between the domains are not judged there.
+EQCHECK_CLOCKS_hii_dsp_top ?= clk_i tck_i
+eqcheck_clocks = $(or $(EQCHECK_CLOCKS_$(1)),clk_i)
 
 comma := ,
 empty :=
@@ -47,17 +48,22 @@ eqcheck-$(1): $(if $(filter 1,$(NETLIST_SYNTH)),synth-$(1),check-synth-inputs)
 	  >$(EQCHECK_DIR)/$(1)/ref.log 2>&1 || \
 	  { tail -n 20 $(EQCHECK_DIR)/$(1)/ref.log >&2; echo "eqcheck-$(1): FAILED (reference)" >&2; \
 	    exit 1; }
-	@{ echo "input_paths:"; \
+	@golden_x=free; \
+	if grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQCHECK_DIR)/$(1)/in/findings.txt; then \
+	  golden_x=dont_care; \
+	  echo "eqcheck-$(1): golden_x dont_care, the reference findings name x or parallel_case"; \
+	fi; \
+	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(1)'"; \
 	  echo "verilog_design2_top: '$(1)'"; \
 	  echo "liberty_files: [$(call eqcheck_list,$(abspath $(SYNTH_STDCELL_LIB) $(SYNTH_SRAM_LIBS)))]"; \
 	  echo "mode: $(EQCHECK_MODE)"; \
-	  echo "golden_x: $(EQCHECK_GOLDEN_X)"; \
+	  echo "golden_x: $$$$golden_x"; \
 	  echo "coarse_cells: true"; \
-	  echo "clock: [$(call eqcheck_list,$(EQCHECK_CLOCKS))]"; \
-	  echo "control_rule: off"; \
+	  echo "clock: [$(call eqcheck_list,$(call eqcheck_clocks,$(1)))]"; \
+	  echo "control_rule: $(if $(word 2,$(call eqcheck_clocks,$(1))),off,on)"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eqcheck.log'"; \
@@ -73,7 +79,7 @@ eqcheck-$(1): $(if $(filter 1,$(NETLIST_SYNTH)),synth-$(1),check-synth-inputs)
 	@echo "eqcheck-$(1): equivalent"
 endef
 
-$(foreach unit,$(EQCHECK_UNITS),$(eval $(call eqcheck_unit,$(unit))))
+$(foreach unit,$(sort $(SYNTH_UNITS) $(EQCHECK_UNITS)),$(eval $(call eqcheck_unit,$(unit))))
 
 # Every unit is tried, and the target fails unless every job exits 0
 eqcheck:

@@ -52,3 +52,4 @@ include tools/synth.mk
 include tools/formal.mk
 include tools/eqcheck.mk
 include tools/xstart.mk
+include tools/gatesim.mk
