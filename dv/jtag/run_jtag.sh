@@ -2,7 +2,8 @@
 # Usage: run_jtag.sh TESTBENCH OUT_DIR [PLUSARGS...]
 # Runs every program of dv/jtag/ with its JTAG case, then RANDOM_SEEDS random programs of
 # RANDOM_PACKETS packets stepped over JTAG, RUN_JOBS at a time, and reports them in order.
-# RUN_TIMEOUT bounds each run in seconds (900 by default).
+# RUN_TIMEOUT bounds each run in seconds (900 by default). CASES picks the programs by a name
+# pattern (every program by default).
 set -uo pipefail
 
 bench="$1"
@@ -59,7 +60,7 @@ run_one() {
 }
 
 names=()
-for source in dv/jtag/*.s; do
+for source in dv/jtag/${CASES:-*}.s; do
   names+=("$(basename "$source" .s)")
 done
 for ((seed = 1; seed <= random_seeds; seed++)); do
