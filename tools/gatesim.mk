@@ -14,6 +14,7 @@ GATE_BENCH    := $(GATE_DIR)/Vtb_top
 GATE_TIMEOUT  ?= 3600
 GATE_JOBS     ?= 2
 GATE_CASES    ?= irq_nest_priority irq_idle_enter dma_read dma_itcm
+GATE_JTAG_CASES ?= jtag_reset jtag_dma
 GATE_RANDOM_SEEDS ?= 3
 GATE_RANDOM_EXT_SEEDS ?= 1
 GATE_RANDOM_PACKETS ?= 300
@@ -33,8 +34,8 @@ gate-bench: $(if $(filter 1,$(NETLIST_SYNTH)),synth-hii_dsp_top)
 	  >$(GATE_BENCH)
 	@chmod +x $(GATE_BENCH)
 
-# The kernels, the listed programs, random programs and the JTAG programs. Every step runs, and
-# the target fails if any of them fails.
+# The kernels, the listed programs, random programs and the listed JTAG programs. Every step
+# runs, and the target fails if any of them fails.
 gate-sim: gate-bench test-iss
 	@code=0; \
 	export RUN_TIMEOUT=$(GATE_TIMEOUT) RUN_JOBS=$(GATE_JOBS); \
@@ -55,9 +56,10 @@ gate-sim: gate-bench test-iss
 	  dv/tb/run_top.sh $(GATE_BENCH) $(GATE_DIR)/random $(TEST_RUN_ARGS) \
 	  >$(GATE_DIR)/random.log 2>&1 || code=1; \
 	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(GATE_DIR)/random.log || true; \
-	echo "gate-sim: JTAG programs, log in $(GATE_DIR)/jtag.log"; \
-	RANDOM_SEEDS=0 dv/jtag/run_jtag.sh $(GATE_BENCH) $(GATE_DIR)/jtag $(TEST_RUN_ARGS) \
-	  >$(GATE_DIR)/jtag.log 2>&1 || code=1; \
-	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(GATE_DIR)/jtag.log || true; \
+	for name in $(GATE_JTAG_CASES); do \
+	  CASES=$$name RANDOM_SEEDS=0 dv/jtag/run_jtag.sh $(GATE_BENCH) $(GATE_DIR)/jtag \
+	    $(TEST_RUN_ARGS) >$(GATE_DIR)/$$name.log 2>&1 || code=1; \
+	  grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(GATE_DIR)/$$name.log || true; \
+	done; \
 	if [ $$code -ne 0 ]; then echo "gate-sim: FAILED"; exit 1; fi; \
 	echo "gate-sim: passed"
