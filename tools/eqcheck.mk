@@ -1,14 +1,14 @@
 # Equivalence of the synthesized netlists with eqcheck, included by tools.mk.
 #
-# make eqcheck proves each unit of EQCHECK_UNITS against its RTL. Each unit runs in
-# build/eqcheck/UNIT/, with its inputs one folder below in in/, because eqcheck refuses inputs in
+# make equiv proves each unit of EQCHECK_UNITS against its RTL. Each unit runs in
+# build/equiv/UNIT/, with its inputs one folder below in in/, because eqcheck refuses inputs in
 # its working folder and paths through links. The unit is synthesized first, and its netlist and
 # stages are copied there, so that a later synthesis does not change what was proven.
 # NETLIST_SYNTH=0 takes the netlist of an earlier make synth-UNIT instead.
 
 EQCHECK       ?= eqcheck
 NETLIST_SYNTH ?= 1
-EQCHECK_DIR   := $(BUILD)/eqcheck
+EQCHECK_DIR   := $(BUILD)/equiv
 EQCHECK_UNITS ?= hii_dsp_top
 EQCHECK_WALL  ?= 5400
 EQCHECK_THREADS ?= $(SYNTH_THREADS)
@@ -27,31 +27,31 @@ space := $(empty) $(empty)
 # Names quoted for the job file, parted by commas
 eqcheck_list = $(subst $(space),$(comma)$(space),$(foreach name,$(1),'$(name)'))
 
-.PHONY: eqcheck
+.PHONY: equiv
 
 # $(call eqcheck_unit,UNIT)
 define eqcheck_unit
-.PHONY: eqcheck-$(1)
-eqcheck-$(1): $(if $(filter 1,$(NETLIST_SYNTH)),synth-$(1),check-synth-inputs)
+.PHONY: equiv-$(1)
+equiv-$(1): $(if $(filter 1,$(NETLIST_SYNTH)),synth-$(1),check-synth-inputs)
 	@test -f $(SYNTH_DIR)/$(1)/$(1).v || \
-	  { echo "eqcheck-$(1): no netlist, run make synth-$(1) first" >&2; exit 1; }
+	  { echo "equiv-$(1): no netlist, run make synth-$(1) first" >&2; exit 1; }
 	@test -d $(SYNTH_DIR)/$(1)/$(SYNTH_STAGES) || \
-	  { echo "eqcheck-$(1): no stages in $(SYNTH_DIR)/$(1), run make synth-$(1)" >&2; exit 1; }
+	  { echo "equiv-$(1): no stages in $(SYNTH_DIR)/$(1), run make synth-$(1)" >&2; exit 1; }
 	@rm -rf $(EQCHECK_DIR)/$(1)
 	@mkdir -p $(EQCHECK_DIR)/$(1)/in
 	@cp $(SYNTH_DIR)/$(1)/$(1).v $(EQCHECK_DIR)/$(1)/in/net.v
 	@cp -r $(SYNTH_DIR)/$(1)/$(SYNTH_STAGES) $(EQCHECK_DIR)/$(1)/in/stages
-	@echo "eqcheck-$(1): reference, log in $(EQCHECK_DIR)/$(1)/ref.log"
+	@echo "equiv-$(1): reference, log in $(EQCHECK_DIR)/$(1)/ref.log"
 	@$(GATESYN) ref --top $(1) $(addprefix --lib ,$(SYNTH_STDCELL_LIB) $(SYNTH_SRAM_LIBS)) \
 	  $(addprefix -D ,$(SYNTH_DEFINES)) -F $(SYNTH_LIST) \
 	  --findings $(EQCHECK_DIR)/$(1)/in/findings.txt -o $(EQCHECK_DIR)/$(1)/in/ref.v \
 	  >$(EQCHECK_DIR)/$(1)/ref.log 2>&1 || \
-	  { tail -n 20 $(EQCHECK_DIR)/$(1)/ref.log >&2; echo "eqcheck-$(1): FAILED (reference)" >&2; \
+	  { tail -n 20 $(EQCHECK_DIR)/$(1)/ref.log >&2; echo "equiv-$(1): FAILED (reference)" >&2; \
 	    exit 1; }
 	@golden_x=free; \
 	if grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQCHECK_DIR)/$(1)/in/findings.txt; then \
 	  golden_x=dont_care; \
-	  echo "eqcheck-$(1): golden_x dont_care, the reference findings name x or parallel_case"; \
+	  echo "equiv-$(1): golden_x dont_care, the reference findings name x or parallel_case"; \
 	fi; \
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -70,17 +70,17 @@ eqcheck-$(1): $(if $(filter 1,$(NETLIST_SYNTH)),synth-$(1),check-synth-inputs)
 	  echo "threads: $(EQCHECK_THREADS)"; \
 	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
 	} >$(EQCHECK_DIR)/$(1)/job.yaml
-	@echo "eqcheck-$(1): proving, log in $(EQCHECK_DIR)/$(1)/eqcheck.log"
+	@echo "equiv-$(1): proving, log in $(EQCHECK_DIR)/$(1)/eqcheck.log"
 	@cd $(EQCHECK_DIR)/$(1) && code=0; \
 	  $(EQCHECK) --config job.yaml >eqcheck.out 2>&1 || code=$$$$?; \
 	  tail -n 5 eqcheck.out; \
 	  echo "exit $$$$code" >status; \
-	  if [ $$$$code -ne 0 ]; then echo "eqcheck-$(1): FAILED, exit $$$$code" >&2; exit 1; fi
-	@echo "eqcheck-$(1): equivalent"
+	  if [ $$$$code -ne 0 ]; then echo "equiv-$(1): FAILED, exit $$$$code" >&2; exit 1; fi
+	@echo "equiv-$(1): equivalent"
 endef
 
 $(foreach unit,$(sort $(SYNTH_UNITS) $(EQCHECK_UNITS)),$(eval $(call eqcheck_unit,$(unit))))
 
 # Every unit is tried, and the target fails unless every job exits 0
-eqcheck:
-	@$(MAKE) --no-print-directory -k $(addprefix eqcheck-,$(EQCHECK_UNITS))
+equiv:
+	@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(EQCHECK_UNITS))
