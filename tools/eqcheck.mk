@@ -14,10 +14,12 @@ EQCHECK_WALL  ?= 5400
 EQCHECK_THREADS ?= $(SYNTH_THREADS)
 EQCHECK_MODE  ?= replace
 
-# The clocks of each unit, clk_i unless named here. A unit with one clock runs with
-# control_rule on. Both clocks of the top are listed, and its job runs with control_rule off, so
-# pulses on clocks and resets and the crossings between the domains are not judged there.
+# The clocks of each unit, clk_i unless named here (none for a unit without a clock port). A
+# unit with at most one clock runs with control_rule on. Both clocks of the top are listed, and
+# its job runs with control_rule off, so pulses on clocks and resets and the crossings between
+# the domains are not judged there.
 EQCHECK_CLOCKS_hii_dsp_top ?= clk_i tck_i
+EQCHECK_CLOCKS_hii_decode ?= none
 eqcheck_clocks = $(or $(EQCHECK_CLOCKS_$(1)),clk_i)
 
 comma := ,
@@ -62,7 +64,8 @@ equiv-$(1): $(if $(filter 1,$(NETLIST_SYNTH)),synth-$(1),check-synth-inputs)
 	  echo "mode: $(EQCHECK_MODE)"; \
 	  echo "golden_x: $$$$golden_x"; \
 	  echo "coarse_cells: true"; \
-	  echo "clock: [$(call eqcheck_list,$(call eqcheck_clocks,$(1)))]"; \
+	  $(if $(filter none,$(call eqcheck_clocks,$(1))),,\
+	    echo "clock: [$(call eqcheck_list,$(call eqcheck_clocks,$(1)))]";) \
 	  echo "control_rule: $(if $(word 2,$(call eqcheck_clocks,$(1))),off,on)"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "report_json: 'report.json'"; \
