@@ -69,6 +69,9 @@ same properties as concurrent assertions in simulation; both are part of `make t
 `bash .ci/run`, which calls `make lint elab test mutants`.
 `make synth` synthesizes each unit at the IHP SG13G2 slow corner, and `make coverage` writes
 line, branch and covergroup figures of the CI runs to `build/coverage/report.txt`.
+The netlist of the top is checked outside CI by `make equiv` (equivalence with the RTL),
+`make gate-sim` (the top-level bench on the netlist) and `make x-start` (reset from unknown
+flops and SRAM words, on the RTL and the netlist), described in `syn/README.rst`.
 
 CI leaves out the longer runs, each a make target of its own: `make top-long` (200 random
 programs of 800 packets), `make adc-long` (8 seeds of 64 ADC blocks), `make irq-random` (100
@@ -104,3 +107,6 @@ controller and debug were added and have not been run again since.
 | interlocks, repeat counters and bank-arbiter progress proven at small sizes | proven | 18 runs pass: 9 proofs unbounded, 5 bounded at 10 to 40 cycles and 4 cover runs (table in `doc/test_plan.rst`) | `make formal` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 23 minutes on 8 cores (lint, elab, 50 tests, 47 mutant rows); its mutant stage could not find row 3, whose statement now has a twin, and the row was re-pointed and killed alone afterwards | `bash .ci/run` |
 | core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | met by every unit and `hii_core` (0.05 ns); missed by `hii_dsp_top` by 0.16 ns on the DTCM's forced-read path (known issue `timing-top-forced-read`); see `syn/README.rst` | `make synth` |
+| synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent (exit 0), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof; 17 units' own netlists equivalent as well | `make equiv` |
+| synthesized netlist of `hii_dsp_top` under the top-level bench | passes one top-level test | kernels bit-exact, interrupt, DMA, random and JTAG programs pass (upset injection and coverage left out) | `make gate-sim` |
+| synthesized netlist started from X leaves reset with every control output known | every control output known | control outputs, SRAM macro pins and the clock gate enable known; one reset flag of the DTCM's DMA read stage turns unknown (known issue `x-start-dmem-ext-stage`) | `make x-start` |
