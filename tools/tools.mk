@@ -51,3 +51,6 @@ include tools/synth.mk
 include tools/pnr.mk
 
 include tools/formal.mk
+include tools/eqcheck.mk
+include tools/xstart.mk
+include tools/gatesim.mk

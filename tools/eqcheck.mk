@@ -1,0 +1,89 @@
+# Equivalence of the synthesized netlists with eqcheck, included by tools.mk.
+#
+# make equiv proves each unit of EQCHECK_UNITS against its RTL. Each unit runs in
+# build/equiv/UNIT/, with its inputs one folder below in in/, because eqcheck refuses inputs in
+# its working folder and paths through links. The unit is synthesized first, and its netlist and
+# stages are copied there, so that a later synthesis does not change what was proven.
+# NETLIST_SYNTH=0 takes the netlist of an earlier make synth-UNIT instead.
+
+EQCHECK       ?= eqcheck
+NETLIST_SYNTH ?= 1
+EQCHECK_DIR   := $(BUILD)/equiv
+EQCHECK_UNITS ?= hii_dsp_top
+EQCHECK_WALL  ?= 5400
+EQCHECK_THREADS ?= $(SYNTH_THREADS)
+EQCHECK_MODE  ?= replace
+
+# The clocks of each unit, clk_i unless named here (none for a unit without a clock port). A
+# unit with at most one clock runs with control_rule on. Both clocks of the top are listed, and
+# its job runs with control_rule off, so pulses on clocks and resets and the crossings between
+# the domains are not judged there.
+EQCHECK_CLOCKS_hii_dsp_top ?= clk_i tck_i
+EQCHECK_CLOCKS_hii_decode ?= none
+eqcheck_clocks = $(or $(EQCHECK_CLOCKS_$(1)),clk_i)
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+# Names quoted for the job file, parted by commas
+eqcheck_list = $(subst $(space),$(comma)$(space),$(foreach name,$(1),'$(name)'))
+
+.PHONY: equiv
+
+# $(call eqcheck_unit,UNIT)
+define eqcheck_unit
+.PHONY: equiv-$(1)
+equiv-$(1): $(if $(filter 1,$(NETLIST_SYNTH)),synth-$(1),check-synth-inputs)
+	@test -f $(SYNTH_DIR)/$(1)/$(1).v || \
+	  { echo "equiv-$(1): no netlist, run make synth-$(1) first" >&2; exit 1; }
+	@test -d $(SYNTH_DIR)/$(1)/$(SYNTH_STAGES) || \
+	  { echo "equiv-$(1): no stages in $(SYNTH_DIR)/$(1), run make synth-$(1)" >&2; exit 1; }
+	@rm -rf $(EQCHECK_DIR)/$(1)
+	@mkdir -p $(EQCHECK_DIR)/$(1)/in
+	@cp $(SYNTH_DIR)/$(1)/$(1).v $(EQCHECK_DIR)/$(1)/in/net.v
+	@cp -r $(SYNTH_DIR)/$(1)/$(SYNTH_STAGES) $(EQCHECK_DIR)/$(1)/in/stages
+	@echo "equiv-$(1): reference, log in $(EQCHECK_DIR)/$(1)/ref.log"
+	@$(GATESYN) ref --top $(1) $(addprefix --lib ,$(SYNTH_STDCELL_LIB) $(SYNTH_SRAM_LIBS)) \
+	  $(addprefix -D ,$(SYNTH_DEFINES)) -F $(SYNTH_LIST) \
+	  --findings $(EQCHECK_DIR)/$(1)/in/findings.txt -o $(EQCHECK_DIR)/$(1)/in/ref.v \
+	  >$(EQCHECK_DIR)/$(1)/ref.log 2>&1 || \
+	  { tail -n 20 $(EQCHECK_DIR)/$(1)/ref.log >&2; echo "equiv-$(1): FAILED (reference)" >&2; \
+	    exit 1; }
+	@golden_x=free; \
+	if grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQCHECK_DIR)/$(1)/in/findings.txt; then \
+	  golden_x=dont_care; \
+	  echo "equiv-$(1): golden_x dont_care, the reference findings name x or parallel_case"; \
+	fi; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(1)'"; \
+	  echo "verilog_design2_top: '$(1)'"; \
+	  echo "liberty_files: [$(call eqcheck_list,$(abspath $(SYNTH_STDCELL_LIB) $(SYNTH_SRAM_LIBS)))]"; \
+	  echo "mode: $(EQCHECK_MODE)"; \
+	  echo "golden_x: $$$$golden_x"; \
+	  echo "coarse_cells: true"; \
+	  $(if $(filter none,$(call eqcheck_clocks,$(1))),,\
+	    echo "clock: [$(call eqcheck_list,$(call eqcheck_clocks,$(1)))]";) \
+	  echo "control_rule: $(if $(word 2,$(call eqcheck_clocks,$(1))),off,on)"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; \
+	  echo "threads: $(EQCHECK_THREADS)"; \
+	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
+	} >$(EQCHECK_DIR)/$(1)/job.yaml
+	@echo "equiv-$(1): proving, log in $(EQCHECK_DIR)/$(1)/eqcheck.log"
+	@cd $(EQCHECK_DIR)/$(1) && code=0; \
+	  $(EQCHECK) --config job.yaml >eqcheck.out 2>&1 || code=$$$$?; \
+	  tail -n 5 eqcheck.out; \
+	  echo "exit $$$$code" >status; \
+	  if [ $$$$code -ne 0 ]; then echo "equiv-$(1): FAILED, exit $$$$code" >&2; exit 1; fi
+	@echo "equiv-$(1): equivalent"
+endef
+
+$(foreach unit,$(sort $(SYNTH_UNITS) $(EQCHECK_UNITS)),$(eval $(call eqcheck_unit,$(unit))))
+
+# Every unit is tried, and the target fails unless every job exits 0
+equiv:
+	@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(EQCHECK_UNITS))
