@@ -456,7 +456,7 @@ module hii_dmem #(
       ext_s1_valid_q <= ext_accept;
       ext_s2_valid_q <= ext_s1_valid_q;
       ext_stale_s1_q <= '0;
-      ext_stale_s2_q <= ext_stale_s1_q | ext_hit_s1;
+      ext_stale_s2_q <= ext_s1_valid_q ? ext_stale_s1_q | ext_hit_s1 : '0;
     end
   end
 

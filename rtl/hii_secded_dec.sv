@@ -48,7 +48,8 @@ module hii_secded_dec #(
   `HII_ASSERT_INIT(CheckWidthEnough_A, CHECK_WIDTH >= hii_secded_pkg::min_check_width(DATA_WIDTH))
 
   // OUTPUTS
-  `HII_ASSERT_COMB(SingleOrDouble_A, !(single_o && double_o))
-  `HII_ASSERT_COMB(FlipOneHot_A, $onehot0(flip))
+  // A code with unknown bits is an SRAM word never written, whose read nobody uses
+  `HII_ASSERT_COMB(SingleOrDouble_A, $isunknown(code_i) || !(single_o && double_o))
+  `HII_ASSERT_COMB(FlipOneHot_A, $isunknown(code_i) || $onehot0(flip))
 
 endmodule

@@ -272,6 +272,8 @@ module tb_core;
       .xst_free_i      (hii_core_pkg::xst_free_t'(WriteBufferEntries)),
       .xmem_idle_i     (1'b1),
       .mpu_cfg_i       ('0),
+      .mpu_region_bad_i('0),
+      .xpage_bad_i     (1'b0),
       .irq_offer_i     (irq_offer),
       .irq_answer_o    (irq_answer),
       .irq_wake_i      (irq_valid),
