@@ -70,3 +70,36 @@ R2-5  old instructions ran after DMA rewrote the   medium   the cache sweeps its
       and cache valid bits survived                         alternate buffers and the whole cache, including     test-top, test-icache
                                                             the locked way
 ===== ============================================ ======== ==================================================== ===================================== ========
+
+Release review
+--------------
+
+Before release we worked the finished design through the same kind of cases again, with the
+timing and layout runs, the netlist checks and the test gaps that the known-issues list named.
+Each finding below was a fault of the design, not of a test.
+
+===== ============================================ ======== ==================================================== ===================================== ========
+Case  Failing case                                 Severity Fix                                                  Test or run                           State
+===== ============================================ ======== ==================================================== ===================================== ========
+R3-1  the top missed 64 MHz by 0.16 ns on the      medium   the forced read's event room is decided a cycle      ``make synth-hii_dsp_top`` (meets),   passes
+      DTCM path from the read ports' pending                early into a flop, and core and scrubber reads wait  ``make pnr``, ``dmem_progress_ecc``
+      checks through a forced DMA read's room               behind a request that has waited 7 cycles            and ``dbg_bounds`` in make formal,
+                                                                                                                 test-dmem
+R3-2  a ``reti`` that ended an exception handler   high     the entry writes its kind into cfct (bit 12 line,    ``irq_exception_in_handler``,         passes
+      taken inside a level-3 handler released               bit 11 NMI), and a ``reti`` releases only what its   ``irq_nmi_exception`` in test-top,
+      level 3, so a level-2 line entered early              cfct names (instruction set, Entries and returns)    test-intc
+R3-3  an upset in an MPU region, ICFG, XPAGE,      high     parity on every configuration register, a            test-mpu, test-intc, test-xmem,       passes
+      ICCTRL, the watchdog setup, the scrub                 continuous check that reports each bad entry once,   test-err, test-icache, test-dmem,
+      setup or a debug register went unreported             a denial with slot 10 at the consuming packet and a  test-dbg, test-upset-reg and the
+      and could open or close memory                        safe outcome for the others (interface,              register trials of make upset
+                                                            Configuration parity)
+R3-4  an illegal instruction in the last word of   low      pairing is decided by the opcode and the next P      ``cov_rptb_third_fetch``,             passes
+      fetched code: the model and the design                bit, not by legality, and a fetch fault of the P     ``illegal_p_byte_fetch``,
+      disagreed on whether its P byte is read               byte ranks above slot 2 (instruction set, Packets)   ``illegal_reserved_last_byte``
+R3-5  a fetch bus error on bytes that a packet     medium   the core reports kind 3 at the packet's address      ``jtag_fetch_error`` in               passes
+      used faulted the packet but reached the               when the packet faults                               test-jtag-top
+      error unit nowhere
+R3-6  from unknown flops the DTCM's DMA read       low      the flag loads only behind a valid stage             ``make x-start``                      passes
+      stale flag took an empty stage's unknown
+      bank and row and went unknown
+===== ============================================ ======== ==================================================== ===================================== ========
