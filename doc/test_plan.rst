@@ -142,11 +142,59 @@ first packet after reset as an external load behind posted stores cut off by rst
 The external random programs keep the handlers in the ITCM, so every entry and return crosses
 the boundary. A stub at address 0 enables the cache (about half of the seeds), enables it with
 way 0 locked (about a third) or leaves it disabled, and jumps to the code. The memory model's
-latency and backpressure follow the seed as for the directed programs. ``make test-cache-sizes``
-(outside CI, because it builds two more benches) runs the ``cache_*`` programs and 8 external
-random programs on benches built with ICACHE_KB 4 and 16.
+latency and backpressure follow the seed as for the directed programs.
 
 ``make top-long`` runs 200 random programs of 800 packets and 100 external ones (outside CI).
+
+Parameter ends
+~~~~~~~~~~~~~~
+
+The top-level bench takes the parameters of ``hii_dsp_top`` and is built twice more, once with
+every parameter at its small end and once at its large end:
+
+===== ======= ======= ========== ========= =========
+End   ITCM_KB DTCM_KB DTCM_BANKS ICACHE_KB IRQ_LINES
+===== ======= ======= ========== ========= =========
+small 8       16      8          4         8
+large 64      64      16         16        64
+===== ======= ======= ========== ========= =========
+
+The model, the slave reference, the DTCM loading and final sweep, the upset probes and the
+interrupt sources follow the build. The interrupt source model keeps its command words at the
+top of the DTCM (DTCM words - 0x80 and - 0x40). The random programs scale their data
+addresses with the DTCM, and with an ITCM below 32 KB they put the subroutine, handlers and
+vectors at 0x1000 to 0x1680 and the interrupt start block and handlers above, which leaves 4 KB
+of main code. The bench reports its parameters with ``+params``, and the runners assemble every
+program with them as ``ITCM_BYTES``, ``DTCM_WORDS``, ``DTCM_BANKS``, ``ICACHE_KB`` and
+``IRQ_LINES``, so that a program can place its stack, vectors and data inside the TCMs it has.
+
+A directed program is left out of a build, and listed as SKIP with its reason, when it uses TCM
+addresses that the top has at its default parameters and the build has not. The runner applies
+this from the assembled program: a program byte or data word of the image there, an ``.equ``
+value there (DTCM), an absolute operand, an ``lda`` address or a constant loaded into ``sp``,
+``ssp``, ``c``, ``bsa`` or ``bsac`` there (DTCM), or a constant loaded into ``vbr`` there (ITCM).
+We do this because most programs keep their stack at 0x7E00, vectors at 0x4000 and data in 4096-
+word blocks, which a 16 KB DTCM and an 8 KB ITCM do not have. A program that runs anyway would
+only take access faults, which the model follows, so it would pass without testing its case.
+At the small end 109 of the 224 programs are left out, and at the large end none.
+
+The kernels take compact buffer addresses when their default ones do not fit the DTCM (FIR
+coefficients at 0x0800 and outputs at 0x1000, correlation outputs at 0x1800), with samples and
+coefficients on other banks with 8 or 16 banks. The cache programs keep their stack at
+``DTCM_WORDS`` - 0x100 and run at both ends. ``irq_line_ends`` enters line 0 and the highest line
+of the build, nested by priority and in line order at equal priority. ``dma_tcm_ends`` has DMA
+write and read the last two ITCM words (which the core then runs), the last DTCM pair, the first
+word of the last bank and the first word past each TCM (DECERR).
+
+``make test-top-small`` and ``make test-top-large`` run in CI: the ``cache_*`` programs,
+``dma_tcm_ends`` and ``irq_line_ends``, 4 random programs from the ITCM and 2 from external
+memory, the kernels with the FIR rate, and 20 single-bit, 10 double-bit and 10 register TCM
+upsets with 10 single- and 6 double-bit cache upsets. ``make top-ends-long`` (outside CI) runs
+at both ends every program that fits, 40 random programs and 20 external ones, the kernels and
+1,000 single-bit, 200 double-bit and 200 register TCM upsets with 300 single- and 100 double-bit
+cache upsets. The mac2 coefficient case and the never-read upsets of the campaign run at the
+default parameters only, because the first keeps its data at 0x2900 to 0x5000 and the second
+waits for scrubber passes timed for a 64 KB DTCM.
 
 ``make test-cycles`` runs the requirement's examples under the timing rules of ``isa.rst``
 (Timing) and fails on one cycle more than they allow: ``rpt 63`` inside two ``rptb`` levels with

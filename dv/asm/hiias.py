@@ -888,10 +888,16 @@ def source_lines(path, source, depth=0):
     return lines
 
 
+# Sizes of hii_dsp_top at its default parameters. A testbench built at other parameters gives
+# its own with -D, so that a program can place its data and vectors inside the TCMs it has.
+TOP_SIZES = {"ITCM_BYTES": 32768, "DTCM_WORDS": 32768, "DTCM_BANKS": 16, "ICACHE_KB": 8,
+             "IRQ_LINES": 32}
+
+
 class Assembler:
-    def __init__(self):
+    def __init__(self, sizes=None):
         self.symbols = {}
-        self.equs = {}
+        self.equs = {name: str(value) for name, value in dict(TOP_SIZES, **(sizes or {})).items()}
         self.items = []
         self.words = {}
         self.errors = []
@@ -1218,8 +1224,8 @@ def runs(memory, width, address_format, value_format):
 
 
 # Returns the assembler and the image text, or raises AsmError with every message
-def assemble(source, path="<input>"):
-    assembler = Assembler()
+def assemble(source, path="<input>", sizes=None):
+    assembler = Assembler(sizes)
     assembler.parse(path, source)
     if not assembler.errors:
         assembler.encode()
@@ -1234,7 +1240,15 @@ def main(argv=None):
     parser.add_argument("source")
     parser.add_argument("-o", "--output", required=True)
     parser.add_argument("-l", "--listing")
+    parser.add_argument("-D", dest="sizes", action="append", default=[], metavar="NAME=VALUE",
+                        help="a size of the top (%s)" % ", ".join(TOP_SIZES))
     args = parser.parse_args(argv)
+    sizes = {}
+    for item in args.sizes:
+        name, _, value = item.partition("=")
+        if name not in TOP_SIZES or not value.isdigit():
+            parser.error("-D %s is not one of %s with a decimal value" % (item, ", ".join(TOP_SIZES)))
+        sizes[name] = int(value)
     try:
         with open(args.source, encoding="utf-8") as handle:
             source = handle.read()
@@ -1242,7 +1256,7 @@ def main(argv=None):
         print("%s: error: %s" % (args.source, exc.strerror), file=sys.stderr)
         return 1
     try:
-        assembler, text = assemble(source, args.source)
+        assembler, text = assemble(source, args.source, sizes)
     except AsmError as exc:
         print(exc, file=sys.stderr)
         return 1

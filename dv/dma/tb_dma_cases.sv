@@ -1,12 +1,16 @@
 // Directed DMA traffic on the slave port, run beside the programs dv/tests/cases/top/dma_*.s.
-module tb_dma_cases;
+module tb_dma_cases #(
+    parameter int unsigned ITCM_BYTES = 32768,
+    parameter int unsigned DTCM_WORDS = 32768,
+    parameter int unsigned DTCM_BANKS = 16
+);
 
   import hii_pkg::*;
 
   typedef logic [31:0] data_t;
 
-  localparam int unsigned AddrBits = $clog2(32768);  // DTCM word address of the default top
-  localparam int unsigned BankBits = $clog2(16);
+  localparam int unsigned AddrBits = $clog2(DTCM_WORDS);
+  localparam int unsigned BankBits = $clog2(DTCM_BANKS);
 
   localparam logic [1:0] BurstFixed = 2'b00;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -936,6 +940,50 @@ module tb_dma_cases;
   // ---------------------------------------------------------------------------
   // ENTRY
   // ---------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // dma_tcm_ends: the last words of both TCMs and the first word of the last DTCM bank
+  // ---------------------------------------------------------------------------
+  localparam int unsigned EndsFlag = 'h0F00;  // the case's step, written by DMA
+  localparam int unsigned EndsDone = 'h0F01;  // the program's step, written by the program
+  localparam int unsigned LastWord = DTCM_WORDS - 1;
+  localparam int unsigned LastBankFirst = DTCM_WORDS - 2 * (DTCM_WORDS / DTCM_BANKS) + 1;
+  localparam logic [31:0] ItcmLast = SlvItcmBase + ITCM_BYTES - 4;
+
+  task automatic tcm_ends_case();
+    logic [31:0] data;
+    logic [1:0] resp;
+
+    // DTCM: a narrow write to the first row of the last bank, a pair on the last two words
+    write_word(LastBankFirst, 16'hB1B1);
+    tb_top.u_dma.write32(dtcm_byte(LastWord - 1), 32'hE1E1_5A5A, 4'b1111, resp);
+    check(resp == RespOkay, $sformatf("DTCM pair at %04h answered %s", LastWord - 1,
+                                      resp_name(resp)));
+    tb_top.u_dma.write32(dtcm_byte(DTCM_WORDS), 32'h1234_5678, 4'b1111, resp);
+    check(resp == RespDecErr, $sformatf("write past the DTCM answered %s", resp_name(resp)));
+
+    // ITCM: ld #0x5a5a, t2 and nop, nop, nop, ret in the last two words
+    tb_top.u_dma.write32(ItcmLast - 4, 32'h5A5A_0630, 4'b1111, resp);
+    check(resp == RespOkay, $sformatf("ITCM write answered %s", resp_name(resp)));
+    tb_top.u_dma.write32(ItcmLast, 32'h0100_0000, 4'b1111, resp);
+    check(resp == RespOkay, $sformatf("ITCM last word write answered %s", resp_name(resp)));
+    tb_top.u_dma.write32(ItcmLast + 4, 32'h0000_0000, 4'b1111, resp);
+    check(resp == RespDecErr, $sformatf("write past the ITCM answered %s", resp_name(resp)));
+    write_word(EndsFlag, 16'h0001);
+
+    // read back once the program has used them
+    wait_word(EndsDone, 16'h0001);
+    tb_top.u_dma.read32(ItcmLast, data, resp);
+    check(resp == RespOkay && data == 32'h0100_0000, $sformatf(
+          "ITCM last word reads %08h, answered %s", data, resp_name(resp)));
+    tb_top.u_dma.read32(dtcm_byte(LastWord - 1), data, resp);
+    check(resp == RespOkay, $sformatf("DTCM pair read answered %s", resp_name(resp)));
+    $display("dma_tcm_ends: last DTCM pair %08h, first word of bank %0d at %04h", data,
+             DTCM_BANKS - 1, LastBankFirst);
+    tb_top.u_dma.read32(dtcm_byte(DTCM_WORDS), data, resp);
+    check(resp == RespDecErr, $sformatf("read past the DTCM answered %s", resp_name(resp)));
+    wait (tb_top.finished);
+  endtask
+
   task automatic run(input string name);
     rng_state = 32'h1F12_3BB5 ^ (tb_top.seed * 32'h0101_0101);
     $display("DMA case %s", name);
@@ -947,6 +995,7 @@ module tb_dma_cases;
       "dma_regs": regs_case();
       "dma_errors": errors_case();
       "dma_ecc": ecc_case();
+      "dma_tcm_ends": tcm_ends_case();
       default: check(0, $sformatf("no DMA case %s", name));
     endcase
     if (failures != 0)

@@ -54,9 +54,27 @@ def data_text(sections):
     return "\n".join(lines) + "\n"
 
 
+# PLACEMENT
+# Each kernel names its buffers by .equ in its source. The default addresses fill a 64 KB DTCM,
+# and a smaller DTCM takes the compact ones, which keep data and coefficients on other banks
+# with 8 or 16 banks.
+
+class Placed:
+    buffers = {}  # .equ name -> attribute holding its address
+    compact = {}  # attribute -> address in a DTCM too small for the default
+
+    def place(self, dtcm_words):
+        if max(getattr(self, attribute) for attribute in self.buffers.values()) + 0x200 > dtcm_words:
+            for attribute, address in self.compact.items():
+                setattr(self, attribute, address)
+
+    def equs(self):
+        return {name: getattr(self, attribute) for name, attribute in self.buffers.items()}
+
+
 # FIR
 
-class Fir64:
+class Fir64(Placed):
     name = "fir64"
     source = "fir64.s"
     taps = 64
@@ -68,6 +86,8 @@ class Fir64:
     out = 0x4000
     out_words = 256
     dual_macs = 64 * 128
+    buffers = {"RING": "ring", "COEF": "coef", "Y_OUT": "out"}
+    compact = {"coef": 0x0800, "out": 0x1000}
 
     def __init__(self, seed=SEED):
         rng = np.random.default_rng(seed)
@@ -124,7 +144,7 @@ def bit_reverse(value, bits):
     return result
 
 
-class Fft16:
+class Fft16(Placed):
     name = "fft16"
     source = "fft16.s"
     points = 16
@@ -132,6 +152,7 @@ class Fft16:
     twiddles = 0x1000
     out = 0x0300
     out_words = 32
+    buffers = {"X_IN": "x_in", "TW": "twiddles", "WORK": "out"}
 
     def __init__(self, seed=SEED):
         rng = np.random.default_rng(seed + 1)
@@ -213,7 +234,7 @@ class Fft16Saturating(Fft16):
 
 # CORRELATION
 
-class Corr:
+class Corr(Placed):
     name = "corr"
     source = "corr.s"
     echo_len = 64
@@ -223,6 +244,8 @@ class Corr:
     template = 0x1100
     out = 0x2100
     out_words = 64
+    buffers = {"ECHO": "echo", "TMPL": "template", "R_OUT": "out"}
+    compact = {"out": 0x1800}
 
     def __init__(self, seed=SEED):
         rng = np.random.default_rng(seed + 2)

@@ -28,10 +28,34 @@ class CheckError(Exception):
 
 # IMAGE
 
-def build_image(kernel, out_dir):
+def placed_source(kernel):
+    """The kernel's source with the .equ lines of its buffers set to its placement."""
     with open(os.path.join(HERE, "..", "tests", "cases", "kernels", kernel.source),
               encoding="utf-8") as handle:
-        source = handle.read() + "\n" + kernel.data()
+        source = handle.read()
+    for name, address in kernel.equs().items():
+        source, count = re.subn(r"^(\s*\.equ\s+%s\s*,\s*)\S+" % name, r"\g<1>0x%04x" % address, source,
+                                flags=re.MULTILINE)
+        if count != 1:
+            raise CheckError("%s has %d .equ lines for %s" % (kernel.source, count, name))
+    return source
+
+
+def bench_sizes(bench):
+    """The parameters that the testbench reports with +params, as a dictionary."""
+    try:
+        done = subprocess.run([bench, "+params"], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=60, check=False)
+    except (OSError, subprocess.TimeoutExpired) as exc:
+        raise CheckError("cannot ask %s for its parameters: %s" % (bench, exc))
+    for line in done.stdout.splitlines():
+        if line.startswith("PARAMS "):
+            return {key: int(value) for key, value in (item.split("=") for item in line.split()[1:])}
+    raise CheckError("%s reports no parameters (+params)" % bench)
+
+
+def build_image(kernel, out_dir):
+    source = placed_source(kernel) + "\n" + kernel.data()
     path = os.path.join(out_dir, kernel.name + ".s")
     with open(path, "w", encoding="utf-8") as handle:
         handle.write(source)
@@ -198,6 +222,7 @@ def loop_window(retired, macs, start_pc, end_pc):
 
 def check_kernel(kernel_class, args, results):
     kernel = kernel_class(args.seed)
+    kernel.place(args.dtcm_words)
     image, assembler = build_image(kernel, args.out)
     expected = kernel.expected()
     good, note = kernel.float_check(expected)
@@ -262,6 +287,15 @@ def main(argv=None):
     if bad:
         parser.error("unknown arguments %s" % " ".join(bad))
     os.makedirs(args.out, exist_ok=True)
+    args.dtcm_words = 32768
+    if not args.model_only and os.path.isfile(args.tb):
+        try:
+            sizes = bench_sizes(args.tb)
+        except CheckError as exc:
+            print("%s\n0 passed, 1 failed" % exc)
+            return 1
+        args.dtcm_words = sizes["DTCM_KB"] * 512
+        print("testbench " + " ".join("%s=%d" % item for item in sizes.items()))
 
     kernels = [k for k in models.KERNELS if not args.kernel or k.name in args.kernel]
     passed = failed = 0

@@ -1,6 +1,7 @@
 // Interrupt sources, changing the lines at random points of the clock period.
 module irq_source_model #(
-    parameter int unsigned LINES = 32
+    parameter int unsigned LINES = 32,
+    parameter int unsigned DTCM_WORDS = 32768
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -13,10 +14,11 @@ module irq_source_model #(
   // Programs drive the lines through DTCM words, taken when the store retires. RaiseWord holds
   // the line in bits 5:0, a pulse in bit 6 and a delay in cycles in bits 15:8. A pulse drops
   // after the width last written to WidthWord, and a held line when AckBase + line is written,
-  // which handlers of level lines do before their reti.
-  localparam int unsigned AckBase = 'h7F80;
-  localparam int unsigned RaiseWord = 'h7FC0;
-  localparam int unsigned WidthWord = 'h7FC1;
+  // which handlers of level lines do before their reti. The words sit at the top of the DTCM
+  // (0x7F80, 0x7FC0 and 0x7FC1 at 64 KB).
+  localparam int unsigned AckBase = DTCM_WORDS - 'h80;
+  localparam int unsigned RaiseWord = DTCM_WORDS - 'h40;
+  localparam int unsigned WidthWord = DTCM_WORDS - 'h3F;
   localparam int unsigned ClockPeriod = 10;
   localparam int unsigned DefaultWidth = 3;
   localparam int unsigned MaxHold = 2000;  // a held line that nobody acknowledges drops

@@ -73,7 +73,7 @@ def cache_program(offset, length):
         "d:      .word 0x0b01, 0x0b02, 0x0b03, 0x0b04\n"
         "        .org 0\n"
         "        lda r1, #d\n"
-        "        ld #0x7f00, sp\n"
+        "        ld #DTCM_WORDS - 0x100, sp\n"
         "        ld #2, t0\n"
         "        st t0, *(ICCTRL)                ; cache enable\n"
         "        ld #1, a0\n"

@@ -2,7 +2,9 @@
 # Usage: run_top.sh TESTBENCH OUT_DIR [PLUSARGS...]
 # RANDOM_SEEDS random programs of RANDOM_PACKETS packets run after the listed programs, then
 # RANDOM_EXT_SEEDS more whose code runs from external program memory through the cache.
-# CASES picks the listed programs by a name pattern (every program by default).
+# CASES picks the listed programs by name patterns (every program by default). Programs are
+# assembled with the sizes that the bench reports (+params), and a program that does not fit
+# them is left out and listed as SKIP with its reason.
 # Programs run RUN_JOBS at a time (every core by default) and are reported in a fixed order.
 # FAIL_FAST=1 starts no run after the first failure. COVERAGE_DIR collects one coverage
 # file per run from a coverage build of the testbench.
@@ -19,6 +21,7 @@ run_jobs="${RUN_JOBS:-$(nproc)}"
 passed=0
 failed=0
 known=0
+skipped=0
 
 # Reason a program is listed as a known failure (as NAME or top/NAME), empty if not listed
 known_reason() {
@@ -28,9 +31,26 @@ known_reason() {
 }
 
 mkdir -p "$out"
-rm -f "$out"/*.result "$out"/*.img
+rm -f "$out"/*.result "$out"/*.img "$out"/*.skip
+
+# SIZES OF THE BENCH
+params=$(timeout 60 "$bench" +params 2>&1 | grep -m1 '^PARAMS ')
+if [[ -z "$params" ]]; then
+  echo "the testbench $bench reports no parameters (+params)"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+echo "testbench ${params#PARAMS }"
+sizes=$(echo "$params" | awk '{
+  for (i = 2; i <= NF; i++) { split($i, kv, "="); p[kv[1]] = kv[2] }
+  printf "ITCM_BYTES=%d DTCM_WORDS=%d DTCM_BANKS=%d ICACHE_KB=%d IRQ_LINES=%d",
+    p["ITCM_KB"] * 1024, p["DTCM_KB"] * 512, p["DTCM_BANKS"], p["ICACHE_KB"], p["IRQ_LINES"] }')
 shopt -s nullglob
-cases=(dv/tests/cases/top/${CASES:-*}.s)
+cases=()
+read -r -a patterns <<<"${CASES:-*}"
+for pattern in "${patterns[@]}"; do
+  cases+=(dv/tests/cases/top/$pattern.s)
+done
 if ((${#cases[@]} == 0)); then
   echo "no programs in dv/tests/cases/top"
   echo "0 passed, 1 failed"
@@ -40,29 +60,86 @@ fi
 # ASSEMBLY
 # One interpreter assembles a batch of programs, because starting Python costs more than
 # assembling. A program that does not assemble has no image, and its log holds the error.
+# A program is left out (NAME.skip holds the reason) when it uses TCM addresses that the top has
+# at its default parameters and this build has not: when its image puts a program byte or a data
+# word there, or when an .equ value, an absolute operand, an lda address or a constant loaded
+# into sp, ssp, c, bsa or bsac is such a DTCM address, or a constant loaded into vbr such an
+# ITCM address. Bytes past the default ITCM are a program's own fetch faults and stay.
 assemble_batch() {
-  python3 - "$out" "$@" <<'EOF'
+  python3 - "$out" "$sizes" "$@" <<'EOF'
 import contextlib
 import os
+import re
 import sys
 
 sys.path.insert(0, "dv/asm")
 import hiias  # noqa: E402
 
+ABSOLUTE = re.compile(r"\*\(\s*#?([^)]+)\)")
+LDA = re.compile(r"\blda\s+\w+\s*,\s*#(.+?)(?:\|\||$)")
+POINTER = re.compile(r"\bld\s+#(.+?),\s*(sp|ssp|c|bsac|bsa[0-7]|vbr)\s*(?:\|\||$)")
+
+
+def misfit(assembler, image, source, sizes):
+    itcm, dtcm = sizes["ITCM_BYTES"], sizes["DTCM_WORDS"]
+    itcm_top, dtcm_top = hiias.TOP_SIZES["ITCM_BYTES"], hiias.TOP_SIZES["DTCM_WORDS"]
+    for line in image.splitlines():
+        fields = line.split()
+        first = int(fields[0][1:], 16)
+        last = first + len(fields) - 2
+        if fields[0][0] == "@" and max(first, itcm) <= min(last, itcm_top - 1):
+            return "program bytes at %06x past the ITCM" % max(first, itcm)
+        if fields[0][0] == "D" and max(first, dtcm) <= min(last, dtcm_top - 1):
+            return "data words at %04x past the DTCM" % max(first, dtcm)
+    for name in assembler.equs:
+        value = assembler.lookup(name, True)
+        if name not in hiias.TOP_SIZES and dtcm <= value < dtcm_top:
+            return ".equ %s is %04x, past the DTCM" % (name, value)
+    for line in source.splitlines():
+        code = line.split(";", 1)[0]
+        found = [(m.group(1), "data") for m in ABSOLUTE.finditer(code)]
+        found += [(m.group(1), "data") for m in LDA.finditer(code)]
+        found += [(m.group(1), "program" if m.group(2) == "vbr" else "data")
+                  for m in POINTER.finditer(code)]
+        for expr, space in found:
+            try:
+                value = assembler.evaluate(expr, True) & 0xFFFFFF
+            except hiias.AsmError:
+                continue
+            if space == "data" and dtcm <= value < dtcm_top:
+                return "address %04x past the DTCM in '%s'" % (value, code.strip())
+            if space == "program" and itcm <= value < itcm_top:
+                return "vbr %06x past the ITCM in '%s'" % (value, code.strip())
+    return ""
+
+
 out = sys.argv[1]
-for source in sys.argv[2:]:
+sizes = {key: int(value) for key, value in (item.split("=") for item in sys.argv[2].split())}
+for source in sys.argv[3:]:
     name = os.path.splitext(os.path.basename(source))[0]
     stem = os.path.join(out, name)
     with open(stem + ".log", "w", encoding="utf-8") as log:
         with contextlib.redirect_stdout(log), contextlib.redirect_stderr(log):
             try:
-                hiias.main([source, "-o", stem + ".img", "-l", stem + ".lst"])
+                with open(source, encoding="utf-8") as handle:
+                    text = handle.read()
+                assembler, image = hiias.assemble(text, source, sizes)
+                with open(stem + ".img", "w", encoding="utf-8") as handle:
+                    handle.write(image)
+                with open(stem + ".lst", "w", encoding="utf-8") as handle:
+                    handle.write(assembler.listing())
+                reason = misfit(assembler, image, text, sizes)
+                if reason:
+                    with open(stem + ".skip", "w", encoding="utf-8") as handle:
+                        handle.write(reason + "\n")
+            except hiias.AsmError as exc:
+                print(exc)
             except Exception as exc:  # a crash is reported as that program's error
                 print("assembler crashed: %r" % exc)
 EOF
 }
 
-export out
+export out sizes
 export -f assemble_batch
 printf '%s\0' "${cases[@]}" | xargs -0 -n 16 -P "$run_jobs" bash -c 'assemble_batch "$@"' batch
 
@@ -78,6 +155,10 @@ run_one() {
     coverage=("+verilator+coverage+file+$COVERAGE_DIR/top-$name.dat")
   fi
 
+  if [[ -f "$out/$name.skip" ]]; then
+    printf 'SKIP left out at this build, %s\n' "$(cat "$out/$name.skip")" >"$out/$name.result"
+    return 0
+  fi
   if [[ "$kind" == random ]]; then
     timeout 300 "$bench" +random="$random_packets" +seed="${name#random_}" "${coverage[@]}" \
       "${plusargs[@]}" >"$log" 2>&1 || code=$?
@@ -154,12 +235,16 @@ for name in "${names[@]}"; do
   case "$verdict" in
     PASS | FIXED) passed=$((passed + 1)) ;;
     KNOWN) known=$((known + 1)) ;;
+    SKIP) skipped=$((skipped + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done
 
 if ((known > 0)); then
   echo "$known known failing program(s) listed in $known_issues, not counted"
+fi
+if ((skipped > 0)); then
+  echo "$skipped program(s) left out because they do not fit the TCMs of this build, not counted"
 fi
 echo "$passed passed, $failed failed"
 ((failed == 0 && passed > 0))

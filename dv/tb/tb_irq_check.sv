@@ -1,6 +1,8 @@
 // Reference of the interrupt controller that judges every line entry and every offered line.
 module tb_irq_check #(
-    parameter int unsigned LINES = 32
+    parameter int unsigned LINES = 32,
+    parameter int unsigned ITCM_BYTES = 32768,
+    parameter int unsigned DTCM_WORDS = 32768
 ) (
     input logic [LINES-1:0] irq_i,
     input logic             err_nmi_i
@@ -80,7 +82,7 @@ module tb_irq_check #(
   endfunction
 
   // irq_live=N sets live_span, irq_expect=LINE:COUNT,... the entries of each listed line at the
-  // end of the run, and +irq_trace prints every accepted entry
+  // end of the run (a LINE of "last" is the highest line of the build), and +irq_trace prints every accepted entry
   function automatic void read_options();
     string value;
     int unsigned line;
@@ -93,7 +95,9 @@ module tb_irq_check #(
     start = 0;
     for (int i = 0; i <= value.len(); i++) begin
       if (i == value.len() || value[i] == ",") begin
-        if ($sscanf(value.substr(start, i - 1), "%d:%d", line, count) == 2) expected[line] = count;
+        if ($sscanf(value.substr(start, i - 1), "last:%d", count) == 1) expected[LINES-1] = count;
+        else if ($sscanf(value.substr(start, i - 1), "%d:%d", line, count) == 2)
+          expected[line] = count;
         else failure = $sformatf("irq_expect: item %s does not parse", value.substr(start, i - 1));
         start = i + 1;
       end
@@ -369,12 +373,13 @@ module tb_irq_check #(
   // (+irq_config_lines, 8 by default) with random enables, modes and priorities and jumps to the
   // program at 0, and one handler per line: it acknowledges its line through the source model's
   // word, sometimes lets higher levels in with ei for a few packets, and returns. Returns the
-  // boot address.
-  localparam int unsigned RandomStart = 'h5000;
-  localparam int unsigned RandomHandlers = 'h5400;
+  // boot address. An ITCM below 32 KB holds them above the vectors of tb_random's compact layout.
+  localparam bit Compact = ITCM_BYTES < 32768;
+  localparam int unsigned RandomStart = Compact ? 'h1680 : 'h5000;
+  localparam int unsigned RandomHandlers = Compact ? 'h1800 : 'h5400;
   localparam int unsigned HandlerBytes = 'h20;
-  localparam int unsigned RandomVectors = 'h4000;  // vbr of the random programs
-  localparam int unsigned AckBase = 'h7F80;
+  localparam int unsigned RandomVectors = Compact ? 'h1400 : 'h4000;  // vbr of the random programs
+  localparam int unsigned AckBase = DTCM_WORDS - 'h80;  // lines' words of the source model
   localparam int unsigned RandomConfigLines = 8;
 
   function automatic void put_bytes(tb_image_pkg::tb_image image, ref int unsigned at,

@@ -7,12 +7,6 @@ package tb_random_pkg;
   // Random program: legal packets, pairs, repeats, forward branches and calls, with
   // pointers kept inside the DTCM so that most runs end at the final `b halt`.
   class tb_random;
-    localparam int unsigned VectorBase = 'h4000;
-    localparam int unsigned FaultHalt = 'h3F00;
-    localparam int unsigned SubBase = 'h3000;
-    localparam int unsigned TrapBase = 'h3100;
-    localparam int unsigned IllegalBase = 'h3200;
-    localparam int unsigned MpuFixBase = 'h3300;
     localparam logic [15:0] MpuBase = 16'h8180;
     localparam int unsigned MpuFixDataOffset = 'h10;
     localparam int MpuMapEvery = 4;
@@ -25,8 +19,32 @@ package tb_random_pkg;
     int unsigned code_base;  // main code and subroutine, 0 or ExtCodeBase
     int unsigned generated_packets;
 
-    function new();
+    // PROGRAM AND DATA LAYOUT
+    // An ITCM below 32 KB takes the handlers and vectors below 0x1700, which leaves 4 KB of main
+    // code. Data addresses scale with the DTCM, so that a 64 KB DTCM keeps the values and the
+    // random stream of every seed.
+    static int unsigned dtcm_words = 32768;
+    int unsigned sub_base;
+    int unsigned trap_base;
+    int unsigned illegal_base;
+    int unsigned mpu_fix_base;
+    int unsigned fault_halt;
+    int unsigned vector_base;
+
+    function new(int unsigned itcm_bytes = 32768, int unsigned dtcm_words_i = 32768);
       checker_model = new();
+      dtcm_words = dtcm_words_i;
+      sub_base = (itcm_bytes < 32768) ? 'h1000 : 'h3000;
+      trap_base = sub_base + 'h100;
+      illegal_base = sub_base + 'h200;
+      mpu_fix_base = sub_base + 'h300;
+      fault_halt = (itcm_bytes < 32768) ? 'h13C0 : 'h3F00;
+      vector_base = (itcm_bytes < 32768) ? 'h1400 : 'h4000;
+    endfunction
+
+    // Data address at the given 32nds of the DTCM
+    static function int unsigned dtcm_at(int unsigned thirty_seconds);
+      return dtcm_words / 32 * thirty_seconds;
     endfunction
 
     static function int rand_range(int lo, int hi);
@@ -67,10 +85,10 @@ package tb_random_pkg;
       end else if (mode == 11) begin
         s = 8'hB0;
         if ($urandom_range(0, 9) == 0) k = 16'(rand_range('h8000, 'h8055)) & 16'hFFFF;
-        else k = 16'(rand_range('h1000, 'h6FFF));
+        else k = 16'(rand_range(dtcm_at(4), dtcm_at(28) - 1));
         // Some DTCM words move to the external window, chosen by the address already drawn so
         // that the random stream, and every other program of a seed, stays as it was
-        if (WindowEvery != 0 && k < 16'h7000 && 32'(k) % WindowEvery == 5)
+        if (WindowEvery != 0 && 32'(k) < dtcm_at(28) && 32'(k) % WindowEvery == 5)
           k = 16'hC000 | (k & 16'h00FF);
       end else begin
         s = 8'hC0;
@@ -141,7 +159,7 @@ package tb_random_pkg;
         22:
         b = '{8'h23, {2'($urandom()), 1'($urandom()), 5'h00}, {6'($urandom_range(0, 39)), 2'b00}};
         23: begin
-          k = 16'(rand_range('h1000, 'h6000));
+          k = 16'(rand_range(dtcm_at(4), dtcm_at(24)));
           b = '{8'(8'h28 + $urandom_range(0, 7)), k[7:0], k[15:8]};
         end
         24: begin
@@ -210,7 +228,7 @@ package tb_random_pkg;
         32: begin
           logic [15:0] v;
           smem_long(s, k);
-          if (s == 8'hB0 && k >= 16'h8000 && k < 16'hC000) k = 16'h2000;
+          if (s == 8'hB0 && k >= 16'h8000 && k < 16'hC000) k = 16'(dtcm_at(8));
           v = 16'($urandom());
           b = '{8'h51, s, k[7:0], k[15:8], v[7:0], v[15:8]};
         end
@@ -298,17 +316,17 @@ package tb_random_pkg;
       if ($urandom_range(0, 1) == 0) begin
         // mostly the main code past the prologue, sometimes the subroutine. Queued code may
         // keep the old check until the prologue's isync, so no region covers the prologue.
-        if ($urandom_range(0, 3) == 0) first = 24'(rand_range('h2E00, 'h30F0));
+        if ($urandom_range(0, 3) == 0) first = 24'(rand_range(sub_base - 'h200, sub_base + 'hF0));
         else first = 24'(rand_range('h100, 'h900));
         last = first + 24'(rand_range(0, ($urandom_range(0, 3) == 0) ? 'h1000 : 'h100));
-        if (last > 24'h30FF) last = 24'h30FF;
+        if (last > 24'(sub_base + 'hFF)) last = 24'(sub_base + 'hFF);
         first += 24'(code_base);
         last += 24'(code_base);
       end else begin
         attr[14] = 1'b1;
-        first = 24'(rand_range('h0C00, 'h7000));
+        first = 24'(rand_range(dtcm_at(3), dtcm_at(28)));
         last = first + 24'(rand_range(0, ($urandom_range(0, 3) == 0) ? 'h2000 : 'h40));
-        if (last > 24'h7CFF) last = 24'h7CFF;
+        if (last > 24'(dtcm_words - 'h301)) last = 24'(dtcm_words - 'h301);
         first[23:16] = 8'($urandom());  // ignored for data
       end
       mpu_region(r, first, last, attr);
@@ -330,12 +348,12 @@ package tb_random_pkg;
     function void prologue();
       logic [15:0] ptr;
       int bk;
-      ld_k(RegSsp, 16'h7E00);
-      ld_k(RegVbr, 16'(VectorBase));
+      ld_k(RegSsp, 16'(dtcm_words - 'h200));
+      ld_k(RegVbr, 16'(vector_base));
       mpu_prologue();
-      ld_k(RegSp, 16'h7000);
+      ld_k(RegSp, 16'(dtcm_at(28)));
       for (int n = 0; n < 9; n++) begin
-        ptr = 16'(rand_range('h1000, 'h6000));
+        ptr = 16'(rand_range(dtcm_at(4), dtcm_at(24)));
         bk  = rand_range(0, 48);
         if (n < 8) emit('{8'(8'h28 + n), ptr[7:0], ptr[15:8]});
         else ld_k(RegC, ptr);
@@ -389,13 +407,13 @@ package tb_random_pkg;
       case ($urandom_range(
           0, 2
       ))
-        0: branch_to(8'h21, SubBase);
+        0: branch_to(8'h21, sub_base);
         1:
-        emit('{8'h3B, 8'(code_base + SubBase), 8'((code_base + SubBase) >> 8),
-             8'((code_base + SubBase) >> 16)});
+        emit('{8'h3B, 8'(code_base + sub_base), 8'((code_base + sub_base) >> 8),
+             8'((code_base + sub_base) >> 16)});
         default: begin
           do cond = 8'($urandom()); while (!hii_iss::cond_legal(cond) || cond[7:3] > 5'd16);
-          k = 16'(SubBase - code.size());
+          k = 16'(sub_base - code.size());
           emit('{8'h35, cond, k[7:0], k[15:8]});
         end
       endcase
@@ -480,7 +498,7 @@ package tb_random_pkg;
       // subroutine
       for (int n = 0; n < 3; n++) packet();
       emit('{8'h01});
-      handler_code(code_base + SubBase, code);
+      handler_code(code_base + sub_base, code);
 
       // trap handler: a few packets, then reti
       code.delete();
@@ -496,17 +514,17 @@ package tb_random_pkg;
         emit('{8'h05});
       end
       emit('{8'h02});
-      handler_code(TrapBase, code);
+      handler_code(trap_base, code);
 
       // MPU fault handlers: enable the catch-all region of the space and run the packet again
       code.delete();
       st_k(MpuBase + 16'd27, 16'h8009);
       emit('{8'h05, 8'h02});
-      handler_code(MpuFixBase, code);
+      handler_code(mpu_fix_base, code);
       code.delete();
       st_k(MpuBase + 16'd31, 16'hC036);
       emit('{8'h02});
-      handler_code(MpuFixBase + MpuFixDataOffset, code);
+      handler_code(mpu_fix_base + MpuFixDataOffset, code);
 
       // illegal-instruction handler: return past the three-byte reserved opcode. A 16-bit t2
       // cannot hold an external return address, so external code uses a3 for it.
@@ -521,7 +539,7 @@ package tb_random_pkg;
         emit('{8'h1C, 8'h03, 8'h18});  // mov a3, reta
       end
       emit('{8'h02});  // reti
-      handler_code(IllegalBase, code);
+      handler_code(illegal_base, code);
 
       code.delete();
       generated_packets = 0;
@@ -538,7 +556,8 @@ package tb_random_pkg;
         if (mpu_map && user_tail && $urandom_range(0, 7) == 0) emit('{8'h04});
       end
       emit('{8'h20, 8'h00, 8'h00});  // halt
-      if (code.size() >= SubBase) $fatal(1, "random program does not fit below %0h", SubBase);
+      if (code.size() >= sub_base)
+        $fatal(1, "random program does not fit below %0h", sub_base);
       foreach (code[i]) image_prog[code_base+i] = code[i];
 
       // external code: the ITCM at 0 sets ICCTRL (enabled, enabled and locked, or disabled) and
@@ -553,27 +572,27 @@ package tb_random_pkg;
       end
 
       // vectors: trap and illegal go to their handlers, every other slot halts
-      image_prog[FaultHalt]   = 8'h20;
-      image_prog[FaultHalt+1] = 8'h00;
-      image_prog[FaultHalt+2] = 8'h00;
+      image_prog[fault_halt]   = 8'h20;
+      image_prog[fault_halt+1] = 8'h00;
+      image_prog[fault_halt+2] = 8'h00;
       for (int slot = 1; slot < 16; slot++) begin
         int unsigned target;
         logic [15:0] k;
-        if (slot == 11) target = TrapBase;
-        else if (slot == 2) target = IllegalBase;
-        else if (slot == 4) target = MpuFixBase;
-        else if (slot == 5 || slot == 6) target = MpuFixBase + MpuFixDataOffset;
-        else target = FaultHalt;
-        k = 16'(target - (VectorBase + 8 * slot));
-        image_prog[VectorBase+8*slot] = 8'h20;
-        image_prog[VectorBase+8*slot+1] = k[7:0];
-        image_prog[VectorBase+8*slot+2] = k[15:8];
+        if (slot == 11) target = trap_base;
+        else if (slot == 2) target = illegal_base;
+        else if (slot == 4) target = mpu_fix_base;
+        else if (slot == 5 || slot == 6) target = mpu_fix_base + MpuFixDataOffset;
+        else target = fault_halt;
+        k = 16'(target - (vector_base + 8 * slot));
+        image_prog[vector_base+8*slot] = 8'h20;
+        image_prog[vector_base+8*slot+1] = k[7:0];
+        image_prog[vector_base+8*slot+2] = k[15:8];
       end
 
       image.prog.delete();
       foreach (image_prog[a]) image.prog[a] = image_prog[a];
       image.data.delete();
-      for (int unsigned a = 'h0C00; a < 'h7000; a++) image.data[a] = 16'($urandom());
+      for (int unsigned a = dtcm_at(3); a < dtcm_at(28); a++) image.data[a] = 16'($urandom());
     endfunction
   endclass
 

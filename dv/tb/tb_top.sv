@@ -1,5 +1,9 @@
 module tb_top #(
-    parameter int unsigned IcacheKb = 8  // make test-cache-sizes builds 4 and 16 as well
+    parameter int unsigned ItcmKb = 32,
+    parameter int unsigned DtcmKb = 64,
+    parameter int unsigned DtcmBanks = 16,
+    parameter int unsigned IcacheKb = 8,
+    parameter int unsigned IrqLines = 32
 );
 
   import hii_pkg::*;
@@ -9,12 +13,8 @@ module tb_top #(
   import hii_axi_pkg::AxiProgBase;
 
   // ---------------------------------------------------------------------------
-  // CONFIGURATION (default parameters of the top)
+  // CONFIGURATION
   // ---------------------------------------------------------------------------
-  localparam int unsigned ItcmKb = 32;
-  localparam int unsigned DtcmKb = 64;
-  localparam int unsigned DtcmBanks = 16;
-  localparam int unsigned IrqLines = 32;
   localparam int unsigned ItcmBytes = ItcmKb * 1024;
   localparam int unsigned ItcmWords = ItcmBytes / 4;
   localparam int unsigned DtcmWords = DtcmKb * 512;
@@ -79,7 +79,11 @@ module tb_top #(
   logic s_axi_rlast, s_axi_rvalid, s_axi_rready;
 
   hii_dsp_top #(
-      .ICACHE_KB(IcacheKb)
+      .ITCM_KB   (ItcmKb),
+      .DTCM_KB   (DtcmKb),
+      .DTCM_BANKS(DtcmBanks),
+      .ICACHE_KB (IcacheKb),
+      .IRQ_LINES (IrqLines)
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -373,7 +377,11 @@ module tb_top #(
   // ---------------------------------------------------------------------------
   // DMA CASES AND ADC
   // ---------------------------------------------------------------------------
-  tb_dma_cases u_cases ();
+  tb_dma_cases #(
+      .ITCM_BYTES(ItcmBytes),
+      .DTCM_WORDS(DtcmWords),
+      .DTCM_BANKS(DtcmBanks)
+  ) u_cases ();
 
   adc_model u_adc ();
 
@@ -395,7 +403,8 @@ module tb_top #(
   // INTERRUPT SOURCES AND ENTRY CHECKER
   // ---------------------------------------------------------------------------
   irq_source_model #(
-      .LINES(IrqLines)
+      .LINES     (IrqLines),
+      .DTCM_WORDS(DtcmWords)
   ) u_irq_source (
       .clk_i  (clk),
       .rst_ni (rst_n),
@@ -406,7 +415,9 @@ module tb_top #(
   assign irq_lines = irq_source | IrqLines'(irq_line0);
 
   tb_irq_check #(
-      .LINES(IrqLines)
+      .LINES     (IrqLines),
+      .ITCM_BYTES(ItcmBytes),
+      .DTCM_WORDS(DtcmWords)
   ) u_irq_check (
       .irq_i    (irq_lines),
       .err_nmi_i(err_nmi)
@@ -415,7 +426,12 @@ module tb_top #(
   // ---------------------------------------------------------------------------
   // UPSET INJECTION
   // ---------------------------------------------------------------------------
-  tb_upset u_upset ();
+  tb_upset #(
+      .ITCM_KB   (ItcmKb),
+      .DTCM_KB   (DtcmKb),
+      .DTCM_BANKS(DtcmBanks),
+      .ICACHE_KB (IcacheKb)
+  ) u_upset ();
 
   tb_cache_reset u_cache_reset ();
 
@@ -1768,6 +1784,13 @@ module tb_top #(
     logic [31:0] word;
     bit [31:0] itcm_words[int unsigned];
 
+    // +params prints the parameters of the build, which the runners read, and ends
+    if ($test$plusargs("params")) begin
+      $display("PARAMS ITCM_KB=%0d DTCM_KB=%0d DTCM_BANKS=%0d ICACHE_KB=%0d IRQ_LINES=%0d", ItcmKb,
+               DtcmKb, DtcmBanks, IcacheKb, IrqLines);
+      $finish;
+    end
+
     // The design starts from random state, so its assertions wait for the reset
     $assertoff;
     fetch_en = 1'b0;
@@ -1785,7 +1808,7 @@ module tb_top #(
 
     image = new();
     if ($value$plusargs("random=%d", random_packets)) begin
-      generator = new();
+      generator = new(ItcmBytes, DtcmWords);
       generator.make(random_packets, image);
       if ($test$plusargs("irq_random")) boot_addr = u_irq_check.random_setup(image);
       prog_path = $sformatf("random seed %0d", seed);

@@ -1,15 +1,20 @@
 // Soft-error injection into the SRAM models and register files of the top.
-module tb_upset;
+module tb_upset #(
+    parameter int unsigned ITCM_KB = 32,
+    parameter int unsigned DTCM_KB = 64,
+    parameter int unsigned DTCM_BANKS = 16,
+    parameter int unsigned ICACHE_KB = 8
+);
 
   import hii_pkg::*;
 
   // ---------------------------------------------------------------------------
-  // ARRAYS (default parameters of the top)
+  // ARRAYS
   // ---------------------------------------------------------------------------
-  localparam int unsigned ItcmWords = 8192;
+  localparam int unsigned ItcmWords = ITCM_KB * 256;
   localparam int unsigned ItcmWidth = 32 + ImemCheckWidth;
-  localparam int unsigned DtcmBanks = 16;
-  localparam int unsigned BankRows = 2048;
+  localparam int unsigned DtcmBanks = DTCM_BANKS;
+  localparam int unsigned BankRows = DTCM_KB * 512 / DTCM_BANKS;
   localparam int unsigned DtcmWidth = 16 + DmemCheckWidth;
   localparam int unsigned DtcmWords = DtcmBanks * BankRows;
   localparam int unsigned AddrBits = $clog2(DtcmWords);
@@ -17,10 +22,10 @@ module tb_upset;
   localparam int unsigned RowBits = $clog2(BankRows);
   localparam int unsigned CodeBits = 64;
 
-  // Instruction cache (ICACHE_KB 8): the tag RAM holds both ways of a set in one row, way 0 in
-  // the low bits, and each way has its own data RAM of one row per line word
+  // Instruction cache: the tag RAM holds both ways of a set in one row, way 0 in the low bits,
+  // and each way has its own data RAM of one row per line word. Lines are 16 bytes.
   localparam int unsigned CacheWays = 2;
-  localparam int unsigned CacheSets = 256;
+  localparam int unsigned CacheSets = ICACHE_KB * 1024 / (CacheWays * 16);
   localparam int unsigned CacheLineWords = 4;
   localparam int unsigned CacheTagWidth = PcWidth - 2 - $clog2(CacheSets) - $clog2(CacheLineWords);
   localparam int unsigned CtagWidth = CacheTagWidth + 1 + 6;  // tag, valid and check bits
@@ -500,25 +505,28 @@ module tb_upset;
           DtcmWords,
           DtcmWidth,
           $sformatf(
-              "ctag_words=%0d ctag_width=%0d cdata_words=%0d cdata_width=%0d",
+              "dtcm_banks=%0d ctag_words=%0d ctag_width=%0d ctag_data=%0d cdata_words=%0d %s",
+              DtcmBanks,
               CtagWords,
               CtagWidth,
+              CacheTagWidth + 1,
               CdataWords,
-              CdataWidth
+              $sformatf("cdata_width=%0d cache_sets=%0d", CdataWidth, CacheSets)
           ),
           u_reg.bits()
       );
     itcm_size = $size(tb_top.u_dut.u_itcm.u_sram.mem_q);
     bank_size = $size(tb_top.u_dut.u_dmem.gen_bank[0].u_sram.mem_q);
     if (verbose && (itcm_size != ItcmWords || bank_size != BankRows))
-      plan_error("the SRAM models do not have the default sizes of the top");
+      plan_error("the SRAM models do not have the sizes of the top's parameters");
     tag_rows  = $size(tb_top.u_dut.u_icache.u_tag.mem_q);
     tag_bits  = $bits(tb_top.u_dut.u_icache.u_tag.mem_q[0]);
     data_rows = $size(tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q);
     data_bits = $bits(tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q[0]);
     if (verbose && (tag_rows != CacheSets || tag_bits != CacheWays * CtagWidth ||
                     data_rows != CdataRows || data_bits != CdataWidth))
-      plan_error("the cache RAM models do not have the shapes of an 8 KB two-way cache");
+      plan_error($sformatf("the cache RAM models do not have the shapes of a %0d KB two-way cache",
+                           ICACHE_KB));
     forever begin
       @(negedge tb_top.clk);
       if (!tb_top.running) continue;

@@ -77,24 +77,53 @@ top-long: tb
 	RANDOM_SEEDS=$(LONG_SEEDS) RANDOM_EXT_SEEDS=$(LONG_EXT_SEEDS) RANDOM_PACKETS=$(LONG_PACKETS) \
 	  dv/tb/run_top.sh $(TB_BENCH) $(TB_DIR)/long $(TEST_RUN_ARGS)
 
-# The cache programs and external random programs on benches built with ICACHE_KB 4 and 16,
-# outside CI: make test-cache-sizes [CACHE_SIZE_EXT_SEEDS=N]
-CACHE_SIZES := 4 16
-CACHE_SIZE_EXT_SEEDS ?= 8
-.PHONY: test-cache-sizes
-test-cache-sizes: $(foreach size,$(CACHE_SIZES),$(BUILD)/tb_icache$(size)/obj/Vtb_top)
-	@code=0; \
-	for size in $(CACHE_SIZES); do \
-	  echo "ICACHE_KB $$size"; \
-	  CASES='cache_*' RANDOM_SEEDS=0 RANDOM_EXT_SEEDS=$(CACHE_SIZE_EXT_SEEDS) \
-	    RANDOM_PACKETS=$(TOP_RANDOM_PACKETS) dv/tb/run_top.sh $(BUILD)/tb_icache$$size/obj/Vtb_top \
-	    $(BUILD)/tb_icache$$size/cases $(TEST_RUN_ARGS) || code=1; \
-	done; \
-	exit $$code
+# THE TOP AT ITS PARAMETER ENDS
+# The bench is built twice more, with every parameter of the top at its small and at its large
+# end, and runs there the directed programs that fit, random programs from the ITCM and from
+# external memory, the kernels and the upset classes (dv/tb/run_end.sh). test-top-small and
+# test-top-large run fixed-seed subsets in make test. make top-ends-long runs the longer set.
+END_PARAMS_small := ItcmKb=8 DtcmKb=16 DtcmBanks=8 IcacheKb=4 IrqLines=8
+END_PARAMS_large := ItcmKb=64 DtcmKb=64 DtcmBanks=16 IcacheKb=16 IrqLines=64
+END_CASES := cache_* dma_tcm_ends irq_line_ends
+END_OPTIONS := --cases "$(END_CASES)" --seeds 4 --ext-seeds 2 \
+  --upset "--single 20 --double 10 --register 10 --cache 10 --cache-double 6"
+END_LONG_OPTIONS := --seeds 40 --ext-seeds 20 \
+  --upset "--single 1000 --double 200 --register 200 --cache 300 --cache-double 100"
 
-# The upset probes of tb_upset read the tag RAM at its 8 KB width, and these runs inject no
-# upsets, so their width warnings are waived here
-$(BUILD)/tb_icache%/obj/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES)
-	@mkdir -p $(BUILD)/tb_icache$*
-	$(VERILATOR_SIM) $(SIM_SPLIT) -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -F dv/tb/files.f \
-	  --top-module tb_top -GIcacheKb=$* -Mdir $(BUILD)/tb_icache$*/obj
+# $(call top_end,END) registers tb-END, test-top-END and top-END-long
+define top_end
+TESTS += top-$(1)
+.PHONY: tb-$(1) tb-$(1)-build test-top-$(1) top-$(1)-long
+
+tb-$(1): $(BUILD)/tb-$(1)/obj/Vtb_top
+
+$(BUILD)/tb-$(1)/obj/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES)
+	@mkdir -p $(BUILD)/tb-$(1)
+	$(VERILATOR_SIM) $(SIM_SPLIT) -F dv/tb/files.f --top-module tb_top \
+	  $(addprefix -G,$(END_PARAMS_$(1))) -Mdir $(BUILD)/tb-$(1)/obj
+
+tb-$(1)-build:
+	@mkdir -p $(BUILD)/tb-$(1)
+	@$(MAKE) --no-print-directory $(BUILD)/tb-$(1)/obj/Vtb_top >$(BUILD)/tb-$(1)/build.log 2>&1 || \
+	  { rm -f $(BUILD)/tb-$(1)/obj/Vtb_top; echo "testbench build failed, log in $(BUILD)/tb-$(1)/build.log"; }
+
+test-top-$(1): tb-$(1)-build test-iss
+	@mkdir -p $(BUILD)/top-$(1)
+	@rm -f $(BUILD)/top-$(1)/status
+	@echo "test-top-$(1): running, log in $(BUILD)/top-$(1)/test.log"
+	@code=0; \
+	{ test -x $(BUILD)/tb-$(1)/obj/Vtb_top || { tail -n 30 $(BUILD)/tb-$(1)/build.log; echo "no testbench binary"; false; } && \
+	  dv/tb/run_end.sh $(BUILD)/tb-$(1)/obj/Vtb_top $(BUILD)/top-$(1) $(END_OPTIONS) -- $(TEST_RUN_ARGS); \
+	} >$(BUILD)/top-$(1)/test.log 2>&1 || code=$$$$?; \
+	grep -E '^(testbench|step|fir64-rate)' $(BUILD)/top-$(1)/test.log || true; \
+	dv/test_result.sh record top-$(1) $$$$code $(BUILD)/top-$(1)/test.log $(BUILD)/top-$(1)/status
+
+top-$(1)-long: tb-$(1) test-iss
+	dv/tb/run_end.sh $(BUILD)/tb-$(1)/obj/Vtb_top $(BUILD)/top-$(1)-long $(END_LONG_OPTIONS) -- \
+	  $(TEST_RUN_ARGS)
+endef
+
+$(foreach end,small large,$(eval $(call top_end,$(end))))
+
+.PHONY: top-ends-long
+top-ends-long: top-small-long top-large-long

@@ -35,11 +35,16 @@ class Array:
     data_bits: int
 
 
-# Arrays the testbench can upset (tb_upset.sv). A cache tag word is one way's entry of a set
-# (way x 256 + set), a cache data word one way's word of a line (way x 1024 + set x 4 + word).
+# Arrays the testbench can upset (tb_upset.sv), here at the top's default parameters. A cache
+# tag word is one way's entry of a set (way x CACHE_SETS + set), a cache data word one way's
+# word of a line (way x CACHE_SETS x 4 + set x 4 + word). configure() sets them from the
+# parameters that the bench reports.
 ARRAYS = [Array("itcm", 8192, 39, 32), Array("dtcm", 32768, 22, 16)]
 CACHE_ARRAYS = [Array("ctag", 512, 19, 13), Array("cdata", 2048, 39, 32)]
 ARRAY = {array.name: array for array in ARRAYS + CACHE_ARRAYS}
+DTCM_BANKS = 16
+CACHE_SETS = 256
+SIZES = dict(hiias.TOP_SIZES)
 
 CLASSES = ("single", "double", "unread", "register", "cache", "cache-double")
 RUN_ORDER = ("double", "unread", "register", "cache-double", "cache", "single")
@@ -112,6 +117,32 @@ FIELDS = re.compile(r"(\w+)=([^ ()]+)")
 
 class CampaignError(Exception):
     pass
+
+
+def configure(bench):
+    """Array shapes, bank count and cache sets from the parameters the bench reports."""
+    global ARRAYS, CACHE_ARRAYS, ARRAY, DTCM_BANKS, CACHE_SETS
+    try:
+        params = run_kernels.bench_sizes(bench)
+    except run_kernels.CheckError as exc:
+        raise CampaignError(str(exc))
+    CACHE_SETS = params["ICACHE_KB"] * 1024 // (2 * 16)
+    tag_bits = 24 - 2 - (CACHE_SETS.bit_length() - 1) - 2 + 1  # tag and valid
+    ARRAYS = [Array("itcm", params["ITCM_KB"] * 256, 39, 32), Array("dtcm", params["DTCM_KB"] * 512, 22, 16)]
+    CACHE_ARRAYS = [Array("ctag", 2 * CACHE_SETS, tag_bits + 6, tag_bits),
+                    Array("cdata", 2 * CACHE_SETS * 4, 39, 32)]
+    ARRAY = {array.name: array for array in ARRAYS + CACHE_ARRAYS}
+    DTCM_BANKS = params["DTCM_BANKS"]
+    ENTRY_FAULT_STATE["ssp"] = "%010x" % ARRAY["dtcm"].words
+    SIZES.update(ITCM_BYTES=params["ITCM_KB"] * 1024, DTCM_WORDS=params["DTCM_KB"] * 512,
+                 DTCM_BANKS=DTCM_BANKS, ICACHE_KB=params["ICACHE_KB"], IRQ_LINES=params["IRQ_LINES"])
+    return params
+
+
+def placed_kernel(kernel_class):
+    kernel = kernel_class(models.SEED)
+    kernel.place(ARRAY["dtcm"].words)
+    return kernel
 
 
 # WORKLOADS
@@ -228,7 +259,7 @@ def prepare(args, bench_args):
     os.makedirs(folder, exist_ok=True)
     workloads = []
     for kernel_class in models.KERNELS:
-        kernel = kernel_class(models.SEED)
+        kernel = placed_kernel(kernel_class)
         image, _ = run_kernels.build_image(kernel, folder)
         workloads.append(Workload(kernel.name, ["+prog=" + image], kernel))
     for seed in RANDOM_SEEDS:
@@ -254,7 +285,8 @@ def prepare(args, bench_args):
         if not info:
             raise CampaignError("no UPSET-INFO line from the bench, log %s" % log)
         for array in ARRAYS:
-            if (int(info[0][array.name + "_words"]), int(info[0][array.name + "_width"])) != (array.words, array.width):
+            if (int(info[0][array.name + "_words"]), int(info[0][array.name + "_width"])) != (array.words, array.width) \
+                    or int(info[0].get("dtcm_banks", -1)) != DTCM_BANKS:
                 raise CampaignError("bench reports another %s shape than the campaign's table" % array.name)
         workload.reg_bits = int(info[0]["reg_bits"])
         workload.program, workload.data = image_layout(image)
@@ -283,8 +315,10 @@ FIRST_ORG = re.compile(r"^\s*\.org\s+0\s*$", re.MULTILINE)
 
 
 def external_kernel_image(kernel, folder):
-    with open(os.path.join(HERE, "..", "tests", "cases", "kernels", kernel.source), encoding="utf-8") as handle:
-        source = handle.read()
+    try:
+        source = run_kernels.placed_source(kernel)
+    except run_kernels.CheckError as exc:
+        raise CampaignError(str(exc))
     if not FIRST_ORG.search(source):
         raise CampaignError("%s does not start with .org 0" % kernel.source)
     source = FIRST_ORG.sub(lambda _: KERNEL_START, source, count=1) + "\n" + kernel.data()
@@ -292,7 +326,7 @@ def external_kernel_image(kernel, folder):
     path = os.path.join(folder, name + ".s")
     with open(path, "w", encoding="utf-8") as handle:
         handle.write(source)
-    _, text = hiias.assemble(source, path)
+    _, text = hiias.assemble(source, path, SIZES)
     image = os.path.join(folder, name + ".img")
     with open(image, "w", encoding="utf-8") as handle:
         handle.write(text)
@@ -306,7 +340,7 @@ def set_lines(program):
     for address in program:
         if address >= 0x100000:
             lines |= {address // 16 + extra for extra in range(4)}
-    by_set = {line % 256: line for line in lines}
+    by_set = {line % CACHE_SETS: line for line in lines}
     return by_set if len(by_set) == len(lines) else None
 
 
@@ -324,7 +358,7 @@ def prepare_cache(args, bench_args):
         # A reset in the run clears the counters that the trial reads
         if re.search(r"bench: \+(xmem_reset|refill_reset|boot)=", text):
             continue
-        _, image_text = hiias.assemble(text, os.path.join(CASES, source))
+        _, image_text = hiias.assemble(text, os.path.join(CASES, source), SIZES)
         image = os.path.join(folder, name + ".img")
         with open(image, "w", encoding="utf-8") as handle:
             handle.write(image_text)
@@ -335,7 +369,7 @@ def prepare_cache(args, bench_args):
     if not workloads:
         raise CampaignError("no cache_* programs in %s" % CASES)
     for kernel_class in models.KERNELS:
-        kernel = kernel_class(models.SEED)
+        kernel = placed_kernel(kernel_class)
         name, image = external_kernel_image(kernel, folder)
         workloads.append(Workload(name, ["+prog=" + image], kernel))
 
@@ -356,7 +390,8 @@ def prepare_cache(args, bench_args):
             raise CampaignError("no UPSET-INFO line from the bench, log %s" % log)
         for array in CACHE_ARRAYS:
             shape = (int(info[0].get(array.name + "_words", -1)), int(info[0].get(array.name + "_width", -1)))
-            if shape != (array.words, array.width):
+            if shape != (array.words, array.width) or int(info[0].get("cache_sets", -1)) != CACHE_SETS \
+                    or int(info[0].get("ctag_data", -1)) != ARRAY["ctag"].data_bits:
                 raise CampaignError("bench reports another %s shape than the campaign's table" % array.name)
         read_access_log(access, workload)
         program, _ = run_kernels.image_contents(workload.plusargs[0][len("+prog="):])
@@ -389,10 +424,10 @@ class Trial:
         if self.array == "reg":
             where = "register bit %d" % self.word
         elif self.array == "ctag":
-            where = "cache tag way %d set %d bits %s" % (self.word // 256, self.word % 256, bits)
+            where = "cache tag way %d set %d bits %s" % (self.word // CACHE_SETS, self.word % CACHE_SETS, bits)
         elif self.array == "cdata":
             where = "cache data way %d set %d word %d bits %s" % (
-                self.word // 1024, self.word % 1024 // 4, self.word % 4, bits)
+                self.word // (4 * CACHE_SETS), self.word % (4 * CACHE_SETS) // 4, self.word % 4, bits)
         else:
             where = "%s word %04x bit%s %s" % (self.array, self.word, "s" if len(self.bits) > 1 else "", bits)
         return "%s at cycle %d of %s (%s)" % (where, self.cycle, self.workload.name, self.selection)
@@ -673,7 +708,7 @@ def stray_counters(snap, allowed):
 
 
 def dtcm_bank(word):
-    pair_bits = (ARRAY["dtcm"].words // 16 * 2).bit_length() - 1
+    pair_bits = (ARRAY["dtcm"].words // DTCM_BANKS * 2).bit_length() - 1
     return (word >> pair_bits) << 1 | (word & 1)
 
 
@@ -685,11 +720,12 @@ def cache_address_problems(trial, address):
         problems.append("FE_ADDR %06x outside external program memory" % address)
     if address & 3:
         problems.append("FE_ADDR %06x is not a word address" % address)
-    if trial.array == "ctag" and (address >> 4) % 256 != trial.word % 256:
-        problems.append("FE_ADDR %06x is not in set %d" % (address, trial.word % 256))
-    if trial.array == "cdata" and (address >> 2) % 1024 != trial.word % 1024:
-        problems.append("FE_ADDR %06x is not set %d word %d" % (address, trial.word % 1024 // 4, trial.word % 4))
-    line = trial.workload.set_lines.get(trial.word % 1024 // 4 if trial.array == "cdata" else trial.word % 256)
+    sets, words = CACHE_SETS, 4 * CACHE_SETS
+    if trial.array == "ctag" and (address >> 4) % sets != trial.word % sets:
+        problems.append("FE_ADDR %06x is not in set %d" % (address, trial.word % sets))
+    if trial.array == "cdata" and (address >> 2) % words != trial.word % words:
+        problems.append("FE_ADDR %06x is not set %d word %d" % (address, trial.word % words // 4, trial.word % 4))
+    line = trial.workload.set_lines.get(trial.word % words // 4 if trial.array == "cdata" else trial.word % sets)
     if trial.workload.cache_lines_known and line is not None and address >> 4 != line:
         problems.append("FE_ADDR %06x is not in line %06x, the program's only line in the set" % (address, line * 16))
     return problems
@@ -1215,7 +1251,13 @@ def main(argv=None):
             report.write(text + "\n")
 
         if os.path.isfile(args.tb):
-            passed, failed, exit_code = campaign(args, bench_args, say)
+            try:
+                params = configure(args.tb)
+                say("testbench " + " ".join("%s=%d" % item for item in params.items()))
+                passed, failed, exit_code = campaign(args, bench_args, say)
+            except CampaignError as exc:
+                say("campaign not run: %s" % exc)
+                passed, failed, exit_code = 0, 1, 1
         else:
             say("no testbench binary %s" % args.tb)
             passed, failed, exit_code = 0, 1, 1

@@ -2,9 +2,9 @@
 ; with a bus error. The branch is first not taken, then taken: only the taken branch reaches the
 ; packet, which faults with slot 7 (fetch bus error). Code before the bad beat runs normally.
 ; bench: +fetch_error=100040:100047
-        .equ VECTORS, 0x4000
+        .equ VECTORS, 0x1000
         .equ ICCTRL, 0x8310
-        ld #0x7e00, ssp
+        ld #DTCM_WORDS - 0x200, ssp
         ld #VECTORS, vbr
         ld #2, t0
         st t0, *(ICCTRL)                ; cache enable

@@ -1,7 +1,7 @@
 ; Calls between the ITCM and external code: call.l from the ITCM into an external routine that
 ; calls back into the ITCM, and a conditional call inside external code, nested three deep
         .equ ICCTRL, 0x8310
-        ld #0x7f00, sp
+        ld #DTCM_WORDS - 0x100, sp
         ld #2, t0
         st t0, *(ICCTRL)                ; cache enable
         call.l ext_sub

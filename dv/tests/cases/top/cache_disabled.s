@@ -1,6 +1,6 @@
 ; External code with the cache disabled (ICCTRL at its reset value): every fetch refills its
 ; line and nothing is installed, so a loop refetches its body on every pass
-        ld #0x7f00, sp
+        ld #DTCM_WORDS - 0x100, sp
         ld #0x4010, st1                 ; SXMD set
         call.l ext
         add #1, r1

@@ -5,7 +5,7 @@
 ; ITCM code, which is not hit throughput.
 ; bench: +same_cycles=228:29a:100028:10009a
         .equ ICCTRL, 0x8310
-        ld #0x7f00, sp
+        ld #DTCM_WORDS - 0x100, sp
         ld #2, t0
         st t0, *(ICCTRL)                ; cache enable
         call.l itcm_block

@@ -3,7 +3,7 @@
 ; the invalidate the cached old version would run.
 ; bench: +ext_reload=101:100800:100400:10
         .equ ICCTRL, 0x8310
-        ld #0x7f00, sp
+        ld #DTCM_WORDS - 0x100, sp
         ld #2, t0
         st t0, *(ICCTRL)                ; cache enable
         call.l version

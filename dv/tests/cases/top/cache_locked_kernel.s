@@ -3,7 +3,7 @@
 ; thrashing code; the last two runs must take the same cycles.
 ; bench: +same_cycles=100:104:200:204
         .equ ICCTRL, 0x8310
-        ld #0x7f00, sp
+        ld #DTCM_WORDS - 0x100, sp
         ld #2, t0
         st t0, *(ICCTRL)                ; cache enable
         call.l kernel                   ; loads way 0

@@ -10,7 +10,7 @@
 d:      .word 0x0b01, 0x0b02, 0x0b03, 0x0b04
         .org 0
         lda r1, #d
-        ld #0x7f00, sp
+        ld #DTCM_WORDS - 0x100, sp
         ld #2, t0
         st t0, *(ICCTRL)                ; cache enable
         ld #1, a0

@@ -17,7 +17,7 @@ spin:   add #1, r3
 boot:   ld *(#0xc700), t0               ; first packet after reset
         st #0x0c0c, *(#0xc701)
         ld *(#FLAG), t1
-        ld #0x7f00, sp
+        ld #DTCM_WORDS - 0x100, sp
         ld #2, t2
         st t2, *(ICCTRL)                ; cache enable
         bcc.nz t1, second

@@ -9,7 +9,7 @@
         .equ FLAG, 0x0a00
         .org 0
         ld *(#FLAG), t1
-        ld #0x7f00, sp
+        ld #DTCM_WORDS - 0x100, sp
         ld #2, t0
         st t0, *(ICCTRL)                ; cache enable
         bcc.nz t1, second

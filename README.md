@@ -73,10 +73,11 @@ line, branch and covergroup figures of the CI runs to `build/coverage/report.txt
 CI leaves out the longer runs, each a make target of its own: `make top-long` (200 random
 programs of 800 packets), `make adc-long` (8 seeds of 64 ADC blocks), `make irq-random` (100
 random programs with random interrupt lines), `make upset` (the full upset campaign, about 45
-minutes on 4 cores), `make test-cache-sizes` (the cache programs at ICACHE_KB 4 and 16) and
-`make coverage`. CI runs their fixed-seed subsets: 20 random programs from the ITCM and 8 from
-external memory in `test-top`, 8 in `test-irq-random`, `test-adc`, and `test-upset`,
-`test-upset-double`, `test-upset-reg` and `test-upset-cache`. The tools each step uses are listed in
+minutes on 4 cores), `make top-ends-long` (the top-level bench built with every parameter at its
+small and at its large end) and `make coverage`. CI runs their fixed-seed subsets: 20 random
+programs from the ITCM and 8 from external memory in `test-top`, 8 in `test-irq-random`,
+`test-adc`, `test-upset`, `test-upset-double`, `test-upset-reg` and `test-upset-cache`, and
+`test-top-small` and `test-top-large` at the parameter ends. The tools each step uses are listed in
 `tools/README.rst`.
 
 ## Measured results
