@@ -7,6 +7,7 @@
         .equ LAST_BANK, DTCM_WORDS - 2 * (DTCM_WORDS / DTCM_BANKS) + 1
         .equ CODE, ITCM_BYTES - 8
 
+        ld #DTCM_WORDS - 0x100, sp
         ld #0, t2
 wait:   ld *(#FLAG), t0
         bcc.z t0, wait
