@@ -176,7 +176,7 @@ value there (DTCM), an absolute operand, an ``lda`` address or a constant loaded
 We do this because most programs keep their stack at 0x7E00, vectors at 0x4000 and data in 4096-
 word blocks, which a 16 KB DTCM and an 8 KB ITCM do not have. A program that runs anyway would
 only take access faults, which the model follows, so it would pass without testing its case.
-At the small end 109 of the 224 programs are left out, and at the large end none.
+At the small end 109 of the 223 programs are left out, and at the large end none.
 
 The kernels take compact buffer addresses when their default ones do not fit the DTCM (FIR
 coefficients at 0x0800 and outputs at 0x1000, correlation outputs at 0x1800), with samples and

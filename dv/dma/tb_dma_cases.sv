@@ -951,13 +951,13 @@ module tb_dma_cases #(
 
   task automatic tcm_ends_case();
     logic [31:0] data;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
 
     // DTCM: a narrow write to the first row of the last bank, a pair on the last two words
     write_word(LastBankFirst, 16'hB1B1);
     tb_top.u_dma.write32(dtcm_byte(LastWord - 1), 32'hE1E1_5A5A, 4'b1111, resp);
-    check(resp == RespOkay, $sformatf("DTCM pair at %04h answered %s", LastWord - 1,
-                                      resp_name(resp)));
+    check(resp == RespOkay, $sformatf("DTCM pair at %04h answered %s", LastWord - 1, resp_name(resp)
+          ));
     tb_top.u_dma.write32(dtcm_byte(DTCM_WORDS), 32'h1234_5678, 4'b1111, resp);
     check(resp == RespDecErr, $sformatf("write past the DTCM answered %s", resp_name(resp)));
 

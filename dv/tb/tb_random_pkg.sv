@@ -556,8 +556,7 @@ package tb_random_pkg;
         if (mpu_map && user_tail && $urandom_range(0, 7) == 0) emit('{8'h04});
       end
       emit('{8'h20, 8'h00, 8'h00});  // halt
-      if (code.size() >= sub_base)
-        $fatal(1, "random program does not fit below %0h", sub_base);
+      if (code.size() >= sub_base) $fatal(1, "random program does not fit below %0h", sub_base);
       foreach (code[i]) image_prog[code_base+i] = code[i];
 
       // external code: the ITCM at 0 sets ICCTRL (enabled, enabled and locked, or disabled) and

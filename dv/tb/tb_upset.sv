@@ -511,7 +511,9 @@ module tb_upset #(
               CtagWidth,
               CacheTagWidth + 1,
               CdataWords,
-              $sformatf("cdata_width=%0d cache_sets=%0d", CdataWidth, CacheSets)
+              $sformatf(
+                  "cdata_width=%0d cache_sets=%0d", CdataWidth, CacheSets
+              )
           ),
           u_reg.bits()
       );
@@ -525,8 +527,9 @@ module tb_upset #(
     data_bits = $bits(tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q[0]);
     if (verbose && (tag_rows != CacheSets || tag_bits != CacheWays * CtagWidth ||
                     data_rows != CdataRows || data_bits != CdataWidth))
-      plan_error($sformatf("the cache RAM models do not have the shapes of a %0d KB two-way cache",
-                           ICACHE_KB));
+      plan_error($sformatf(
+                 "the cache RAM models do not have the shapes of a %0d KB two-way cache", ICACHE_KB
+                 ));
     forever begin
       @(negedge tb_top.clk);
       if (!tb_top.running) continue;

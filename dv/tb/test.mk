@@ -82,6 +82,8 @@ top-long: tb
 # end, and runs there the directed programs that fit, random programs from the ITCM and from
 # external memory, the kernels and the upset classes (dv/tb/run_end.sh). test-top-small and
 # test-top-large run fixed-seed subsets in make test. make top-ends-long runs the longer set.
+# These benches compile without optimization, which halves their build and its longest file
+# at the cost of a slower run, because make test builds them for a short run each.
 END_PARAMS_small := ItcmKb=8 DtcmKb=16 DtcmBanks=8 IcacheKb=4 IrqLines=8
 END_PARAMS_large := ItcmKb=64 DtcmKb=64 DtcmBanks=16 IcacheKb=16 IrqLines=64
 END_CASES := cache_* dma_tcm_ends irq_line_ends
@@ -99,7 +101,7 @@ tb-$(1): $(BUILD)/tb-$(1)/obj/Vtb_top
 
 $(BUILD)/tb-$(1)/obj/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES)
 	@mkdir -p $(BUILD)/tb-$(1)
-	$(VERILATOR_SIM) $(SIM_SPLIT) -F dv/tb/files.f --top-module tb_top \
+	$(VERILATOR_SIM) $(SIM_SPLIT) $(QUICK_BUILD) -F dv/tb/files.f --top-module tb_top \
 	  $(addprefix -G,$(END_PARAMS_$(1))) -Mdir $(BUILD)/tb-$(1)/obj
 
 tb-$(1)-build:

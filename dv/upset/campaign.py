@@ -254,7 +254,7 @@ def read_dump(path, count):
 
 
 def prepare(args, bench_args):
-    """Builds the kernel images and makes one clean run of every workload."""
+    """Builds the kernel images and makes one clean run of every workload, args.jobs at a time."""
     folder = os.path.join(args.out, "clean")
     os.makedirs(folder, exist_ok=True)
     workloads = []
@@ -265,18 +265,23 @@ def prepare(args, bench_args):
     for seed in RANDOM_SEEDS:
         workloads.append(Workload("random-%d" % seed, ["+random=%d" % RANDOM_PACKETS, "+seed=%d" % seed]))
 
+    runs = []
     for workload in workloads:
         access = os.path.join(folder, workload.name + ".access")
         log = os.path.join(folder, workload.name + ".log")
         command = [args.tb] + workload.plusargs + bench_args + ["+upset_log=" + access, "+trace"]
+        dump = os.path.join(folder, workload.name + ".dump")
         if workload.kernel:
-            dump = os.path.join(folder, workload.name + ".dump")
             command.append("+dtcm_dump=%s,%x,%d" % (dump, workload.kernel.out, workload.kernel.out_words))
             image = workload.plusargs[0][len("+prog="):]
         else:
             image = os.path.join(folder, workload.name + ".img")
             command.append("+dump=" + image)
-        code, lines = run_bench(command, log)
+        runs.append((command, log, access, dump, image))
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda run: run_bench(run[0], run[1]), runs))
+
+    for workload, (_, log, access, dump, image), (code, lines) in zip(workloads, runs, results):
         passed = [PASS_LINE.match(line) for line in lines if PASS_LINE.match(line)]
         if code != 0 or not passed or not os.path.exists(access):
             raise CampaignError("clean run of %s failed (exit %s), log %s" % (workload.name, code, log))
@@ -345,7 +350,8 @@ def set_lines(program):
 
 
 def prepare_cache(args, bench_args):
-    """Assembles the external-program workloads and makes one clean run of each."""
+    """Assembles the external-program workloads and makes one clean run of each, args.jobs at a
+    time."""
     folder = os.path.join(args.out, "clean-cache")
     os.makedirs(folder, exist_ok=True)
     workloads = []
@@ -373,14 +379,19 @@ def prepare_cache(args, bench_args):
         name, image = external_kernel_image(kernel, folder)
         workloads.append(Workload(name, ["+prog=" + image], kernel))
 
+    runs = []
     for workload in workloads:
         access = os.path.join(folder, workload.name + ".access")
         log = os.path.join(folder, workload.name + ".log")
         command = [args.tb] + workload.plusargs + bench_args + ["+upset_log=" + access, "+trace"]
+        dump = os.path.join(folder, workload.name + ".dump")
         if workload.kernel:
-            dump = os.path.join(folder, workload.name + ".dump")
             command.append("+dtcm_dump=%s,%x,%d" % (dump, workload.kernel.out, workload.kernel.out_words))
-        code, lines = run_bench(command, log)
+        runs.append((command, log, access, dump))
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda run: run_bench(run[0], run[1]), runs))
+
+    for workload, (_, log, access, dump), (code, lines) in zip(workloads, runs, results):
         passed = [PASS_LINE.match(line) for line in lines if PASS_LINE.match(line)]
         if code != 0 or not passed or not os.path.exists(access):
             raise CampaignError("clean run of %s failed (exit %s), log %s" % (workload.name, code, log))
