@@ -171,12 +171,13 @@ program with them as ``ITCM_BYTES``, ``DTCM_WORDS``, ``DTCM_BANKS``, ``ICACHE_KB
 A directed program is left out of a build, and listed as SKIP with its reason, when it uses TCM
 addresses that the top has at its default parameters and the build has not. The runner applies
 this from the assembled program: a program byte or data word of the image there, an ``.equ``
-value there (DTCM), an absolute operand, an ``lda`` address or a constant loaded into ``sp``,
-``ssp``, ``c``, ``bsa`` or ``bsac`` there (DTCM), or a constant loaded into ``vbr`` there (ITCM).
+value there (DTCM), an absolute operand, an ``lda`` address or a constant loaded into ``r0`` to
+``r7``, ``sp``, ``ssp``, ``c``, ``bsa`` or ``bsac`` there, also through the register window (DTCM),
+or a constant loaded into ``vbr`` there (ITCM).
 We do this because most programs keep their stack at 0x7E00, vectors at 0x4000 and data in 4096-
 word blocks, which a 16 KB DTCM and an 8 KB ITCM do not have. A program that runs anyway would
 only take access faults, which the model follows, so it would pass without testing its case.
-At the small end 109 of the 223 programs are left out, and at the large end none.
+At the small end 111 of the 223 programs are left out, and at the large end none.
 
 The kernels take compact buffer addresses when their default ones do not fit the DTCM (FIR
 coefficients at 0x0800 and outputs at 0x1000, correlation outputs at 0x1800), with samples and

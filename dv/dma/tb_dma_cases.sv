@@ -580,7 +580,7 @@ module tb_dma_cases #(
         span = 128;
       end else if (kind < 5) begin
         base = SlvDtcmBase;
-        span = 2 * 32768;
+        span = 2 * DTCM_WORDS;
       end else if (kind < 7) begin
         base = SlvItcmBase;
         span = 32'h0400;
@@ -789,7 +789,7 @@ module tb_dma_cases #(
 
     // unmapped addresses
     unmapped = {
-      32'h0000_8000,
+      SlvItcmBase + ITCM_BYTES,
       32'h000F_FFFC,
       32'h0011_0000,
       32'h001F_FFFC,
@@ -835,9 +835,10 @@ module tb_dma_cases #(
 
     // bursts leaving their target: the beats inside are served
     expected = {RespOkay, RespOkay, RespDecErr, RespDecErr};
-    expect_read(SlvDtcmBase + 32'h0000_FFF8, 3'd2, BurstIncr, 4, expected, "DTCM end");
-    expect_write(SlvDtcmBase + 32'h0000_FFF8, 3'd2, BurstIncr, 4, 4'b0000, RespDecErr, "DTCM end");
-    expect_read(SlvItcmBase + 32'h0000_7FF8, 3'd2, BurstIncr, 4, expected, "ITCM end");
+    expect_read(SlvDtcmBase + 2 * DTCM_WORDS - 8, 3'd2, BurstIncr, 4, expected, "DTCM end");
+    expect_write(SlvDtcmBase + 2 * DTCM_WORDS - 8, 3'd2, BurstIncr, 4, 4'b0000, RespDecErr,
+                 "DTCM end");
+    expect_read(SlvItcmBase + ITCM_BYTES - 8, 3'd2, BurstIncr, 4, expected, "ITCM end");
     expect_read(SlvMmrBase + 32'h0000_07F8, 3'd2, BurstIncr, 4, expected, "register window end");
     expect_write(SlvMmrBase + 32'h0000_07F8, 3'd2, BurstIncr, 4, 4'b0000, RespDecErr,
                  "register window end");

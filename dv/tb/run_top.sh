@@ -63,8 +63,9 @@ fi
 # A program is left out (NAME.skip holds the reason) when it uses TCM addresses that the top has
 # at its default parameters and this build has not: when its image puts a program byte or a data
 # word there, or when an .equ value, an absolute operand, an lda address or a constant loaded
-# into sp, ssp, c, bsa or bsac is such a DTCM address, or a constant loaded into vbr such an
-# ITCM address. Bytes past the default ITCM are a program's own fetch faults and stay.
+# into r0 to r7, sp, ssp, c, bsa or bsac (also through the register window) is such a DTCM
+# address, or a constant loaded into vbr such an ITCM address. Bytes past the default ITCM are a
+# program's own fetch faults and stay.
 assemble_batch() {
   python3 - "$out" "$sizes" "$@" <<'EOF'
 import contextlib
@@ -77,7 +78,11 @@ import hiias  # noqa: E402
 
 ABSOLUTE = re.compile(r"\*\(\s*#?([^)]+)\)")
 LDA = re.compile(r"\blda\s+\w+\s*,\s*#(.+?)(?:\|\||$)")
-POINTER = re.compile(r"\bld\s+#(.+?),\s*(sp|ssp|c|bsac|bsa[0-7]|vbr)\s*(?:\|\||$)")
+POINTER = re.compile(r"\bld\s+#(.+?),\s*(r[0-7]|sp|ssp|c|bsac|bsa[0-7]|vbr)\s*(?:\|\||$)")
+WINDOW_STORE = re.compile(r"\bst\s+#(.+?),\s*\*\(\s*#?([^)]+)\)")
+# low halves of r0 to r7, c, sp, ssp, bsa0 to bsa7 and bsac in the register window, and of vbr
+POINTER_WORDS = {0x8000 + 2 * index for index in list(range(8, 19)) + list(range(0x30, 0x39))}
+VBR_WORD = 0x8000 + 2 * 0x29
 
 
 def misfit(assembler, image, source, sizes):
@@ -101,6 +106,15 @@ def misfit(assembler, image, source, sizes):
         found += [(m.group(1), "data") for m in LDA.finditer(code)]
         found += [(m.group(1), "program" if m.group(2) == "vbr" else "data")
                   for m in POINTER.finditer(code)]
+        for match in WINDOW_STORE.finditer(code):
+            try:
+                target = assembler.evaluate(match.group(2), True)
+            except hiias.AsmError:
+                continue
+            if target in POINTER_WORDS:
+                found.append((match.group(1), "data"))
+            elif target == VBR_WORD:
+                found.append((match.group(1), "program"))
         for expr, space in found:
             try:
                 value = assembler.evaluate(expr, True) & 0xFFFFFF

@@ -4,7 +4,7 @@ TOP_RANDOM_PACKETS ?= 300
 TOP_RANDOM_EXT_SEEDS ?= 8
 TB_DIR := $(BUILD)/tb
 TB_BENCH := $(TB_DIR)/obj/Vtb_top
-TB_SOURCES := dv/model/hii_iss.sv $(wildcard dv/tb/*.sv) \
+TB_SOURCES := dv/model/hii_iss.sv $(wildcard dv/tb/*.sv dv/dma/*.sv dv/jtag/*.sv) \
   dv/tb/files.f dv/tb/lint.vlt
 COV_TB_DIR := $(COV_DIR)/tb
 COV_TB_BENCH := $(COV_TB_DIR)/obj/Vtb_top
@@ -82,8 +82,8 @@ top-long: tb
 # end, and runs there the directed programs that fit, random programs from the ITCM and from
 # external memory, the kernels and the upset classes (dv/tb/run_end.sh). test-top-small and
 # test-top-large run fixed-seed subsets in make test. make top-ends-long runs the longer set.
-# These benches compile without optimization, which halves their build and its longest file
-# at the cost of a slower run, because make test builds them for a short run each.
+# These benches compile without optimization, because make test builds them for a short run
+# each, and the optimized build takes about two and a half times the CPU time.
 END_PARAMS_small := ItcmKb=8 DtcmKb=16 DtcmBanks=8 IcacheKb=4 IrqLines=8
 END_PARAMS_large := ItcmKb=64 DtcmKb=64 DtcmBanks=16 IcacheKb=16 IrqLines=64
 END_CASES := cache_* dma_tcm_ends irq_line_ends

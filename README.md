@@ -92,7 +92,7 @@ controller and debug were added and have not been run again since.
 | 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles) | `make test-kernels` |
 | FIR, radix-2 FFT and correlation against NumPy integer models | bit-exact | bit-exact | `make test-kernels` |
 | 64-tap FIR over 256 samples at the parameter ends (small: ITCM 8 KB, DTCM 16 KB in 8 banks; large: ITCM 64 KB, DTCM 64 KB in 16 banks), MACs per cycle in the loop | at least 1.9 | 1.939 at both ends (16,384 MACs in 8,449 cycles), outputs bit-exact | `make test-top-small`, `make test-top-large` |
-| programs, kernels and upsets on the top with every parameter at its small and at its large end | pass | 105 checks pass at each end; at the small end 109 of 223 directed programs do not fit and are left out | `make test-top-small`, `make test-top-large` |
+| programs, kernels and upsets on the top with every parameter at its small and at its large end | pass | 105 checks pass at each end; at the small end 111 of 223 directed programs do not fit and are left out | `make test-top-small`, `make test-top-large` |
 | correlation of ADC blocks streamed through the slave, against NumPy | bit-exact | bit-exact, 8 seeds of 64 blocks (earlier RTL); 1 seed of 6 blocks on this RTL | `make adc-long`, `make test-adc` |
 | `rpt 63` in two `rptb` levels, `rptb \|\| lda` then an access through the pointer, back-to-back MACs | no lost cycle | none lost | `make test-cycles` |
 | a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost (the first three passes lose 6, 1 and 2) | `make test-cycles` |
