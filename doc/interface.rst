@@ -154,14 +154,16 @@ clears an edge line's pending bit and sets the IRUN bit of the priority, and for
 the NMI active bit. A committed ``reti`` releases what its cfct names (see the instruction set,
 Entries and returns): with cfct bit 11 set it clears the NMI active bit, with bit 12 set it
 clears the highest IRUN bit, and with neither it leaves IRUN and the NMI active bit unchanged.
-So an exception taken inside an interrupt handler does not lower the running level when its
-own handler returns.
+A cfct with both bits set, which only software can make, releases both. So an exception taken
+inside an interrupt handler does not lower the running level when its own handler returns.
+The core answers an acknowledge and a release on separate commits, never in one cycle.
 While an entry is between injection and commit, the core itself blocks lines of its level and
 below (and every further NMI), so that IRUN needs to change only at commit.
 
-The offer is empty in the cycle after an acknowledge, a ``reti`` or any write to the block, and
-is then computed from the new state, so a line is never offered from the state before its own
-acknowledge, a clear or a configuration change.
+The offer is empty in the cycle after an acknowledge, a release by ``reti`` or any write to the
+block, and is then computed from the new state, so a line is never offered from the state before
+its own acknowledge, a release, a clear or a configuration change. A ``reti`` that releases
+nothing leaves the offer as it is.
 
 The controller also drives a wake signal for ``idle``. It is high, registered like the offer,
 while any enabled line is pending or the error NMI is requested, whatever the priorities, IRUN
@@ -367,7 +369,8 @@ injected at D. It waits there only for a hold of a stage ahead of it and for old
 AC2 to W that it depends on: a serializing packet other than a register-window read (which made
 its access in AC1), and a writer of reta, cfct or ssp. A packet in D is not dispatched and does
 not delay the entry. The controller acknowledges the entry when it commits, so an entry flushed
-by an older fault or mispredict is taken again later. An interrupt taken while ``idle`` is in AD
+by an older fault or mispredict is taken again later. An interrupt entry whose frame push fails
+goes to slot 14 and is not acknowledged (see the instruction set, Entries and returns). An interrupt taken while ``idle`` is in AD
 or AC1 returns to the ``idle``. One taken while ``idle`` is in AC2 to W is entered after it, with
 the packet after ``idle`` as return address, and the core does not sleep.
 

@@ -523,6 +523,11 @@ and the part keeps running. If vbr failed its parity check, the entry uses vecto
 it goes to address 0x70, and vbr is cleared. A parity error found by an entry is reported to
 the error unit like that of a packet, with the entry's vector as the address.
 
+An interrupt entry that goes to slot 14 in this way is an exception entry. It is not
+acknowledged, so the line stays pending (an edge line keeps its pending bit) and the NMI stays
+requested, and it writes neither bit 11 nor bit 12. Its handler's ``reti`` releases nothing,
+so every release is paired with the acknowledge of the entry that set its bit.
+
 ==== ======================================================
 Slot Cause
 ==== ======================================================

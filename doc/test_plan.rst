@@ -57,7 +57,10 @@ MPU                                  test-mpu              registers, user write
                                                            maps, edges, overlaps, both spaces
 interrupt controller                 test-intc,            level and edge lines, priorities,      runs
                                      test-intc-lines8,     nesting, lines that drop, write-1-
-                                     test-intc-lines64     clear races, the NMI over every line
+                                     test-intc-lines64     clear races, the NMI over every line,
+                                                           releases by the entry kind of each
+                                                           return, exception returns inside a
+                                                           line's handler
 interrupt entry at the top           test-intc-top,        random takes from straight code and    runs
                                      test-intc-xmem        from nested repeats with the worst
                                                            latency, idle with the clock stopped;

@@ -64,10 +64,12 @@
 #define HII_ST1_UM        (1u << 15)
 
 /* cfct */
-#define HII_CFCT_RPTC_MASK 0x00FFu
-#define HII_CFCT_RPT_ACT   (1u << 13)
-#define HII_CFCT_RPTB0_ACT (1u << 14)
-#define HII_CFCT_RPTB1_ACT (1u << 15)
+#define HII_CFCT_RPTC_MASK  0x00FFu
+#define HII_CFCT_NMI_ENTRY  (1u << 11)
+#define HII_CFCT_LINE_ENTRY (1u << 12)
+#define HII_CFCT_RPT_ACT    (1u << 13)
+#define HII_CFCT_RPTB0_ACT  (1u << 14)
+#define HII_CFCT_RPTB1_ACT  (1u << 15)
 
 /* Vector slots, at vbr + 8 * slot */
 #define HII_SLOT_NMI          1u

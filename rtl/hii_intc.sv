@@ -152,7 +152,8 @@ module hii_intc
   // RUNNING LEVELS
   // ---------------------------------------------------------------------------
   // IRUN holds one bit per level entered and not yet returned from. The NMI has
-  // its own flag above every level, and a reti ends the NMI first.
+  // its own flag above every level. A reti releases only what the cfct of its
+  // entry names, so the return of an exception handler changes neither.
   logic [IrqLevels-1:0] run_q;
   logic [IrqLevels-1:0] run_d;
   logic [IrqLevels-1:0] run_top;  // highest set bit of run_q
@@ -176,10 +177,11 @@ module hii_intc
       nmi_active_d = 1'b1;
     end else if (answer_i.ack) begin
       run_d[answer_i.level] = 1'b1;
-    end else if (answer_i.reti) begin
-      if (nmi_active_q) begin
+    end else begin
+      if (answer_i.end_nmi) begin
         nmi_active_d = 1'b0;
-      end else begin
+      end
+      if (answer_i.end_line) begin
         run_d = run_q & ~run_top;
       end
     end
@@ -250,7 +252,7 @@ module hii_intc
   logic       offer_hold;
   logic       wake_q;
 
-  assign offer_hold = answer_i.ack || answer_i.reti || reg_write;
+  assign offer_hold = answer_i.ack || answer_i.end_nmi || answer_i.end_line || reg_write;
 
   always_comb begin
     offer_d = '0;
@@ -342,7 +344,7 @@ module hii_intc
   `HII_ASSERT(OfferAboveRunning_A, offer_q.valid && !offer_q.nmi |-> !(|(run_q >> offer_q.level)),
               clk_i, rst_ni)
   `HII_ASSERT(NmiOfferedAlone_A, offer_q.nmi |-> offer_q.valid && !nmi_active_q, clk_i, rst_ni)
-  `HII_ASSERT(AckNotReti_A, answer_i.ack |-> !answer_i.reti, clk_i, rst_ni)
+  `HII_ASSERT(AckNotEnd_A, answer_i.ack |-> !answer_i.end_nmi && !answer_i.end_line, clk_i, rst_ni)
   `HII_ASSERT(AckLineInRange_A, line_ack |-> ack_line_ok, clk_i, rst_ni)
   `HII_ASSERT(AckLevelFree_A, line_ack |-> !run_q[answer_i.level], clk_i, rst_ni)
   `HII_ASSERT(NmiAckOnRequest_A, answer_i.ack && answer_i.nmi |-> nmi_req_i, clk_i, rst_ni)

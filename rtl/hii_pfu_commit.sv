@@ -289,13 +289,33 @@ module hii_pfu_commit
       irq_answer_o.slot  = w_side_i.slot;
       irq_answer_o.level = w_side_i.level;
     end
-    irq_answer_o.reti = w_commit && w_pkt_i.flow.kind == FlowReti;
+    // A reti ends the entry named in the cfct it read, which is the one it restores from
+    if (w_commit && w_pkt_i.flow.kind == FlowReti) begin
+      irq_answer_o.end_nmi  = w_side_i.state.cfct[CfctNmiEntry];
+      irq_answer_o.end_line = w_side_i.state.cfct[CfctLineEntry];
+    end
   end
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  logic entry_commit;
+  logic end_any;
+
+  assign entry_commit = w_commit && w_side_i.entry != EntryNone;
+  assign end_any = irq_answer_o.end_nmi || irq_answer_o.end_line;
+
   `HII_ASSERT(FaultCommitsNothing_A, !(w_commit && w_fault_i != FaultNone), clk_i, rst_ni)
-  `HII_ASSERT(OneAnswer_A, !(irq_answer_o.ack && irq_answer_o.reti), clk_i, rst_ni)
+  `HII_ASSERT(OneAnswer_A, !(irq_answer_o.ack && end_any), clk_i, rst_ni)
+  `HII_ASSERT(EndOnReti_A, end_any |-> w_commit && w_pkt_i.flow.kind == FlowReti, clk_i, rst_ni)
+  // The kind an entry leaves in cfct is what its reti will release, so it
+  // must match the acknowledge given at the same commit.
+  `HII_ASSERT(
+      LineKindAcked_A,
+      entry_commit |-> w_after.cfct[CfctLineEntry] == (irq_answer_o.ack && !irq_answer_o.nmi),
+      clk_i, rst_ni)
+  `HII_ASSERT(NmiKindAcked_A,
+              entry_commit |-> w_after.cfct[CfctNmiEntry] == (irq_answer_o.ack && irq_answer_o.nmi),
+              clk_i, rst_ni)
 
 endmodule

@@ -111,6 +111,8 @@ module hii_pfu_dispatch
         state = clear_levels(spec_i);
         state.reta = entry_req_i.ret_pc;
         state.cfct = flags_of(spec_i);
+        state.cfct[CfctNmiEntry] = entry_req_i.kind == EntryIrq && entry_req_i.nmi;
+        state.cfct[CfctLineEntry] = entry_req_i.kind == EntryIrq && !entry_req_i.nmi;
         state.st1[St1Intm] = 1'b1;
         state.st1[St1Um] = 1'b0;
       end

@@ -138,6 +138,8 @@ package hii_pkg;
 
   // cfct layout
   localparam int unsigned CfctRptcLsb = 0;  // remaining rpt count, 8 bits
+  localparam int unsigned CfctNmiEntry = 11;  // written by an error-NMI entry
+  localparam int unsigned CfctLineEntry = 12;  // written by an interrupt-line entry
   localparam int unsigned CfctRptAct = 13;
   localparam int unsigned CfctRptb0Act = 14;
   localparam int unsigned CfctRptb1Act = 15;
@@ -812,11 +814,12 @@ package hii_pkg;
 
   // Answers of the core, each in the cycle its packet commits
   typedef struct packed {
-    logic       ack;    // an interrupt entry committed
-    logic       nmi;    // that entry was the error NMI
+    logic       ack;       // an interrupt entry committed
+    logic       nmi;       // that entry was the error NMI
     logic [7:0] slot;
     logic [2:0] level;
-    logic       reti;   // a reti committed
+    logic       end_nmi;   // a reti of an error-NMI entry committed
+    logic       end_line;  // a reti of an interrupt-line entry committed
   } irq_answer_t;
 
   // ---------------------------------------------------------------------------

@@ -158,7 +158,7 @@ module tb_intc #(
 
     // offer and wake from the state before the edge
     next_offer = '0;
-    if (!(answer.ack || answer.reti || write)) begin
+    if (!(answer.ack || answer.end_nmi || answer.end_line || write)) begin
       if (nmi_req && !m_nmi_active) begin
         next_offer.valid = 1'b1;
         next_offer.nmi   = 1'b1;
@@ -179,12 +179,9 @@ module tb_intc #(
       m_nmi_active = 1'b1;
     end else if (answer.ack) begin
       m_run[answer.level] = 1'b1;
-    end else if (answer.reti) begin
-      if (m_nmi_active) begin
-        m_nmi_active = 1'b0;
-      end else if (top_level(m_run) >= 0) begin
-        m_run[top_level(m_run)] = 1'b0;
-      end
+    end else begin
+      if (answer.end_nmi) m_nmi_active = 1'b0;
+      if (answer.end_line && top_level(m_run) >= 0) m_run[top_level(m_run)] = 1'b0;
     end
 
     // configuration
@@ -206,14 +203,20 @@ module tb_intc #(
   // CORE AND SOURCE MODELS
   // ---------------------------------------------------------------------------
   // The core takes an offer, commits its entry a few cycles later and returns
-  // from the innermost entry now and then. The error unit withdraws its
+  // from the innermost entry now and then. Exception entries are nested among
+  // them, and their returns answer nothing. The error unit withdraws its
   // request in the cycle after the acknowledge.
+  typedef enum int unsigned {
+    KindException,
+    KindLine,
+    KindNmi
+  } entry_kind_e;
   int unsigned passed = 0;
   int unsigned failed = 0;
   int unsigned cycle = 0;
   int unsigned flight = 0;  // cycles until the taken entry commits
   irq_offer_t taken;
-  int unsigned depth = 0;
+  entry_kind_e entries[$];  // entries not yet returned from, innermost last
   int unsigned nmi_event_rate = 2;  // per thousand cycles
   int unsigned take_rate = 50;  // percent
   int unsigned reti_rate = 5;  // percent
@@ -221,6 +224,9 @@ module tb_intc #(
   int unsigned acks = 0;
   int unsigned nmi_acks = 0;
   int unsigned retis = 0;
+  int unsigned exception_rate = 2;  // percent
+  int unsigned exception_retis = 0;
+  int unsigned exceptions_in_line = 0;  // exception returns while a line runs
   int unsigned clear_races = 0;
   int unsigned ack_races = 0;
   int unsigned nested = 0;
@@ -307,7 +313,7 @@ module tb_intc #(
           if (m_run != '0) nested++;
           if (m_edge[taken_line] && rise_next[taken_line]) ack_races++;
         end
-        depth++;
+        entries.push_back(taken.nmi ? KindNmi : KindLine);
       end
     end else if (offer.valid && $urandom_range(99) < take_rate) begin
       taken  = offer;
@@ -316,10 +322,18 @@ module tb_intc #(
         best = best_line();
         if (best.valid) nmi_over_line++;
       end
-    end else if (depth != 0 && $urandom_range(99) < reti_rate) begin
-      answer.reti = 1'b1;
-      depth--;
+    end else if (entries.size() != 0 && $urandom_range(99) < reti_rate) begin
+      unique case (entries.pop_back())
+        KindNmi: answer.end_nmi = 1'b1;
+        KindLine: answer.end_line = 1'b1;
+        default: begin
+          exception_retis++;
+          if (m_run != '0) exceptions_in_line++;
+        end
+      endcase
       retis++;
+    end else if ($urandom_range(99) < exception_rate) begin
+      entries.push_back(KindException);
     end
 
     // register bus
@@ -439,9 +453,12 @@ module tb_intc #(
     $display("write-1-clear races %0d, acknowledge races %0d, dropped lines %0d, reads %0d",
              clear_races, ack_races, dropped, reads);
     $display("pair reads %0d, pair writes %0d", pair_reads, pair_writes);
+    $display("exception returns %0d, %0d of them while a line runs", exception_retis,
+             exceptions_in_line);
     check(acks > 100, "too few acknowledges");
     check(nmi_acks > 5, "too few NMI acknowledges");
     check(nested > 10, "no nesting");
+    check(exceptions_in_line > 10, "too few exception returns inside a line's handler");
     check(nmi_over_line > 0, "NMI never offered over a line");
     check(clear_races > 0, "no write-1-clear race");
     check(ack_races > 0, "no acknowledge race");
