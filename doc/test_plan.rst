@@ -285,6 +285,11 @@ We state these assumptions:
   keeps its stores while held, a refused DMA or debug request keeps asking unchanged, and core
   reads and the scrub register bus are free. The debug-port covers allow core stores, because
   with core reads alone no request is refused for more than 7 cycles.
+- ``dmem_progress_ecc`` is a bounded proof (bmc3, depth 40) at the same size, with all three
+  core read ports, the DMA and debug port and the scrubber active. Before bmc3 its model is
+  reduced by ABC's sequential cleanup, rewriting and signal correspondence. These only remove
+  logic outside the property's cone and merge signals proven equal in every state reachable
+  from reset, so the bound covers the same traces.
 - The interlock harness models the stage registers with the update rule of ``hii_core`` (a held
   stage keeps its packet, a stage behind a hold or flush takes a bubble), with packets that name
   4 registers and 3-bit word addresses. Restarts follow the contract that ``hii_hazard``

@@ -27,7 +27,7 @@ covers: depth 20
 progress: abc bmc3
 store_order: abc bmc3
 progress_reads: abc pdr
-progress_ecc: abc bmc3
+progress_ecc: abc scleanup; dc2; scorr -F 2; dc2; scorr -F 4; dc2; bmc3
 responses: abc pdr
 covers: smtbmc yices
 split: abc pdr
