@@ -3,7 +3,6 @@
 
 module hii_agu
   import hii_pkg::*;
-  import hii_arith_pkg::au_compute;
   import hii_core_pkg::first_reg;
 #(
     parameter int unsigned DTCM_WORDS    = 32768,
@@ -33,23 +32,6 @@ module hii_agu
   localparam int unsigned NumCirc = 9;  // r0..r7 and c have a circular buffer
   localparam int unsigned NumMemops = 5;  // B, C, D, E, F
   localparam int unsigned NumCand = NumMemops + 1;  // memops and the AD AU op
-  localparam int unsigned SumWidth = 20;  // pointer, step, start and size, exact
-
-  typedef logic signed [SumWidth-1:0] sum_t;
-
-  typedef struct packed {
-    logic legal;  // DTCM, register window or external window
-    logic mmr;    // register window
-  } addr_check_t;
-
-  typedef struct packed {
-    daddr_t addr;
-    addr_check_t check;  // checks of addr
-    word_t ptr_next;
-    logic circ;  // update goes through the wrap
-    logic reads_st2;  // update of r0..r7 or c that may be circular
-    logic reads_ptr;
-  } agen_t;
 
   // ---------------------------------------------------------------------------
   // REGISTER FILES
@@ -85,166 +67,12 @@ module hii_agu
     return reg_idx_e'(RegR0 + 6'(ptr < PtrAbs ? ptr : 4'd0));
   endfunction
 
-  function automatic word_t bit_reverse(input word_t value);
-    word_t result;
-    for (int unsigned index = 0; index < WordWidth; index++) begin
-      result[index] = value[WordWidth-1-index];
-    end
-    return result;
-  endfunction
-
-  function automatic sum_t sext_word(input word_t value);
-    return sum_t'(signed'(value));
-  endfunction
-
-  // AU register number to pointer index (r0..r7, c, sp)
-  function automatic logic [3:0] au_to_ptr(input logic [3:0] au);
-    if (au == AuC) begin
-      return PtrIdxC;
-    end else if (au == AuSp) begin
-      return PtrIdxSp;
-    end
-    return {1'b0, au[2:0]};
-  endfunction
-
-  function automatic logic au_is_t(input logic [1:0] au_high);
-    return au_high == 2'b10;
-  endfunction
-
-  function automatic addr_check_t check_addr(input daddr_t addr, input logic wide);
-    addr_check_t check;
-    daddr_t word;
-    word = {addr[WordWidth-1:1], addr[0] && !wide};
-    check.mmr = word >= MmrBase && word <= MmrLast;
-    check.legal = 32'(word) < DTCM_WORDS || check.mmr || word >= ExtDataBase;
-    return check;
-  endfunction
-
-  // One memory operand: address and pointer after. The circ and step fields
-  // are decided by the caller, and the address field is the output.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic agen_t agen(input memop_t op, input word_t ptr, input word_t t0,
-                                 input word_t t1, input logic circ_en, input word_t bsa,
-                                 input word_t bk);
-    agen_t result;
-    sum_t base;
-    sum_t step;
-    sum_t sum;
-    sum_t bsa_ext;
-    sum_t bk_ext;
-    sum_t below;
-    sum_t beyond;
-    sum_t wrap_down;
-    sum_t wrap_up;
-    word_t wrapped;
-    word_t aligned;
-    word_t size;
-    logic circular;
-
-    addr_check_t sum_check;
-    addr_check_t wrapped_check;
-
-    base = sum_t'({4'b0000, ptr});
-    aligned = op.wide ? {ptr[WordWidth-1:1], 1'b0} : ptr;
-    size = op.wide ? 16'd2 : 16'd1;
-    circular = 1'b0;
-    unique case (op.mode)
-      AmPostInc: step = sum_t'(size);
-      AmPostDec: step = -sum_t'(size);
-      AmPostT0: step = sext_word(t0);
-      AmPostSubT0: step = -sext_word(t0);
-      AmPostT1: step = sext_word(t1);
-      AmPostSubT1: step = -sext_word(t1);
-      AmOffset, AmPreAdd, AmPostAdd: step = sext_word(op.k);
-      default: step = '0;
-    endcase
-    sum = base + step;
-
-    // Once-wrapped circular update. The wrapped sums and the two compares
-    // against the buffer are separate sums of the same rows, so they run in
-    // parallel and one select follows.
-    bsa_ext = sum_t'({4'b0000, bsa});
-    bk_ext = sum_t'({4'b0000, bk});
-    below = base + step - bsa_ext;
-    beyond = base + step - bsa_ext - bk_ext;
-    wrap_down = base + step - bk_ext;
-    wrap_up = base + step + bk_ext;
-
-    // The address checks run on each candidate beside the adds, and the mode
-    // picks a check as it picks the address, so no compare follows the select.
-    sum_check = check_addr(sum[WordWidth-1:0], op.wide);
-    if (bk == '0) begin
-      wrapped = sum[WordWidth-1:0];
-      wrapped_check = sum_check;
-    end else if (!beyond[SumWidth-1]) begin
-      wrapped = wrap_down[WordWidth-1:0];
-      wrapped_check = check_addr(wrap_down[WordWidth-1:0], op.wide);
-    end else if (below[SumWidth-1]) begin
-      wrapped = wrap_up[WordWidth-1:0];
-      wrapped_check = check_addr(wrap_up[WordWidth-1:0], op.wide);
-    end else begin
-      wrapped = sum[WordWidth-1:0];
-      wrapped_check = sum_check;
-    end
-
-    result.reads_ptr = op.valid && op.ptr != PtrAbs && op.mode != AmAbs;
-    result.reads_st2 = 1'b0;
-    result.addr = ptr;
-    result.check = check_addr(ptr, op.wide);
-    result.ptr_next = ptr;
-    unique case (op.mode)
-      AmPostInc, AmPostDec, AmPostT0, AmPostSubT0, AmPostT1, AmPostSubT1, AmPostAdd: begin
-        circular = circ_en;
-        result.ptr_next = circular ? wrapped : sum[WordWidth-1:0];
-      end
-      AmPreAdd: begin
-        circular = circ_en;
-        result.ptr_next = circular ? wrapped : sum[WordWidth-1:0];
-        result.addr = result.ptr_next;
-        result.check = circular ? wrapped_check : sum_check;
-      end
-      AmBitRev: result.ptr_next = bit_reverse(bit_reverse(ptr) + bit_reverse(t0));
-      AmOffset: begin
-        result.addr  = sum[WordWidth-1:0];
-        result.check = sum_check;
-      end
-      AmAbs: begin
-        result.addr  = op.k;
-        result.check = check_addr(op.k, op.wide);
-      end
-      AmPush: begin
-        result.ptr_next = aligned - size;
-        result.addr = result.ptr_next;
-        result.check = check_addr(result.addr, op.wide);
-      end
-      AmPop: begin
-        result.addr = aligned;
-        result.check = check_addr(aligned, op.wide);
-        result.ptr_next = aligned + size;
-      end
-      AmFrame: begin
-        result.addr = {ptr[WordWidth-1:1], 1'b0} + op.k;
-        result.check = check_addr(result.addr, op.wide);
-        result.ptr_next = result.addr;
-      end
-      default:  ;
-    endcase
-    if (op.wide) begin
-      result.addr[0] = 1'b0;
-    end
-    result.circ = circular;
-    result.reads_st2 = op.mode inside {AmPostInc, AmPostDec, AmPostT0, AmPostSubT0, AmPostT1,
-                                       AmPostSubT1, AmPostAdd, AmPreAdd};
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ---------------------------------------------------------------------------
   // OPERAND ADDRESSES
   // ---------------------------------------------------------------------------
   memop_t [NumMemops-1:0] memops;
-  agen_t  [NumMemops-1:0] agens;
-  logic   [NumMemops-1:0] circ_en;
+  daddr_t [NumMemops-1:0] addrs;
+  word_t  [NumMemops-1:0] ptr_next;
   logic   [NumMemops-1:0] circ_reg;  // pointer with a circular buffer
   logic   [NumMemops-1:0] ptr_par_bad;
   logic   [NumMemops-1:0] st2_par_bad;
@@ -255,96 +83,55 @@ module hii_agu
 
   assign memops = {ad_pkt_i.wr_f, ad_pkt_i.wr_e, ad_pkt_i.rd_d, ad_pkt_i.rd_c, ad_pkt_i.rd_b};
 
-  always_comb begin
-    for (int unsigned op = 0; op < NumMemops; op++) begin
-      logic [3:0] ptr;
-      logic [3:0] ring;
-      ptr = memops[op].ptr < PtrAbs ? memops[op].ptr : 4'd0;
-      circ_reg[op] = ptr <= PtrIdxC;
-      ring = circ_reg[op] ? ptr : 4'd0;
-      circ_en[op] = circ_reg[op] && (memops[op].circ || st2_q[0][ring]);
-      agens[op] = agen(memops[op], spec_q[ptr], t0_i, t1_i, circ_en[op], bsa_q[ring], bk_q[ring]);
-      ptr_par_bad[op] = agens[op].reads_ptr && (spec_par_q[ptr] != ^spec_q[ptr]);
-      // st2 is read by every update that could be circular, bsa and bk by the
-      // circular ones
-      st2_par_bad[op] = memops[op].valid && circ_reg[op] && agens[op].reads_st2 &&
-          st2_par_q[0] != ^st2_q[0];
-      bsa_par_bad[op] = memops[op].valid && circ_reg[op] && agens[op].circ &&
-          bsa_par_q[ring] != ^bsa_q[ring];
-      bk_par_bad[op] = memops[op].valid && circ_reg[op] && agens[op].circ &&
-          bk_par_q[ring] != ^bk_q[ring];
-      addr_bad[op] = memops[op].valid && !agens[op].check.legal;
-      addr_mmr[op] = memops[op].valid && agens[op].check.mmr;
-    end
-
-    // Read-modify-write stores back to the word read on C
-    if (ad_pkt_i.wr_e_is_rd_c) begin
-      agens[3].addr = agens[1].addr;
-      agens[3].reads_ptr = 1'b0;
-      addr_bad[3] = 1'b0;
-      addr_mmr[3] = 1'b0;
-    end
-  end
+  hii_agu_addr #(
+      .DTCM_WORDS(DTCM_WORDS)
+  ) u_addr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ad_pkt_i     (ad_pkt_i),
+      .t0_i         (t0_i),
+      .t1_i         (t1_i),
+      .spec_i       (spec_q),
+      .spec_par_i   (spec_par_q),
+      .bsa_i        (bsa_q),
+      .bsa_par_i    (bsa_par_q),
+      .bk_i         (bk_q),
+      .bk_par_i     (bk_par_q),
+      .st2_i        (st2_q[0]),
+      .st2_par_i    (st2_par_q[0]),
+      .addr_o       (addrs),
+      .ptr_next_o   (ptr_next),
+      .circ_reg_o   (circ_reg),
+      .ptr_par_bad_o(ptr_par_bad),
+      .st2_par_bad_o(st2_par_bad),
+      .bsa_par_bad_o(bsa_par_bad),
+      .bk_par_bad_o (bk_par_bad),
+      .addr_bad_o   (addr_bad),
+      .addr_mmr_o   (addr_mmr)
+  );
 
   // ---------------------------------------------------------------------------
   // ADDRESS-STAGE AU OP
   // ---------------------------------------------------------------------------
   logic [3:0] adop_dst;
   logic [3:0] adop_src;
-  word_t adop_src_val;
   word_t adop_result;
-  logic adop_dst_read;
-  logic adop_src_ptr;
   logic adop_dst_par_bad;
   logic adop_src_par_bad;
 
-  assign adop_dst = au_to_ptr(ad_pkt_i.adop.dst);
-  assign adop_src = au_to_ptr(ad_pkt_i.adop.src);
-  assign adop_dst_read = ad_pkt_i.adop.fn != AuMov && ad_pkt_i.adop.fn != AuNeg;
-  assign adop_src_ptr = !ad_pkt_i.adop.src_imm && !au_is_t(ad_pkt_i.adop.src[3:2]);
-
-  word_t adop_dst_val;
-  logic  adop_dst_par;
-  word_t adop_src_reg;
-  logic  adop_src_par;
-
-  // Reads by index are written as muxes over the file
-  always_comb begin
-    adop_dst_val = '0;
-    adop_dst_par = 1'b0;
-    adop_src_reg = '0;
-    adop_src_par = 1'b0;
-    for (int unsigned index = 0; index < NumPtr; index++) begin
-      if (adop_dst == 4'(index)) begin
-        adop_dst_val = spec_q[index];
-        adop_dst_par = spec_par_q[index];
-      end
-      if (adop_src == 4'(index)) begin
-        adop_src_reg = spec_q[index];
-        adop_src_par = spec_par_q[index];
-      end
-    end
-  end
-
-  // t2 and t3 have no AD-stage read port, so they read as zero here
-  always_comb begin
-    if (ad_pkt_i.adop.src_imm) begin
-      adop_src_val = ad_pkt_i.adop.k;
-    end else if (au_is_t(ad_pkt_i.adop.src[3:2])) begin
-      unique case (ad_pkt_i.adop.src[1:0])
-        2'd0: adop_src_val = t0_i;
-        2'd1: adop_src_val = t1_i;
-        default: adop_src_val = '0;
-      endcase
-    end else begin
-      adop_src_val = adop_src_reg;
-    end
-  end
-
-  assign adop_result = au_compute(ad_pkt_i.adop.fn, adop_dst_val, adop_src_val, st1_i[St1Sata]);
-
-  assign adop_dst_par_bad = ad_pkt_i.adop.valid && adop_dst_read && adop_dst_par != ^adop_dst_val;
-  assign adop_src_par_bad = ad_pkt_i.adop.valid && adop_src_ptr && adop_src_par != ^adop_src_reg;
+  hii_agu_adop u_adop (
+      .adop_i       (ad_pkt_i.adop),
+      .t0_i         (t0_i),
+      .t1_i         (t1_i),
+      .sata_i       (st1_i[St1Sata]),
+      .spec_i       (spec_q),
+      .spec_par_i   (spec_par_q),
+      .dst_o        (adop_dst),
+      .src_o        (adop_src),
+      .result_o     (adop_result),
+      .dst_par_bad_o(adop_dst_par_bad),
+      .src_par_bad_o(adop_src_par_bad)
+  );
 
   // ---------------------------------------------------------------------------
   // CAPTURED POINTER READS
@@ -416,7 +203,7 @@ module hii_agu
       cand[op].valid = memops[op].valid && memops[op].step && memops[op].ptr < PtrAbs &&
           !(op == 3 && ad_pkt_i.wr_e_is_rd_c);
       cand[op].ptr = memops[op].ptr;
-      cand[op].value = agens[op].ptr_next;
+      cand[op].value = ptr_next[op];
     end
     cand[NumMemops].valid = ad_pkt_i.adop.valid;
     cand[NumMemops].ptr = adop_dst;
@@ -440,11 +227,11 @@ module hii_agu
 
   always_comb begin
     ad_pkt_o = ad_pkt_i;
-    ad_pkt_o.rd_b.addr = agens[0].addr;
-    ad_pkt_o.rd_c.addr = agens[1].addr;
-    ad_pkt_o.rd_d.addr = agens[2].addr;
-    ad_pkt_o.wr_e.addr = agens[3].addr;
-    ad_pkt_o.wr_f.addr = agens[4].addr;
+    ad_pkt_o.rd_b.addr = addrs[0];
+    ad_pkt_o.rd_c.addr = addrs[1];
+    ad_pkt_o.rd_d.addr = addrs[2];
+    ad_pkt_o.wr_e.addr = addrs[3];
+    ad_pkt_o.wr_f.addr = addrs[4];
     ad_pkt_o.ptr_rd = ptr_reads;
     ad_pkt_o.ad_wr = ad_writes;
     ad_pkt_o.fault = ad_pkt_i.valid ? fault : ad_pkt_i.fault;
@@ -615,6 +402,9 @@ module hii_agu
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   int unsigned step_count;
+  logic        adop_dst_pointer;  // r0..r7, c or sp, never a t register
+
+  assign adop_dst_pointer = ad_pkt_i.adop.dst[3:2] != 2'b10 && ad_pkt_i.adop.dst <= AuSp;
 
   always_comb begin
     step_count = 0;
@@ -624,18 +414,9 @@ module hii_agu
   end
 
   `HII_ASSERT(AdWritesFit_A, !ad_pkt_i.valid || step_count <= AdWrites, clk_i, rst_ni)
-  `HII_ASSERT(AdopDstPointer_A, !(ad_pkt_i.valid && ad_pkt_i.adop.valid) || !au_is_t(
-              ad_pkt_i.adop.dst[3:2]) && ad_pkt_i.adop.dst <= AuSp, clk_i, rst_ni)
+  `HII_ASSERT(AdopDstPointer_A, ad_pkt_i.valid && ad_pkt_i.adop.valid |-> adop_dst_pointer, clk_i,
+              rst_ni)
   `HII_ASSERT_KNOWN(AdAdvanceKnown_A, ad_advance_i, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(RestoreKnown_A, {flush_i, mispredict_i, w_commit_i}, clk_i, rst_ni)
-
-  for (genvar op = 0; op < NumMemops; op++) begin : gen_check
-    `HII_ASSERT(AddrCheckMatches_A,
-                ad_pkt_i.valid && memops[op].valid && !(op == 3 && ad_pkt_i.wr_e_is_rd_c) |->
-                    agens[op].check == check_addr(
-                    agens[op].addr, 1'b0
-                ),
-                clk_i, rst_ni)
-  end
 
 endmodule

@@ -20,6 +20,8 @@ hii_fetch.sv
 hii_decode_flow.sv
 hii_decode_insn.sv
 hii_decode.sv
+hii_agu_addr.sv
+hii_agu_adop.sv
 hii_agu.sv
 hii_du_regs.sv
 hii_du_mac.sv
