@@ -3,6 +3,11 @@ pfu
 dispatch
 covers
 inductive
+restore_flush
+restore_mispredict
+restore_entry
+restore_return
+restore_covers
 
 [options]
 pfu: mode bmc
@@ -13,6 +18,16 @@ covers: mode cover
 covers: depth 14
 inductive: mode prove
 inductive: depth 6
+restore_flush: mode bmc
+restore_flush: depth 12
+restore_mispredict: mode bmc
+restore_mispredict: depth 12
+restore_entry: mode bmc
+restore_entry: depth 12
+restore_return: mode bmc
+restore_return: depth 12
+restore_covers: mode cover
+restore_covers: depth 14
 
 [engines]
 smtbmc yices
@@ -26,6 +41,16 @@ dispatch: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_p
 inductive: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv repeat_program.sv repeat_reference.sv formal_dispatch.sv --top formal_dispatch -G SLOTS=8 -G COUNT_WIDTH=8 -G INDUCTIVE=1
 dispatch: prep -top formal_dispatch
 inductive: prep -top formal_dispatch
+restore_flush: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G MISPREDICTS=0 -G IRQS=0 -G RETURNS=0
+restore_mispredict: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G FAULTS=0 -G IRQS=0 -G RETURNS=0
+restore_entry: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G FAULTS=0 -G MISPREDICTS=0 -G RETURNS=0
+restore_return: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G FAULTS=0 -G MISPREDICTS=0
+restore_covers: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G COVER=1
+restore_flush: prep -top formal_restore
+restore_mispredict: prep -top formal_restore
+restore_entry: prep -top formal_restore
+restore_return: prep -top formal_restore
+restore_covers: prep -top formal_restore
 
 [files]
 ../../rtl/hii_assert.svh
@@ -36,7 +61,9 @@ inductive: prep -top formal_dispatch
 ../../rtl/hii_pfu_alt.sv
 ../../rtl/hii_pfu_irq.sv
 ../../rtl/hii_pfu.sv
+../../rtl/hii_hazard.sv
 repeat_program.sv
 repeat_reference.sv
 formal_repeat.sv
 formal_dispatch.sv
+formal_restore.sv

@@ -5,7 +5,8 @@ module repeat_reference
 #(
     parameter int unsigned PACKET_BYTES = 2,
     parameter bit          COVER        = 1'b0,
-    parameter int unsigned COUNT_WIDTH  = 2
+    parameter int unsigned COUNT_WIDTH  = 2,
+    parameter bit          RESTORE      = 1'b0   // restores break the pass counts, so skip them
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,9 +25,17 @@ module repeat_reference
     input loop_level_t [1:0] level_i,  // block-repeat levels before the packet
     input logic rpt_now_i,  // rpt state before the packet
     input logic [7:0] rptc_now_i,
+    // entries, returns and restores
+    input logic entry_i,  // the dispatch is an entry pseudo-packet
+    input logic ret_i,  // the dispatch is a ret
+    input logic free_next_i,  // a branch, return or entry, whose next address is not checked
+    input word_t frame_cfct_i,  // cfct that a ret reloads from its frame
+    input logic restore_i,  // the state takes restore_state_i instead of the dispatch
+    input flow_state_t restore_state_i,
     // reference state for the harness
     output logic repeat_o,
-    output logic [1:0] level_active_o
+    output logic [1:0] level_active_o,
+    output flow_state_t state_o  // repeat state and cfct after the dispatched packet
 );
 
   localparam int unsigned PassWidth = COUNT_WIDTH + 1;
@@ -49,6 +58,8 @@ module repeat_reference
   logic ref_rpt_d;
   logic [7:0] ref_rptc_d;
   level_t [1:0] ref_level_d;
+  word_t ref_cfct_q;
+  word_t ref_cfct_d;
   logic ref_repeat;
   pc_t ref_next;
 
@@ -57,10 +68,21 @@ module repeat_reference
     ref_rpt_d = ref_rpt_q;
     ref_rptc_d = ref_rptc_q;
     ref_level_d = ref_level_q;
-    ref_repeat = ref_rpt_q && ref_rptc_q != '0;
+    ref_cfct_d = ref_cfct_q;
+    ref_repeat = ref_rpt_q && ref_rptc_q != '0 && !entry_i;
     ref_next = pc_i + pc_t'(PACKET_BYTES);
     looped = 1'b0;
-    if (ref_repeat) begin
+    if (entry_i) begin
+      // an entry saves the flags and count in cfct and ends every level
+      ref_cfct_d = '0;
+      ref_cfct_d[CfctRptcLsb+:8] = ref_rptc_q;
+      ref_cfct_d[CfctRptAct] = ref_rpt_q;
+      ref_cfct_d[CfctRptb0Act] = ref_level_q[0].active;
+      ref_cfct_d[CfctRptb1Act] = ref_level_q[1].active;
+      ref_rpt_d = 1'b0;
+      ref_level_d[0].active = 1'b0;
+      ref_level_d[1].active = 1'b0;
+    end else if (ref_repeat) begin
       ref_rptc_d = ref_rptc_q - 8'd1;
       ref_next   = pc_i;
     end else begin
@@ -95,6 +117,28 @@ module repeat_reference
             last: last_i
         };
       end
+      if (ret_i) begin
+        ref_rptc_d = ref_cfct_q[CfctRptcLsb+:8];
+        ref_rpt_d = ref_cfct_q[CfctRptAct];
+        ref_level_d[0].active = ref_cfct_q[CfctRptb0Act];
+        ref_level_d[1].active = ref_cfct_q[CfctRptb1Act];
+        ref_cfct_d = frame_cfct_i;
+      end
+    end
+  end
+
+  always_comb begin
+    state_o = '0;
+    state_o.rpt_active = ref_rpt_d;
+    state_o.rptc = ref_rptc_d;
+    state_o.cfct = ref_cfct_d;
+    for (int unsigned level = 0; level < 2; level++) begin
+      state_o.level[level] = '{
+          active: ref_level_d[level].active,
+          brc: ref_level_d[level].count,
+          rsa: ref_level_d[level].start,
+          rea: ref_level_d[level].last
+      };
     end
   end
 
@@ -103,10 +147,24 @@ module repeat_reference
       ref_rpt_q   <= 1'b0;
       ref_rptc_q  <= '0;
       ref_level_q <= '0;
+      ref_cfct_q  <= '0;
+    end else if (restore_i) begin
+      ref_rpt_q  <= restore_state_i.rpt_active;
+      ref_rptc_q <= restore_state_i.rptc;
+      ref_cfct_q <= restore_state_i.cfct;
+      for (int unsigned level = 0; level < 2; level++) begin
+        ref_level_q[level] <= '{
+            active: restore_state_i.level[level].active,
+            count: restore_state_i.level[level].brc,
+            start: restore_state_i.level[level].rsa,
+            last: restore_state_i.level[level].rea
+        };
+      end
     end else if (dispatch_i) begin
       ref_rpt_q   <= ref_rpt_d;
       ref_rptc_q  <= ref_rptc_d;
       ref_level_q <= ref_level_d;
+      ref_cfct_q  <= ref_cfct_d;
     end
   end
 
@@ -174,7 +232,7 @@ module repeat_reference
       assert (!dispatch_i || fault_i == FaultNone);
       // next packet, repeat and counters as the instruction set gives them
       if (dispatch_i) begin
-        assert (next_pc_i == ref_next);
+        assert (free_next_i || next_pc_i == ref_next);
         assert (repeat_i == ref_repeat);
         assert (rpt_active_i == ref_rpt_d);
         assert (!ref_rpt_d || rptc_i == ref_rptc_d);
@@ -185,6 +243,14 @@ module repeat_reference
           assert (level_i[level].count == ref_level_q[level].count);
           assert (level_i[level].start == ref_level_q[level].start);
           assert (level_i[level].last == ref_level_q[level].last);
+        end
+      end
+      assert (rpt_now_i == ref_rpt_q);
+      assert (!ref_rpt_q || rptc_now_i == ref_rptc_q);
+    end
+    if (rst_ni && !RESTORE) begin
+      for (int unsigned level = 0; level < 2; level++) begin
+        if (ref_level_q[level].active) begin
           // never above the loaded count, so never wrapped
           assert (32'(level_i[level].count) < 32'(total_q[level]));
           assert (passes_q[level] <= total_q[level]);
@@ -194,8 +260,6 @@ module repeat_reference
           assert (passes_q[level] == total_q[level]);
         end
       end
-      assert (rpt_now_i == ref_rpt_q);
-      assert (!ref_rpt_q || rptc_now_i == ref_rptc_q);
       // the packet under rpt runs exactly count + 1 times, and nothing else
       // is dispatched while it repeats
       if (rpt_watch_q) begin

@@ -3,7 +3,8 @@ module sva_repeat
   import hii_pkg::*;
   import hii_core_pkg::*;
 #(
-    parameter int unsigned PASS_WIDTH = 3
+    parameter int unsigned PASS_WIDTH = 3,
+    parameter bit          RESTORE    = 1'b0
 ) (
     input logic                              clk_i,
     input logic                              rst_ni,
@@ -11,6 +12,7 @@ module sva_repeat
     input pc_t                               pc_i,
     input fault_e                            fault_i,
     input pc_t                               next_pc_i,
+    input logic                              free_next_i,
     input logic                              repeat_i,
     input logic                              rpt_active_i,
     input logic        [7:0]                 rptc_i,
@@ -47,7 +49,7 @@ module sva_repeat
   end
 
   NextPacket_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_i |-> next_pc_i == ref_next_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_i && !free_next_i |-> next_pc_i == ref_next_i)
   else begin
     failures++;
     $error("NextPacket_A");
@@ -77,7 +79,7 @@ module sva_repeat
   end
 
   RptRuns_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || RESTORE)
       rpt_watch_i |-> rpt_runs_i <= rpt_total_i && (rpt_left_i || !ref_rpt_i ->
       rpt_runs_i == rpt_total_i))
   else begin
@@ -86,7 +88,7 @@ module sva_repeat
   end
 
   RptSamePacket_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || RESTORE)
       ref_rpt_i && dispatch_i |-> pc_i == rpt_pc_i)
   else begin
     failures++;
@@ -105,7 +107,7 @@ module sva_repeat
     end
 
     CountBelowLoad_A :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || RESTORE)
         level_i[level].active |-> 32'(level_i[level].count) < 32'(total_i[level]) &&
         passes_i[level] <= total_i[level])
     else begin
@@ -114,7 +116,7 @@ module sva_repeat
     end
 
     PassesAtEnd_A :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || RESTORE)
         level_i[level].active ##1 !level_i[level].active |-> passes_i[level] == total_i[level])
     else begin
       failures++;
@@ -138,7 +140,8 @@ module sva_repeat
 endmodule
 
 bind repeat_reference sva_repeat #(
-    .PASS_WIDTH(PassWidth)
+    .PASS_WIDTH(PassWidth),
+    .RESTORE   (RESTORE)
 ) u_sva (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -146,6 +149,7 @@ bind repeat_reference sva_repeat #(
     .pc_i        (pc_i),
     .fault_i     (fault_i),
     .next_pc_i   (next_pc_i),
+    .free_next_i (free_next_i),
     .repeat_i    (repeat_i),
     .rpt_active_i(rpt_active_i),
     .rptc_i      (rptc_i),

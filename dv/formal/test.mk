@@ -2,7 +2,7 @@
 # the interlocks, and simulation runs of the same properties written as concurrent assertions
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SVA_DIR := $(BUILD)/formal-sva
-FORMAL_SVA_BENCHES := arb dmem_stores dmem_reads dbg_stores dbg_reads hazard repeat
+FORMAL_SVA_BENCHES := arb dmem_stores dmem_reads dbg_stores dbg_reads hazard repeat restore restore_return
 TESTS += formal formal-sva
 
 .PHONY: formal test-formal formal-sva test-formal-sva
@@ -35,6 +35,8 @@ formal-sva test-formal-sva:
 	@$(call formal_sva_bench,dbg_reads,files_dbg.f,tb_sva_dbg,CORE_STORES=0)
 	@$(call formal_sva_bench,hazard,files_hazard.f,tb_sva_hazard,)
 	@$(call formal_sva_bench,repeat,files_repeat.f,tb_sva_repeat,)
+	@$(call formal_sva_bench,restore,files_repeat.f,tb_sva_restore,RETURNS=0)
+	@$(call formal_sva_bench,restore_return,files_repeat.f,tb_sva_restore,RETURNS=1)
 	@code=0; \
 	dv/formal/sva_results.sh $(FORMAL_SVA_DIR) $(FORMAL_SVA_BENCHES) \
 	  >$(FORMAL_SVA_DIR)/test.log 2>&1 || code=$$?; \
