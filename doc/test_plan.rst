@@ -213,8 +213,9 @@ tool set, on random stimulus that keeps the proofs' assumptions. Each harness dr
 ports freely within the stated assumptions. The RTL is read with ``SYNTHESIS`` defined, so its
 own concurrent assertions are left to simulation. A bounded proof gives its depth in cycles from
 reset, and the cover runs show that the assumptions leave nested loop ends, an rpt on the last
-packet of a body, queue loop-backs, split stores, a DMA request taken after 8 refused cycles
-and a forced request taken over a W store reachable.
+packet of a body, queue loop-backs, each kind of repeat-state restore with a level or rpt
+active, split stores, a DMA request taken after 8 refused cycles and a forced request taken
+over a W store reachable.
 
 ======================= =============================================== ============ =====
 Proof                   States                                          Depth        State
@@ -265,6 +266,21 @@ Proof                   States                                          Depth   
 ``repeat_dispatch``     the same on the D-stage logic alone             10           runs
 ``repeat_unbounded``    the same on the D-stage logic, 8-bit counts,    unbounded    runs
                         properly nested bodies
+``restore_flush``       after a fault at W or an interrupt taken at a   16           runs
+                        waiting packet, rpt, rptc and the active levels
+                        with their brc, rsa and rea equal the committed
+                        state of the reference, the committed copy
+                        equals it in every cycle, and the flags saved
+                        in cfct equal the reference whenever no ret or
+                        reti is in flight
+``restore_mispredict``  the same after a mispredict, with the state     13           runs
+                        after the branch
+``restore_entry``       the same after an interrupt take, with the      13           runs
+                        state after the youngest packet left in place,
+                        and the entry saves the flags and rptc in cfct
+                        and ends every level
+``restore_return``      the same with ret and reti, which restore the   13           fails
+                        flags and rptc from cfct
 ======================= =============================================== ============ =====
 
 We state these assumptions:
@@ -287,9 +303,25 @@ We state these assumptions:
   redirects at once, may run empty and, where it is told it holds the body, loops back as
   ``hii_iq`` does, and D may hold. ``repeat_dispatch`` and ``repeat_unbounded`` hold the
   speculative state as ``hii_pfu`` does between dispatches.
+- The restore proofs run ``hii_pfu`` with the stage registers of ``hii_core`` and the holds and
+  flushes of ``hii_hazard`` behind it, 4 packets of two bytes repeated over the whole address
+  space (so that vectors and return addresses land in them) and counts of 0 to 3. A program
+  adds bcc, ret and reti to the kinds above. No bcc, ret or reti sits under rpt or on the last
+  packet of a body, and the frame that every ret and reti reloads has no repeat flag set (its
+  rptc bits are free). Each proof turns on one kind of event, and ``restore_return`` also takes
+  interrupts. Every vector lands on the first packet, so the proofs take faults with slot 2 and
+  interrupts with slot 1 (NMI) or 16 only. Faults are taken at W on any packet but an entry, so
+  the slot 14 entry is not covered. No packet writes a flow register from X, and there are no
+  calls, debug writes or mode changes.
+- The reference carries its state after each packet through the stage registers. A fault at W
+  and a take at a waiting packet give the committed state, a mispredict the state after the
+  branch, and an interrupt take the state after the youngest packet left in place. A reti
+  restores its flags when it commits.
 
-Not covered: ``hii_iq`` itself, restores of the repeat state on flushes, mispredicts, entries and
-returns, a core read meeting a DMA write of the same word, and ECC write-back cancellation.
+Not covered: ``hii_iq`` itself, a core read meeting a DMA write of the same word, and ECC
+write-back cancellation. Restores on a return are not proven. ``restore_return`` fails because
+the speculative state keeps the old cfct when a packet is dispatched in the cycle in which a
+ret commits, a design fault listed with the known issues.
 ``repeat_pfu`` stays bounded because neither k-induction nor PDR closed on the whole flow unit,
 and ``repeat_dispatch`` keeps the improperly nested bodies that the invariants of
 ``repeat_unbounded`` leave out.

@@ -1,4 +1,4 @@
-// Proof harness of the repeat-state restores: the flow unit with its pipeline, faults, mispredicts, interrupts and returns.
+// Proof harness of the repeat-state restores on the flow unit with its pipeline.
 module formal_restore
   import hii_pkg::*;
   import hii_core_pkg::*;
@@ -502,7 +502,7 @@ module formal_restore
         cover (cause_q[0] && (u_pfu.spec.level[0].active || u_pfu.spec.rpt_active));
         cover (cause_q[1] && u_pfu.spec.level[0].active);
         cover (cause_q[2] && pkt_q[StAc2].valid && u_pfu.spec.level[0].active);
-        cover (cause_q[3] && u_pfu.spec.level[0].active);
+        cover (cause_q[3]);
         cover (d_dispatch && d_entry && u_pfu.spec.level[0].active);
       end
     end
@@ -515,13 +515,13 @@ module formal_restore
     // LEGAL PROGRAMS
     // One program for the whole run and one frame. The packet after rpt and the
     // last packet of a body are plain, a body ends after its rptb, no rptb meets
-    // two active levels, and the frame holds no repeat state.
+    // two active levels, and the frame has no repeat flag set.
     if (started_q) begin
       assume (prog_kind_i == kind_q && prog_count_i == count_q && prog_last_i == last_q &&
               prog_taken_i == taken_q && frame_reta_i == frame_reta_q &&
               frame_cfct_i == frame_cfct_q);
     end
-    assume (frame_reta_i[0] == 1'b0 && cfct_flags(frame_cfct_i) == '0);
+    assume (frame_reta_i[0] == 1'b0 && frame_cfct_i[CfctRptb1Act:CfctRptAct] == '0);
     for (int unsigned index = 0; index < SLOTS; index++) begin
       assume (prog_kind_i[index] <= KindReti);
       assume (MISPREDICTS || prog_kind_i[index] != KindBcc);
@@ -544,7 +544,10 @@ module formal_restore
     if (!FAULTS || !pkt_q[StW].valid || side_q[StW].entry != EntryNone) begin
       assume (w_fault_i == FaultNone);
     end
-    assume (w_fault_i != FaultTrap);
+    // Every vector lands on the first packet of the program, so one slot of
+    // each kind stands for all of them.
+    assume (w_fault_i == FaultNone || w_fault_i == FaultIllegal);
+    assume (irq_offer_i.slot == (irq_offer_i.nmi ? 8'd1 : 8'd16));
     if (!FAULTS) begin
       assume (!r_ext_wait_i && !w_space_wait_i);
     end

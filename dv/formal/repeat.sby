@@ -19,18 +19,28 @@ covers: depth 14
 inductive: mode prove
 inductive: depth 6
 restore_flush: mode bmc
-restore_flush: depth 12
+restore_flush: depth 16
 restore_mispredict: mode bmc
-restore_mispredict: depth 12
+restore_mispredict: depth 13
 restore_entry: mode bmc
-restore_entry: depth 12
+restore_entry: depth 13
 restore_return: mode bmc
-restore_return: depth 12
+restore_return: depth 13
+restore_return: vcd off
 restore_covers: mode cover
-restore_covers: depth 14
+restore_covers: depth 16
+restore_covers: vcd off
 
 [engines]
-smtbmc yices
+pfu: smtbmc yices
+dispatch: smtbmc yices
+covers: smtbmc yices
+inductive: smtbmc yices
+restore_flush: smtbmc bitwuzla
+restore_mispredict: smtbmc bitwuzla
+restore_entry: smtbmc bitwuzla
+restore_return: smtbmc bitwuzla
+restore_covers: smtbmc bitwuzla
 
 [script]
 pfu: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu.sv repeat_program.sv repeat_reference.sv formal_repeat.sv --top formal_repeat -G SLOTS=4

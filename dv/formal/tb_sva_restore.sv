@@ -90,7 +90,7 @@ module tb_sva_restore #(
       end
     end
     frame_reta = pc_t'(2 * $urandom_range(0, 15));
-    frame_cfct = word_t'($urandom_range(0, 3) << 11);
+    frame_cfct = word_t'($urandom_range(0, 8191));  // no repeat flag set
   endtask
 
   // An rptb that would meet two active levels is illegal, so D holds it
