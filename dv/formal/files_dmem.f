@@ -7,6 +7,7 @@
 ../../rtl/hii_dmem_arb.sv
 ../../rtl/hii_dmem_port.sv
 ../../rtl/hii_dmem_wb.sv
+../../rtl/hii_cfg_check.sv
 ../../rtl/hii_dmem_scrub.sv
 ../../rtl/hii_dmem.sv
 ../../rtl/hii_secded_dec.sv

@@ -78,6 +78,7 @@ module tb_fe;
       .mpu_addr_o    (mpu_addr),
       .mpu_user_o    (mpu_user),
       .mpu_fetch_ok_i(mpu_ok),
+      .mpu_fetch_parity_i(1'b0),
       .redirect_i    (redirect),
       .alt_fill_i    (alt_fill),
       .alt_free_o    (alt_free),
