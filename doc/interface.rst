@@ -235,8 +235,8 @@ a load bus error (slot 8).
 Every MPU register holds a parity bit (see Configuration parity), and a region has bad parity
 while any of its four registers has. A check reads a region when the region's stored enable bit
 is set, its space bit matches the access and the address lies between its stored start and
-end, whether or not the region decides. A check that reads a region with bad parity denies the
-access, and the packet that consumes it faults with slot 10 instead of the MPU slot:
+end, whether or not the region decides. A user-mode check that reads a region with bad parity
+denies the access, and the packet that consumes it faults with slot 10 instead of the MPU slot:
 
 - a fetch word gets the parity error in place of the MPU decision. It ranks as slot 4 does,
   below a fetch outside every program region (slot 13) and above a code or bus error of that
@@ -245,6 +245,13 @@ access, and the packet that consumes it faults with slot 10 instead of the MPU s
 - a data operand makes its packet fault with slot 10 at W. Slot 10 from the MPU ranks above
   slots 5 and 6 of the same packet, and otherwise where the MPU ranks (below). A ccall's frame
   stores fault only when it is taken, as for slot 6.
+
+A supervisor-mode check, entries included, passes over a region with bad parity as if the
+region were disabled, and the regions left decide as usual. The error handlers and their frames
+therefore never meet the region that they must report and rewrite, so a bad region that covers
+a handler cannot hold the core in slot 10. The continuous check reports the region with the
+error NMI in either mode, and supervisor code that must not rely on a region while it is bad
+reads NMI_STATUS.
 
 A region whose stored enable bit is clear, or whose space bit names the other space, is read by
 no check, so an upset that clears the enable bit is found by the continuous check alone. The

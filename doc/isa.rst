@@ -59,8 +59,8 @@ of a register reads the rest, so a register-window store of one half, a flag upd
 a step of a repeat count check the register too. Every packet reads the modes in st1, so an st1
 parity error faults the next packet.
 
-Slot 10 is also taken by a packet whose fetch word or data operand the MPU checked against a
-region with bad parity, and by a packet that loads from or stores to the external window while
+Slot 10 is also taken by a packet in user mode whose fetch word or data operand the MPU checked
+against a region with bad parity (supervisor checks pass over such a region), and by a packet that loads from or stores to the external window while
 XPAGE has bad parity. These configuration registers are reported to the error unit by their own
 check, so such a packet reports nothing itself (the interface specification, Configuration
 parity).

@@ -27,11 +27,28 @@ module hii_mpu_check
   localparam int unsigned MpuBlockBits = 7;  // 0x8180..0x81FF
 
   // ---------------------------------------------------------------------------
+  // REGIONS WITH BAD PARITY
+  // ---------------------------------------------------------------------------
+  // Supervisor checks pass over a region with bad parity as if it were disabled, so that the
+  // error handlers and their frames never meet the region they must report and rewrite. User
+  // checks that read such a region are denied with the parity error.
+  mpu_cfg_t cfg_good;
+
+  always_comb begin
+    cfg_good = cfg_i;
+    for (int unsigned r = 0; r < MpuRegions; r++) begin
+      if (region_bad_i[r]) begin
+        cfg_good[r].enable = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // FETCH
   // ---------------------------------------------------------------------------
-  assign fetch_parity_o = mpu_reads_bad(cfg_i, region_bad_i, fetch_addr_i, 1'b0);
+  assign fetch_parity_o = fetch_user_i && mpu_reads_bad(cfg_i, region_bad_i, fetch_addr_i, 1'b0);
   assign fetch_ok_o = mpu_allows(
-      cfg_i, fetch_addr_i, 1'b0, fetch_user_i, MpuExec
+      cfg_good, fetch_addr_i, 1'b0, fetch_user_i, MpuExec
   ) && !fetch_parity_o;
 
   // ---------------------------------------------------------------------------
@@ -55,12 +72,12 @@ module hii_mpu_check
   endfunction
 
   function automatic logic operand_bad(input mpu_cfg_t cfg, input logic [MpuRegions-1:0] bad,
-                                       input memop_t op);
+                                       input memop_t op, input logic user);
     daddr_t high_word;
     logic   mpu_block;
     high_word = {op.addr[DataAddrWidth-1:1], 1'b1};
     mpu_block = op.addr[DataAddrWidth-1:MpuBlockBits] == MmrMpuBase[DataAddrWidth-1:MpuBlockBits];
-    return op.valid && !mpu_block && (mpu_reads_bad(
+    return op.valid && user && !mpu_block && (mpu_reads_bad(
         cfg, bad, 24'(op.addr), 1'b1
     ) || op.wide && mpu_reads_bad(
         cfg, bad, 24'(high_word), 1'b1
@@ -69,30 +86,30 @@ module hii_mpu_check
   // verilator lint_on UNUSEDSIGNAL
 
   assign read_parity_o = operand_bad(
-      cfg_i, region_bad_i, pkt_i.rd_b
+      cfg_i, region_bad_i, pkt_i.rd_b, pkt_i.user
   ) || operand_bad(
-      cfg_i, region_bad_i, pkt_i.rd_c
+      cfg_i, region_bad_i, pkt_i.rd_c, pkt_i.user
   ) || operand_bad(
-      cfg_i, region_bad_i, pkt_i.rd_d
+      cfg_i, region_bad_i, pkt_i.rd_d, pkt_i.user
   );
   assign write_parity_o = operand_bad(
-      cfg_i, region_bad_i, pkt_i.wr_e
+      cfg_i, region_bad_i, pkt_i.wr_e, pkt_i.user
   ) || operand_bad(
-      cfg_i, region_bad_i, pkt_i.wr_f
+      cfg_i, region_bad_i, pkt_i.wr_f, pkt_i.user
   );
 
   assign read_ok_o = !read_parity_o && operand_ok(
-      cfg_i, pkt_i.rd_b, pkt_i.user, MpuRead
+      cfg_good, pkt_i.rd_b, pkt_i.user, MpuRead
   ) && operand_ok(
-      cfg_i, pkt_i.rd_c, pkt_i.user, MpuRead
+      cfg_good, pkt_i.rd_c, pkt_i.user, MpuRead
   ) && operand_ok(
-      cfg_i, pkt_i.rd_d, pkt_i.user, MpuRead
+      cfg_good, pkt_i.rd_d, pkt_i.user, MpuRead
   );
 
   assign write_ok_o = !write_parity_o && operand_ok(
-      cfg_i, pkt_i.wr_e, pkt_i.user, MpuWrite
+      cfg_good, pkt_i.wr_e, pkt_i.user, MpuWrite
   ) && operand_ok(
-      cfg_i, pkt_i.wr_f, pkt_i.user, MpuWrite
+      cfg_good, pkt_i.wr_f, pkt_i.user, MpuWrite
   );
 
   assign ok_o = read_ok_o && write_ok_o;

@@ -421,7 +421,11 @@ package hii_iss_pkg;
           last[23:16]  = 8'h00;
         end
         if (at < first || at > last) continue;
-        if (mpu_region_bad(r)) bad = 1;
+        // supervisor checks pass over a region with bad parity as if it were disabled
+        if (mpu_region_bad(r)) begin
+          if (!user) continue;
+          bad = 1;
+        end
         case (access)
           MpuRead:  permit = user ? attr[MpuAttrUr] : attr[MpuAttrSr];
           MpuWrite: permit = user ? attr[MpuAttrUw] : attr[MpuAttrSw];

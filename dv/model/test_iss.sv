@@ -619,7 +619,8 @@ module test_iss;
   task automatic cfg_parity_cases();
     hii_iss_rec rec;
 
-    // a data check that reads a region with bad parity: slot 10 at the load
+    // A supervisor check passes over a region with bad parity: the load below reads outside
+    // every region and goes ahead, where a user-mode load would fault with slot 10
     mpu_start();
     region(1, 24'h000200, 24'h0002FF, AttrData | 16'h0030);
     ld_abs(RegT0, 16'h0200);  // 0x20
@@ -631,10 +632,11 @@ module test_iss;
       case_errors++;
     end
     go();
-    expect_slot(10, 24'h20);
+    expect_pc(24'h25);
     done();
 
-    // slot 10 ranks above a denied read of the same packet; a rewrite clears the parity
+    // the bad region is passed over, so the other read's denial (slot 5) decides; a rewrite
+    // clears the parity
     mpu_start();
     region(0, 24'h000300, 24'h0003FF, AttrData);
     region(1, 24'h000200, 24'h0002FF, AttrData | 16'h0030);
@@ -647,7 +649,7 @@ module test_iss;
     steps(10);
     void'(iss.config_upset(16'h8187, 16));
     go();
-    expect_slot(10, 24'h3E);
+    expect_slot(5, 24'h3E);
     done();
 
     mpu_start();
@@ -662,7 +664,7 @@ module test_iss;
     expect_pc(24'h2B);
     done();
 
-    // a fetch word in a program region with bad parity: slot 10 at its first packet
+    // a supervisor fetch word in a program region with bad parity runs as outside every region
     mpu_start();
     region(0, 24'h000100, 24'h0001FF, AttrProg | 16'h0008);
     emit('{8'h3A, 8'h00, 8'h01, 8'h00});  // b.l 0x100
@@ -671,7 +673,7 @@ module test_iss;
     steps(6);
     void'(iss.config_upset(16'h8183, 3));
     go();
-    expect_slot(10, 24'h100);
+    expect_pc(24'h100);
     done();
 
     // a bit that MPU_ATTR does not hold is not stored
