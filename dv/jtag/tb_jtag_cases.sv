@@ -1,5 +1,9 @@
 // Debug over JTAG, run beside the programs of dv/jtag/ and beside random programs.
-module tb_jtag_cases;
+module tb_jtag_cases #(
+    parameter int unsigned ITCM_KB    = 32,
+    parameter int unsigned DTCM_KB    = 64,
+    parameter int unsigned DTCM_BANKS = 16
+);
 
   import hii_pkg::*;
   import hii_iss_pkg::*;
@@ -1518,9 +1522,9 @@ module tb_jtag_cases;
   localparam int unsigned EccNmiCount = 'h3F10;
   localparam logic [15:0] KindDmaDtcm = 16'h8601;  // valid, kind 6, source 1
   localparam logic [15:0] KindDmaItcm = 16'h8600;  // valid, kind 6, source 0
-  localparam int unsigned BankBits = 4;  // DTCM of the default top
-  localparam int unsigned AddrBits = 15;
-  localparam int unsigned ItcmAddrBits = 13;
+  localparam int unsigned BankBits = $clog2(DTCM_BANKS);
+  localparam int unsigned AddrBits = $clog2(DTCM_KB * 512);
+  localparam int unsigned ItcmAddrBits = $clog2(ITCM_KB * 256);
   localparam int unsigned ItcmWidth = ImemCheckWidth + 32;
 
   task automatic wait_nmi_entries(input int unsigned count, input string what);

@@ -402,7 +402,11 @@ module tb_top #(
       .tdo_oe_i(tdo_oe)
   );
 
-  tb_jtag_cases u_jtag_cases ();
+  tb_jtag_cases #(
+      .ITCM_KB   (ItcmKb),
+      .DTCM_KB   (DtcmKb),
+      .DTCM_BANKS(DtcmBanks)
+  ) u_jtag_cases ();
 
   // ---------------------------------------------------------------------------
   // INTERRUPT SOURCES AND ENTRY CHECKER
