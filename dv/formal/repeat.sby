@@ -51,11 +51,11 @@ dispatch: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_p
 inductive: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv repeat_program.sv repeat_reference.sv formal_dispatch.sv --top formal_dispatch -G SLOTS=8 -G COUNT_WIDTH=8 -G INDUCTIVE=1
 dispatch: prep -top formal_dispatch
 inductive: prep -top formal_dispatch
-restore_flush: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G MISPREDICTS=0 -G IRQS=0 -G RETURNS=0
-restore_mispredict: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G FAULTS=0 -G IRQS=0 -G RETURNS=0
-restore_entry: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G FAULTS=0 -G MISPREDICTS=0 -G RETURNS=0
-restore_return: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G FAULTS=0 -G MISPREDICTS=0
-restore_covers: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G COVER=1
+restore_flush: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu_commit.sv hii_pfu_resolve.sv hii_pfu_check.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G MISPREDICTS=0 -G IRQS=0 -G RETURNS=0
+restore_mispredict: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu_commit.sv hii_pfu_resolve.sv hii_pfu_check.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G FAULTS=0 -G IRQS=0 -G RETURNS=0
+restore_entry: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu_commit.sv hii_pfu_resolve.sv hii_pfu_check.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G FAULTS=0 -G MISPREDICTS=0 -G RETURNS=0
+restore_return: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu_commit.sv hii_pfu_resolve.sv hii_pfu_check.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G FAULTS=0 -G MISPREDICTS=0
+restore_covers: read_slang -D SYNTHESIS -D FORMAL hii_pkg.sv hii_dbg_pkg.sv hii_core_pkg.sv hii_pfu_dispatch.sv hii_pfu_alt.sv hii_pfu_irq.sv hii_pfu_commit.sv hii_pfu_resolve.sv hii_pfu_check.sv hii_pfu.sv hii_hazard.sv repeat_reference.sv formal_restore.sv --top formal_restore -G COVER=1
 restore_flush: prep -top formal_restore
 restore_mispredict: prep -top formal_restore
 restore_entry: prep -top formal_restore
