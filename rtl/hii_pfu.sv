@@ -530,6 +530,14 @@ module hii_pfu
         if (w_commit) begin
           spec_d = apply_writes(cand_side.state, w_ext_i);
         end
+        // The packet in D was built on reta and cfct from before a ret that
+        // commits now, so the ret's reload wins where the packet left them.
+        if (w_commit && w_pkt.flow.kind == FlowRet) begin
+          spec_d.reta = (spec_d.reta & cand_side.changed.reta) |
+              (com_d.reta & ~cand_side.changed.reta);
+          spec_d.cfct = (spec_d.cfct & cand_side.changed.cfct) |
+              (com_d.cfct & ~cand_side.changed.cfct);
+        end
         npc_d = cand_side.next_pc;
         npc_known_d = 1'b1;
         npc_loop_d = d_npc_loop;
