@@ -565,9 +565,9 @@ supervisor access and bit 2 for an instruction fetch.
 
 - The write buffer holds four posted stores and issues them in order. Each waits for its write
   response before the next is issued.
-- A call, a taken ccall or an entry whose frame lies in the external window writes it as two
-  32-bit stores, one for each even-aligned pair of frame words (reta, then cfct and st1), and
-  ret and reti read it back as two 32-bit loads, as for any 32-bit operand in the window.
+- A call or a taken ccall whose frame lies in the external window writes it as two 32-bit
+  stores, one for each even-aligned pair of frame words (reta, then cfct and st1), and ret
+  reads it back as two 32-bit loads, as for any 32-bit operand in the window.
 - A packet posts its external stores when it commits, up to two in one cycle, port E first.
   Each store takes its AXI address from XPAGE in that cycle, so a store posted together with an
   XPAGE write uses the previous page. A packet whose stores do not all fit waits in W and
