@@ -756,8 +756,9 @@ module hii_dmem #(
         sram_addr[ext_s2_q.bank[half]] == ext_s2_q.row;
   end
 
-  `HII_ASSERT(WriteHitMatchesBanks_A, rd_write_hit == rd_bank_hit && ext_hit_s2 == ext_bank_hit,
-              clk_i, rst_ni)
+  // The bank and row of a check stage are unknown until a first request passes through it
+  `HII_ASSERT(WriteHitMatchesBanks_A, $isunknown({rd_err_bank, rd_err_row, ext_s2_q})
+              || rd_write_hit == rd_bank_hit && ext_hit_s2 == ext_bank_hit, clk_i, rst_ni)
 `endif
   `HII_ASSERT_KNOWN(HoldKnown_A, {ac1_hold_o, w_hold_o, ext_ready_o}, clk_i, rst_ni)
   `HII_COVER(WriteBackDropped_C, wb_drop, clk_i, rst_ni)

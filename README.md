@@ -29,26 +29,36 @@ zero-overhead loops, with SECDED-protected tightly coupled memories.
    +---------------------------------+
 ```
 
-## Status
+## Release 1.0
 
-Every unit of the plan is built and wired in `hii_dsp_top`: the shared package, the primitives
-(RAM wrapper, SECDED, synchronizers, clock gate), the DTCM with its bank arbiter, write-back and
-scrubber, the ITCM, the front end (fetch, BTB, alternate-path buffers, instruction queue), the
-decoder, the address and data units, the program flow and hazard units, the error unit, the
-system slave, the instruction cache, the AXI4 master, the external data unit, the MPU, the
-interrupt controller and debug (TAP, clock crossing, run control, breakpoints, watchpoints,
-counters). Programs run from the ITCM and from external memory through the cache and match the
+This is release 1.0 of the core complex, at its default parameters (ITCM 32 KB, DTCM 64 KB in
+16 banks, an 8 KB cache and 32 interrupt lines) and tested at the parameter ends. It holds every
+unit of the plan, wired in `hii_dsp_top`: the shared package and primitives (RAM wrapper,
+SECDED, synchronizers, clock gate), the DTCM with its bank arbiter, write-back and scrubber, the
+ITCM, the front end (fetch, BTB, alternate-path buffers, instruction queue), the decoder, the
+address and data units, the program flow and hazard units, the error unit, the system slave,
+the instruction cache, the AXI4 master, the external data unit, the MPU, the interrupt
+controller and debug (TAP, clock crossing, run control, breakpoints, watchpoints, counters).
+
+Programs run from the ITCM and from external memory through the cache and match the
 instruction-set model after every packet. Loads and stores reach external devices through the
-data window in program order. Interrupts nest by priority, `idle` stops the core clock, and an
-interrupt entry does not wait behind an external load or a full write buffer. Debug halts,
-steps and reaches every register and memory over JTAG.
+data window in program order. Interrupts nest by priority, and a `reti` ends the newest entry,
+so an exception inside an interrupt handler does not lower the running level. `idle` stops the
+core clock. Every array has SECDED or parity, every register file and configuration register has
+parity with a continuous check, and an upset is corrected, refetched or reported with a precise
+exception. Debug halts, steps and reaches every register and memory over JTAG.
 
 SymbiYosys proves the bank arbiter, the DTCM's DMA and debug port, the repeat counters, the
-restores of the repeat state on faults, mispredicts and interrupt takes, and the interlocks at
-small sizes, and the same properties run as concurrent assertions in simulation.
-What is still open is listed in `dv/known_issues.txt`, with the weaknesses of each unit and
-test. `hii_dsp_top` misses the 64 MHz clock by 0.16 ns in the synthesis estimate, and meets it
-after layout, routed with no violation (see `syn/README.rst`).
+restores of the repeat state on faults, mispredicts, interrupt takes and returns, and the
+interlocks at small sizes, and the same properties run as concurrent assertions in simulation.
+The top meets 64 MHz at the IHP SG13G2 slow corner after layout, with no hold violation at the
+fast corner and no router DRC violation. Its synthesized netlist is checked against the RTL, run
+under the top-level bench and started from unknown values (see `syn/README.rst`).
+
+What is still open is listed in `dv/known_issues.txt`, a line and a reason each: one top-level
+program whose reference model does not yet follow the stated frame access rule, the limits of
+each test and proof, and the runs below that were not repeated on this RTL. None of them is a
+known data corruption or hang of the design.
 
 ## Documents
 
