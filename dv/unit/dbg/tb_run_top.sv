@@ -162,13 +162,19 @@ module tb_run_top;
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
+  // The test stops at the tenth failure, because on a broken core every later command waits
+  // out its poll limit and the run would go on for many minutes
+  localparam int unsigned FailLimit = 10;
+
   task automatic expect_true(logic condition, string what);
     if (condition === 1'b1) begin
       passed++;
     end else begin
       failed++;
-      if (failed <= 40) begin
-        $display("ERROR: %0t: %s", $time, what);
+      $display("ERROR: %0t: %s", $time, what);
+      if (failed >= FailLimit) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "run control test stopped at %0d failures", failed);
       end
     end
   endtask
