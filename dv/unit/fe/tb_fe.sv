@@ -375,6 +375,15 @@ module tb_fe;
   assign itcm_gnt   = fetch_alt || !itcm_deny;
   assign icache_gnt = !icache_deny;
 
+  // Fetch makes no request after reset until its first redirect
+  longint early_fetches;
+
+  always @(posedge clk) begin
+    if (rst_n && !started && (itcm_req.valid || icache_req.valid)) begin
+      early_fetches <= early_fetches + 1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       itcm_stage <= '0;
@@ -442,6 +451,7 @@ module tb_fe;
   bit after_mark;
   bit halted;
   bit started;
+  int start_wait;  // cycles D waits after reset before its first redirect
   loop_level_t [1:0] levels;
   int level_pass[2];
   longint level_grants[2];
@@ -895,6 +905,7 @@ module tb_fe;
     after_mark = 1'b0;
     halted = 1'b0;
     started = 1'b0;
+    start_wait = $urandom_range(4);
     levels = '0;
     level_pass = '{0, 0};
     load_next = 1'b0;
@@ -923,6 +934,11 @@ module tb_fe;
 
     check_window();
     measure();
+
+    if (!started && start_wait > 0) begin
+      start_wait--;
+      return;
+    end
 
     if (!started) begin
       started = 1'b1;
@@ -1041,7 +1057,8 @@ module tb_fe;
     restart_penalty_max = 0;
     foreach (alt_penalty_hist[i]) alt_penalty_hist[i] = 0;
     foreach (loop_latency_hist[i]) loop_latency_hist[i] = 0;
-    itcm_grants = 0;
+    itcm_grants   = 0;
+    early_fetches = 0;
 
     gen_program();
     repeat (3) @(negedge clk);
@@ -1062,6 +1079,8 @@ module tb_fe;
     check(errors_bytes == 0, "window bytes match memory, error tags and mode");
     check(errors_flow == 0, "no byte skipped or duplicated across redirects");
     check(errors_deadlock == 0, "no dispatch stall longer than the watchdog");
+    check(early_fetches == 0, $sformatf(
+          "no fetch request before the first redirect after reset (%0d)", early_fetches));
     check(dispatched > longint'(k.cycles) / 10, $sformatf("progress (%0d packets)", dispatched));
   endtask
 
