@@ -168,6 +168,26 @@ def apply_copy(row, work, files):
     return number
 
 
+def apply_file(ids, folder):
+    """Write each row's file with its fault applied into folder, for an equivalence check."""
+    os.makedirs(folder, exist_ok=True)
+    for row in read_table():
+        if row["id"] not in ids:
+            continue
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            lines = handle.readlines()
+        number = mutant_line(row, lines)
+        if number is None:
+            print(f"mutant {row['id']}: line gone")
+            continue
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + row["new"] + "\n"
+        target = os.path.join(folder, os.path.basename(row["file"]))
+        with open(target, "w") as handle:
+            handle.writelines(lines)
+        print(f"mutant {row['id']}: {os.path.relpath(target, ROOT)}")
+
+
 def known_mutants():
     """Mutant ids listed in the known-issues list as mutant-N, with their reasons."""
     known = {}
@@ -400,11 +420,17 @@ def main():
     r.add_argument("--jobs", type=int, default=2, help="compile jobs of each mutant's build")
     r.add_argument("--objects", default=os.environ.get("OBJECT_CACHE", ""),
                    help="object cache shared with the test builds")
+    a = sub.add_parser("apply", help="write the mutated files of some rows into a folder")
+    a.add_argument("ids", nargs="+")
+    a.add_argument("--dir", required=True)
     sub.add_parser("cc", help="compile through the object cache (OBJCACHE of the builds)")
     args = parser.parse_args()
     OUT = os.path.abspath(args.out)
     if args.cmd == "draw":
         draw(args.count, args.seed, args.file)
+        return 0
+    if args.cmd == "apply":
+        apply_file(args.ids, os.path.abspath(args.dir))
         return 0
     objects = os.path.abspath(args.objects or os.path.join(OUT, "objects"))
     return 0 if run(args.ids, args.timeout, args.workers, args.jobs, objects) else 1
