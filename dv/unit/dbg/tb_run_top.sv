@@ -463,6 +463,18 @@ module tb_run_top;
     expect_true(retired == start_count, "halt-on-reset: no packet retires");
     compare_registers("halt-on-reset");
     expect_command(OpHalt, 22'h0, 16'h0, StDone, "halt while halted");
+
+    // A breakpoint on the boot packet stops the core before that packet after a reset
+    write_reg(IdxBp0, 0, 16'h0000, "BP0 low at the boot address");
+    write_reg(IdxBp0, 1, 16'h0000, "BP0 high at the boot address");
+    write_reg(IdxDbgCtrl, 0, 16'h0002, "BP0 enable, halt-on-reset clear");
+    reset_core();
+    wait_reset_report();
+    start_count = retired;
+    repeat (200) @(posedge clk);
+    expect_true(halted === 1'b1, "boot breakpoint: halted_o after reset");
+    expect_true(retired == start_count, "boot breakpoint: no packet retires");
+    compare_registers("boot breakpoint");
   endtask
 
   task automatic test_steps();
