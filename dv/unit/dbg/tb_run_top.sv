@@ -162,13 +162,19 @@ module tb_run_top;
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
+  // The test stops at the tenth failure, because on a broken core every later command waits
+  // out its poll limit and the run would go on for many minutes
+  localparam int unsigned FailLimit = 10;
+
   task automatic expect_true(logic condition, string what);
     if (condition === 1'b1) begin
       passed++;
     end else begin
       failed++;
-      if (failed <= 40) begin
-        $display("ERROR: %0t: %s", $time, what);
+      $display("ERROR: %0t: %s", $time, what);
+      if (failed >= FailLimit) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "run control test stopped at %0d failures", failed);
       end
     end
   endtask
@@ -457,6 +463,18 @@ module tb_run_top;
     expect_true(retired == start_count, "halt-on-reset: no packet retires");
     compare_registers("halt-on-reset");
     expect_command(OpHalt, 22'h0, 16'h0, StDone, "halt while halted");
+
+    // A breakpoint on the boot packet stops the core before that packet after a reset
+    write_reg(IdxBp0, 0, 16'h0000, "BP0 low at the boot address");
+    write_reg(IdxBp0, 1, 16'h0000, "BP0 high at the boot address");
+    write_reg(IdxDbgCtrl, 0, 16'h0002, "BP0 enable, halt-on-reset clear");
+    reset_core();
+    wait_reset_report();
+    start_count = retired;
+    repeat (200) @(posedge clk);
+    expect_true(halted === 1'b1, "boot breakpoint: halted_o after reset");
+    expect_true(retired == start_count, "boot breakpoint: no packet retires");
+    compare_registers("boot breakpoint");
   endtask
 
   task automatic test_steps();

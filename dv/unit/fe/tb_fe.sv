@@ -64,35 +64,35 @@ module tb_fe;
   hii_fetch #(
       .ItcmBytes(ItcmBytes)
   ) dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .itcm_req_o    (itcm_req),
-      .itcm_gnt_i    (itcm_gnt),
-      .itcm_rsp_i    (itcm_rsp),
-      .icache_req_o  (icache_req),
-      .icache_user_o (),
-      .icache_gnt_i  (icache_gnt),
-      .icache_rsp_i  (icache_rsp),
-      .fetch_alt_o   (fetch_alt),
-      .itcm_ext_i    (1'b0),
-      .mpu_addr_o    (mpu_addr),
-      .mpu_user_o    (mpu_user),
-      .mpu_fetch_ok_i(mpu_ok),
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .itcm_req_o        (itcm_req),
+      .itcm_gnt_i        (itcm_gnt),
+      .itcm_rsp_i        (itcm_rsp),
+      .icache_req_o      (icache_req),
+      .icache_user_o     (),
+      .icache_gnt_i      (icache_gnt),
+      .icache_rsp_i      (icache_rsp),
+      .fetch_alt_o       (fetch_alt),
+      .itcm_ext_i        (1'b0),
+      .mpu_addr_o        (mpu_addr),
+      .mpu_user_o        (mpu_user),
+      .mpu_fetch_ok_i    (mpu_ok),
       .mpu_fetch_parity_i(1'b0),
-      .redirect_i    (redirect),
-      .alt_fill_i    (alt_fill),
-      .alt_free_o    (alt_free),
-      .alt_done_o    (alt_done),
-      .alt_left_o    (),
-      .alt_older_o   (),
-      .alt_release_i (alt_release),
-      .loop_i        (loop_levels),
-      .loop_load_i   (loop_load),
-      .loop_back_o   (loop_back),
-      .btb_update_i  (btb_update),
-      .window_o      (window),
-      .consume_i     (consume),
-      .consume_len_i (consume_len)
+      .redirect_i        (redirect),
+      .alt_fill_i        (alt_fill),
+      .alt_free_o        (alt_free),
+      .alt_done_o        (alt_done),
+      .alt_left_o        (),
+      .alt_older_o       (),
+      .alt_release_i     (alt_release),
+      .loop_i            (loop_levels),
+      .loop_load_i       (loop_load),
+      .loop_back_o       (loop_back),
+      .btb_update_i      (btb_update),
+      .window_o          (window),
+      .consume_i         (consume),
+      .consume_len_i     (consume_len)
   );
 
   // ---------------------------------------------------------------------------
@@ -375,6 +375,15 @@ module tb_fe;
   assign itcm_gnt   = fetch_alt || !itcm_deny;
   assign icache_gnt = !icache_deny;
 
+  // Fetch makes no request after reset until its first redirect
+  longint early_fetches;
+
+  always @(posedge clk) begin
+    if (rst_n && !started && (itcm_req.valid || icache_req.valid)) begin
+      early_fetches <= early_fetches + 1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       itcm_stage <= '0;
@@ -442,6 +451,7 @@ module tb_fe;
   bit after_mark;
   bit halted;
   bit started;
+  int start_wait;  // cycles D waits after reset before its first redirect
   loop_level_t [1:0] levels;
   int level_pass[2];
   longint level_grants[2];
@@ -895,6 +905,7 @@ module tb_fe;
     after_mark = 1'b0;
     halted = 1'b0;
     started = 1'b0;
+    start_wait = $urandom_range(4);
     levels = '0;
     level_pass = '{0, 0};
     load_next = 1'b0;
@@ -923,6 +934,11 @@ module tb_fe;
 
     check_window();
     measure();
+
+    if (!started && start_wait > 0) begin
+      start_wait--;
+      return;
+    end
 
     if (!started) begin
       started = 1'b1;
@@ -1041,7 +1057,8 @@ module tb_fe;
     restart_penalty_max = 0;
     foreach (alt_penalty_hist[i]) alt_penalty_hist[i] = 0;
     foreach (loop_latency_hist[i]) loop_latency_hist[i] = 0;
-    itcm_grants = 0;
+    itcm_grants   = 0;
+    early_fetches = 0;
 
     gen_program();
     repeat (3) @(negedge clk);
@@ -1062,6 +1079,8 @@ module tb_fe;
     check(errors_bytes == 0, "window bytes match memory, error tags and mode");
     check(errors_flow == 0, "no byte skipped or duplicated across redirects");
     check(errors_deadlock == 0, "no dispatch stall longer than the watchdog");
+    check(early_fetches == 0, $sformatf(
+          "no fetch request before the first redirect after reset (%0d)", early_fetches));
     check(dispatched > longint'(k.cycles) / 10, $sformatf("progress (%0d packets)", dispatched));
   endtask
 
