@@ -541,6 +541,14 @@ module tb_top #(
         code = u_gate_tcm.dtcm_peek(b, row);
 `endif
         dtcm_seen[int'(addr)] = code[15:0];
+`ifndef TB_GATE
+        if (code[15:0] !== iss.get_mem(int'(addr)) &&
+            u_upset.latent_dtcm(int'(addr), 64'(code)) &&
+            u_upset.word_before[15:0] === iss.get_mem(int'(addr))) begin
+          $display("UPSET-LATENT [%04h] holds the single upset bit, which every reader corrects",
+                   addr);
+        end else
+`endif
         if (code[15:0] !== iss.get_mem(int'(addr))) begin
           if (sweep_errors == 0)
             sweep_first = $sformatf(

@@ -192,6 +192,13 @@ module tb_upset #(
     return $sformatf("addr=%04h", target_addr);
   endfunction
 
+  // The word that this run upset still holds exactly the one flipped bit and nothing else
+  // changed it. Every reader corrects such a word, so it is latent until the scrubber visits.
+  function automatic bit latent_dtcm(int unsigned addr, logic [63:0] code);
+    return array_name == "dtcm" && injected && addr == target_addr && $countones(flip_mask) == 1 &&
+        code === 64'(word_after);
+  endfunction
+
   function automatic void note_injection(code_t old_code, code_t new_code);
     injected = 1;
     word_before = old_code;
