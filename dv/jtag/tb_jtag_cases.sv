@@ -1540,6 +1540,7 @@ module tb_jtag_cases #(
     expect_status(OpReadMem, addr, 16'h0000, StatusError, what);
   endtask
 
+`ifndef TB_GATE
   task automatic ecc_case();
     logic [BankBits-1:0] bank;
     int unsigned row;
@@ -1609,6 +1610,12 @@ module tb_jtag_cases #(
     read_itcm(EccItcmByte);
     stop_program();
   endtask
+`else
+  // The gate netlist has no ITCM RAM instance to upset
+  task automatic ecc_case();
+    check(0, "jtag_ecc upsets the ITCM RAM by hierarchy, which the gate build does not have");
+  endtask
+`endif
 
   // ---------------------------------------------------------------------------
   // jtag_itcm: DMA against fetch and debug on the ITCM
@@ -1714,6 +1721,7 @@ module tb_jtag_cases #(
             tb_top.iss.pbyte(pc)};
   endfunction
 
+`ifndef TB_GATE
   // The way whose data RAM holds the word at pc, -1 if neither does. The layout (a row per
   // line word, data in the low 32 bits) is the one tb_upset assumes.
   function automatic int cache_way(logic [23:0] pc);
@@ -1826,6 +1834,12 @@ module tb_jtag_cases #(
     nmi_watch = 0;
     stop_program();
   endtask
+`else
+  // The gate netlist has no cache RAM instances to upset
+  task automatic fetch_error_case();
+    check(0, "jtag_fetch_error upsets cache RAMs by hierarchy, which the gate build does not have");
+  endtask
+`endif
 
   // ---------------------------------------------------------------------------
   // jtag_mpu: an MPU map written over JTAG while the program polls, used after isync
