@@ -75,8 +75,9 @@ Release review
 --------------
 
 Before release we worked the finished design through the same kind of cases again, with the
-timing and layout runs, the netlist checks and the test gaps that the known-issues list named.
-Each finding below was a fault of the design, not of a test.
+timing and layout runs, the netlist checks, new proofs and the test gaps that the known-issues
+list named. Each finding below was a fault of the design, not of a test. The state is that of
+the release run of ``make test``.
 
 ===== ============================================ ======== ==================================================== ===================================== ========
 Case  Failing case                                 Severity Fix                                                  Test or run                           State
@@ -102,4 +103,11 @@ R3-5  a fetch bus error on bytes that a packet     medium   the core reports kin
 R3-6  from unknown flops the DTCM's DMA read       low      the flag loads only behind a valid stage             ``make x-start``                      passes
       stale flag took an empty stage's unknown
       bank and row and went unknown
+R3-7  a packet dispatched in the cycle a ``ret``    high     the ret's reload of reta and cfct wins where the     ``restore_return`` in make formal     passes
+      committed overwrote the ret's reload of               dispatched packet left them                          and make formal-sva
+      cfct, so a later entry or ret restored the
+      wrong repeat flags
+R3-8  an MPU region with bad parity over a         high     supervisor checks pass over a region with bad        test-mpu, test-iss, register trials   passes
+      handler denied the handler itself, so the             parity as if disabled; user checks still fault       of test-upset-reg
+      core entered slot 10 without end                      with slot 10 (interface, MPU)
 ===== ============================================ ======== ==================================================== ===================================== ========

@@ -98,32 +98,34 @@ parameter ends. The tools each step uses are listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures marked "earlier RTL" were measured before the external data unit, MPU, interrupt
-controller and debug were added and have not been run again since.
+Every figure below names the make target that measured it. "Release RTL" marks a run on the RTL
+of this release (a build that differs from it at most in assertions and testbench checks). The
+rows that say "earlier RTL" were not repeated on this release, because the full upset campaign,
+`make coverage` and `make top-long` did not fit the time of the release runs; they are listed as
+known issues and are the first runs to repeat.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles (48 mispredicts from the ITCM, 49 from resident cache lines) | `make test-penalty` |
-| mispredict with a delayed alternate fill (branches back to back, DMA on the ITCM port) | at most 5 cycles | 5 cycles, the branch held in D 0 to 3 cycles | `make test-cycles` |
-| 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles) | `make test-kernels` |
-| FIR, radix-2 FFT and correlation against NumPy integer models | bit-exact | bit-exact | `make test-kernels` |
-| 64-tap FIR over 256 samples at the parameter ends (small: ITCM 8 KB, DTCM 16 KB in 8 banks; large: ITCM 64 KB, DTCM 64 KB in 16 banks), MACs per cycle in the loop | at least 1.9 | 1.939 at both ends (16,384 MACs in 8,449 cycles), outputs bit-exact | `make test-top-small`, `make test-top-large` |
-| programs, kernels and upsets on the top with every parameter at its small and at its large end | pass | 105 checks pass at each end; at the small end 111 of 223 directed programs do not fit and are left out | `make test-top-small`, `make test-top-large` |
-| correlation of ADC blocks streamed through the slave, against NumPy | bit-exact | bit-exact, 8 seeds of 64 blocks (earlier RTL); 1 seed of 6 blocks on this RTL | `make adc-long`, `make test-adc` |
+| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines, release RTL; a mispredict into a missing cache line costs 26 to 53 cycles and is printed, not bounded | `make test-penalty` |
+| mispredict with a delayed alternate fill (branches back to back, DMA on the ITCM port) | at most 5 cycles | 5 cycles | `make test-cycles` |
+| 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles), release RTL | `make test-kernels` |
+| FIR, radix-2 FFT and correlation against NumPy integer models | bit-exact | bit-exact, release RTL | `make test-kernels` |
+| the FIR at the parameter ends (small: ITCM 8 KB, DTCM 16 KB in 8 banks, cache 4 KB, 8 lines; large: ITCM 64 KB, DTCM 64 KB in 16 banks, cache 16 KB, 64 lines) | at least 1.9 | 1.939 at both ends, outputs bit-exact | `make test-top-small`, `make test-top-large` |
+| programs, kernels and upsets at each parameter end | pass | 105 checks pass at each end; at the small end the directed programs that do not fit its TCMs are left out by rule | `make test-top-small`, `make test-top-large` |
+| correlation of ADC blocks streamed through the slave, against NumPy | bit-exact | bit-exact, 8 seeds of 64 blocks, release RTL | `make adc-long` |
+| random programs with random interrupt lines against the model | pass | 100 of 100, release RTL | `make irq-random` |
 | `rpt 63` in two `rptb` levels, `rptb \|\| lda` then an access through the pointer, back-to-back MACs | no lost cycle | none lost | `make test-cycles` |
-| a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost (the first three passes lose 6, 1 and 2) | `make test-cycles` |
-| straight-line code from resident cache lines against the ITCM | same cycles | 28 and 28 cycles | `make test-top` (`cache_hit_rate`) |
-| interrupt line to the handler's first packet in D, handler in the ITCM | at most 14 cycles | 10 cycles worst, from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a store, a load of the same word and a register-window access, from idle and behind an external load | `make latency` |
-| 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000), earlier RTL | `make upset` |
-| double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset, 100 of 100 never read (scrubber), earlier RTL | `make upset` |
-| register upsets detected | all | 1,000 of 1,000 register trials on seed 1 (campaign with `--register 1000`, before the `core_idle_o` register); the full `make upset` was not run on this RTL | `make upset` |
-| single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 90 of 90 in CI; 1,300 of 1,300 in a seed-3 run of 1,000 single and 300 double | `make test-upset-cache`, `make upset` |
-| RTL line and branch coverage of the CI runs (Verilator points, rtl/ only; how they are counted is in the report) | 90 % once every unit runs at the top | lines 96.0 % (1,203 of 1,253), branches 96.7 % (1,847 of 1,910), every uncovered item with its reason (before the `core_idle_o` register) | `make coverage` |
-| functional cover bins of the top-level runs | none set | 298 of 328 (90.9 %), every unhit bin with its reason | `make coverage` |
-| interlocks, repeat counters and bank-arbiter progress proven at small sizes | proven | 18 runs pass in the last full run: 9 proofs unbounded, 5 bounded at 10 to 40 cycles and 4 cover runs. Of the 5 repeat-state restore runs added since and run alone, 4 pass (bounded at 13 and 16 cycles, and a cover run) and the return proof fails on a known design fault (table in `doc/test_plan.rst`) | `make formal` |
-| `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 23 minutes on 8 cores (lint, elab, 50 tests, 47 mutant rows); its mutant stage could not find row 3, whose statement now has a twin, and the row was re-pointed and killed alone afterwards | `bash .ci/run` |
-| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | met by every unit and `hii_core` (0.05 ns); missed by `hii_dsp_top` by 0.16 ns on the DTCM's forced-read path (known issue `timing-top-forced-read`); see `syn/README.rst` | `make synth` |
-| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | setup 1.439 ns, hold 0.134 ns, 0 of 282,463 nets unrouted, 0 DRC violations, 0 antenna violations; shortest period 14.19 ns | `make pnr` |
-| synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent (exit 0), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof; 17 units' own netlists equivalent as well | `make equiv` |
-| synthesized netlist of `hii_dsp_top` under the top-level bench | passes one top-level test | kernels bit-exact, interrupt, DMA, random and JTAG programs pass (upset injection and coverage left out) | `make gate-sim` |
-| synthesized netlist started from X leaves reset with every control output known | every control output known | control outputs, SRAM macro pins and the clock gate enable known; one reset flag of the DTCM's DMA read stage turns unknown (known issue `x-start-dmem-ext-stage`) | `make x-start` |
+| a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost | `make test-cycles` |
+| interrupt line to the handler's first packet in D, handler in the ITCM | at most 14 cycles | 10 cycles worst, from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle and behind an external load | `make test-latency` |
+| 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000) on earlier RTL; on the release RTL the campaign was stopped after about 1,500 of its 14,600 trials for time (known issue `release-upset-partial`) | `make upset` |
+| double-bit TCM upsets detected | all | 100 of 100 read after the upset, release RTL; 1,000 of 1,000 and 100 of 100 never read (scrubber) on earlier RTL | `make test-upset-double`, `make upset` |
+| register and configuration register upsets detected | all | 50 of 50 in CI, release RTL, with the MPU regions, ICFG, XPAGE, ICCTRL, watchdog, scrub and debug setup among the flipped bits | `make test-upset-reg`, `make upset` |
+| single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 90 of 90 in CI, release RTL | `make test-upset-cache` |
+| RTL line and branch coverage of the CI runs | 90 % | lines 96.0 %, branches 96.7 % on earlier RTL (before the configuration parity), every uncovered item with its reason; not repeated on the release RTL | `make coverage` |
+| interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven | 23 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles | `make formal` |
+| deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 108 rows: 93 killed, 3 waived or proven equal (50, 82, 91), 3 open survivors listed (60, 72, 87), 9 decided only by `test-top` in CI | `make mutants` |
+| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | the top meets by 0.02 ns; every unit meets but `hii_core` alone, which misses by 0.24 ns on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); see `syn/README.rst` | `make synth` |
+| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns, release RTL | `make pnr` |
+| synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent on earlier RTL (before the last DTCM, MPU and flow-unit changes), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof; not repeated on the release RTL | `make equiv` |
+| synthesized netlist under the top-level bench | passes as the RTL does | see `syn/README.rst` (release run below) | `make gate-sim` |
+| reset from unknown flops and SRAM words, RTL and synthesized netlist | every control output known | both pass on the release RTL: ports, SRAM macro pins, clock gate enables and, in the netlist, every reset flop known | `make x-start` |
