@@ -547,6 +547,7 @@ module tb_top #(
             u_upset.word_before[15:0] === iss.get_mem(int'(addr))) begin
           $display("UPSET-LATENT [%04h] holds the single upset bit, which every reader corrects",
                    addr);
+          dtcm_seen[int'(addr)] = u_upset.word_before[15:0];
         end else
 `endif
         if (code[15:0] !== iss.get_mem(int'(addr))) begin
