@@ -123,7 +123,7 @@ known issues and are the first runs to repeat.
 | single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 90 of 90 in CI, release RTL | `make test-upset-cache` |
 | RTL line and branch coverage of the CI runs | 90 % | lines 96.0 %, branches 96.7 % on earlier RTL (before the configuration parity), every uncovered item with its reason; not repeated on the release RTL | `make coverage` |
 | interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven | 23 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles | `make formal` |
-| deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 108 rows: 93 killed, 3 waived or proven equal (50, 82, 91), 3 open survivors listed (60, 72, 87), 9 decided only by `test-top` in CI | `make mutants` |
+| deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 107 rows: 95 killed in the release CI rehearsal; 91 proven equal with eqy, 80 equal by argument, 50 and 82 not visible in simulation, and 60, 62, 72, 78, 87, 111 and 112 open and listed, past the limit of two waivers; row 81 re-pointed to `test-kernels`, which kills it, after it ran past the time limit on `test-top` | `make mutants` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | lint, elab and `make test` took 25 minutes on 8 cores (51 of 52 passed; `test-upset` failed on six latent-word trials, mended after and then passed alone, 263 of 263); the mutant stage of 108 rows was still running when this release was committed, so the whole run was not timed | `bash .ci/run` |
 | core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | the top meets by 0.02 ns; every unit meets but `hii_core` alone, which misses by 0.24 ns on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); see `syn/README.rst` | `make synth` |
 | core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns, release RTL | `make pnr` |
