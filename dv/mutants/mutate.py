@@ -351,8 +351,8 @@ def run_mutant(row, files, timeout, jobs, objects):
     return result
 
 
-# Tests on the top-level bench, whose mutants take longest and start first
-TOP_BENCH_TESTS = {"test-top", "test-penalty", "test-kernels"}
+# Tests on the top-level benches, whose mutants take longest and start first
+TOP_BENCH_TESTS = {"test-top", "test-penalty", "test-kernels", "test-latency", "test-cycles"}
 RUNNING = set()  # process groups of the tests in flight
 
 
@@ -415,7 +415,9 @@ def main():
                    help="draw only from these files of units.txt (a new unit's share)")
     r = sub.add_parser("run")
     r.add_argument("ids", nargs="*")
-    r.add_argument("--timeout", type=int, default=900)
+    # A top-level bench compiles one very large function, which takes 10 to 15 minutes when
+    # eight mutants compile at once
+    r.add_argument("--timeout", type=int, default=1800)
     r.add_argument("--workers", type=int, default=cores, help="mutants run at a time")
     r.add_argument("--jobs", type=int, default=2, help="compile jobs of each mutant's build")
     r.add_argument("--objects", default=os.environ.get("OBJECT_CACHE", ""),
