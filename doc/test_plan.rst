@@ -55,7 +55,9 @@ external data unit                   test-xmem             XPAGE, posted stores 
                                                            one response each, loads behind
                                                            stores, kept answers for replays,
                                                            error responses, reset in a drain,
-                                                           loads refused while XPAGE is bad
+                                                           loads refused while XPAGE is bad,
+                                                           loads held by the master behind
+                                                           refills
 MPU                                  test-mpu              registers, user writes, the region     runs
                                                            rule against a reference on random
                                                            maps, edges, overlaps, both spaces

@@ -6,4 +6,5 @@ tb_lint.vlt
 ../../../rtl/hii_axi_master.sv
 ../../../rtl/hii_xmem.sv
 ../../tb/axi_mem_model.sv
+refill_source_model.sv
 tb_xmem.sv

@@ -34,6 +34,7 @@ module tb_xmem;
   err_event_t err_event;
   logic page_bad;
   err_event_t cfg_event;
+  axi_refill_req_t refill_req;
   logic refill_ready;
   axi_refill_rsp_t refill_rsp;
 
@@ -94,7 +95,7 @@ module tb_xmem;
   hii_axi_master u_master (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .refill_req_i   ('0),
+      .refill_req_i   (refill_req),
       .refill_ready_o (refill_ready),
       .refill_rsp_o   (refill_rsp),
       .load_req_i     (load_req),
@@ -137,6 +138,15 @@ module tb_xmem;
       .m_axi_rlast_i  (rlast),
       .m_axi_rvalid_i (rvalid),
       .m_axi_rready_o (rready)
+  );
+
+  // Refills take the read channel from loads, as cache misses do
+  refill_source_model u_refill (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .refill_req_o  (refill_req),
+      .refill_ready_i(refill_ready),
+      .refill_rsp_i  (refill_rsp)
   );
 
   axi_mem_model #(
@@ -334,6 +344,11 @@ module tb_xmem;
   int unsigned ar_count = 0;
   int unsigned ar_at_accept = 0;
   bit ar_expected = 1'b0;
+  int unsigned load_reads_open = 0;
+  bit load_waiting = 1'b0;  // the master left the load request of the last cycle waiting
+  axi_load_req_t load_waited;
+  int unsigned hold_length = 0;
+  int unsigned refills_ahead = 0;
   axi_addr_t ar_addr;
   logic ar_wide;
   logic ar_user;
@@ -347,6 +362,10 @@ module tb_xmem;
   int unsigned stores_done = 0;
   int unsigned dual_posts = 0;
   int unsigned full_cycles = 0;
+  int unsigned held_loads = 0;  // load requests the master did not take at once
+  int unsigned held_cycles = 0;
+  int unsigned longest_hold = 0;
+  int unsigned refill_reads = 0;
 
   daddr_t addr_pool[$];
 
@@ -414,6 +433,8 @@ module tb_xmem;
     lp_requesting = 1'b0;
     lp_accepted = 1'b0;
     ar_expected = 1'b0;
+    load_reads_open = 0;
+    load_waiting = 1'b0;
     handler_region = 1'b0;
     posted_total = 0;
     answered_total = 0;
@@ -511,7 +532,9 @@ module tb_xmem;
     end
 
     // loads: only the expected one, after every older store's response
-    if (arvalid && arready) begin
+    if (arvalid && arready && arid == IdRefill) begin
+      refill_reads++;
+    end else if (arvalid && arready) begin
       check(arid == IdLoad, "read with another ID");
       check(ar_expected, "load on the bus that the driver did not expect there");
       check(araddr == ar_addr, $sformatf("load address %h, expected %h", araddr, ar_addr));
@@ -522,9 +545,12 @@ module tb_xmem;
       check(answered_total >= lp_posted_before, "load overtook a buffered store");
       ar_expected = 1'b0;
       ar_count++;
+      load_reads_open++;
+      check(load_reads_open == 1, "second load on the bus");
     end
-    if (rvalid && rready) begin
+    if (rvalid && rready && rid == IdLoad) begin
       handler_region = 1'b0;
+      if (rlast && load_reads_open != 0) load_reads_open--;
     end
 
     if (awvalid || wvalid || arvalid) begin
@@ -565,6 +591,30 @@ module tb_xmem;
       check(idle == (st_free == FreeWidth'(WriteBufferEntries)), "idle and free count disagree");
     end
     if (st_free == 0) full_cycles++;
+
+    // A load that the master does not take stays on its port unchanged, and waits behind at
+    // most one refill, because refill and load addresses alternate when both wait
+    if (load_waiting) begin
+      check(load_req == load_waited, $sformatf(
+            "load request %p dropped or changed while the master was not ready, now %p",
+            load_waited,
+            load_req
+            ));
+    end
+    if (load_req.valid && !load_ready) begin
+      if (!load_waiting) begin
+        held_loads++;
+        refills_ahead = 0;
+        hold_length   = 0;
+      end
+      hold_length++;
+      held_cycles++;
+      if (hold_length > longest_hold) longest_hold = hold_length;
+      if (refill_req.valid && refill_ready) refills_ahead++;
+      check(refills_ahead <= 1, "a waiting load let a second refill go first");
+    end
+    load_waiting = load_req.valid && !load_ready;
+    load_waited = load_req;
 
     // load acceptance: a matching kept entry answers, anything else reads the bus
     req = ld_req;
@@ -635,8 +685,11 @@ module tb_xmem;
                 ));
         end
         check(ar_count - ar_at_accept == (lp_expect_hit || lp_refused ? 0 : 1), $sformatf(
-              "%0d bus reads for a load (kept %0d, refused %0d)", ar_count - ar_at_accept,
-              lp_expect_hit, lp_refused));
+              "%0d bus reads for a load (kept %0d, refused %0d)",
+              ar_count - ar_at_accept,
+              lp_expect_hit,
+              lp_refused
+              ));
         check(ld_rsp.parity == lp_refused, $sformatf(
               "answer parity %0d, refused %0d", ld_rsp.parity, lp_refused));
         if (lp_refused) refused_loads++;
@@ -757,6 +810,7 @@ module tb_xmem;
     case_errors = 0;
     rng_state   = seed * 64'h9E37_79B9_7F4A_7C15 + 1;
     u_mem.set_seed(seed);
+    u_refill.set_seed(seed);
     $display("cycle %0d: %s", cycle, test_name);
   endtask
 
@@ -842,10 +896,11 @@ module tb_xmem;
     first_load   = '0;
     first_stores = '0;
     set_bus(70, 80, 1, 12);
-    p_load  = 20;
+    p_load = 20;
     p_store = 30;
-    p_mmr   = 3;
-    drive   = 1'b1;
+    p_mmr = 3;
+    u_refill.request_pct = 20;
+    drive = 1'b1;
     repeat (400) @(posedge clk);
     drain();
     check(u_mem.valid_in_reset == 0, "the memory saw valid during reset");
@@ -881,29 +936,44 @@ module tb_xmem;
     foreach (seeds[index]) begin
       begin_case("random traffic", seeds[index]);
       set_bus(70, 80, 1, 12);
-      p_load  = 20;
+      p_load = 20;
       p_store = 30;
-      p_keep  = 3;
-      drive   = 1'b1;
+      p_keep = 3;
+      u_refill.request_pct = 10;
+      drive = 1'b1;
       repeat (4000) @(posedge clk);
       drain();
       end_case();
 
       begin_case("backpressure, long latency, many flushes", seeds[index]);
       set_bus(25, 30, 4, 40);
-      p_keep  = 10;
+      p_keep = 10;
       p_store = 60;
-      drive   = 1'b1;
+      u_refill.request_pct = 30;
+      drive = 1'b1;
       repeat (4000) @(posedge clk);
       drain();
       p_keep = 3;
       end_case();
 
+      // The address channel is slow, so a load often waits several cycles behind a refill
+      begin_case("refills ahead of loads", seeds[index]);
+      set_bus(30, 60, 1, 10);
+      p_load = 40;
+      p_store = 20;
+      p_keep = 3;
+      u_refill.request_pct = 60;
+      drive = 1'b1;
+      repeat (3000) @(posedge clk);
+      drain();
+      end_case();
+
       begin_case("no backpressure", seeds[index]);
       set_bus(100, 100, 0, 1);
-      p_load  = 30;
+      p_load = 30;
       p_store = 80;
-      drive   = 1'b1;
+      u_refill.request_pct = 0;
+      drive = 1'b1;
       repeat (3000) @(posedge clk);
       drain();
       end_case();
@@ -924,6 +994,12 @@ module tb_xmem;
     int unsigned count_before;
     test_name = "XPAGE parity";
     check(cfg_events == 0 && !page_bad, "no XPAGE event in the traffic cases");
+    // no refill on the read channel, so that any read there would be a load
+    u_refill.request_pct = 0;
+    for (int wait_cycles = 0; wait_cycles < 200; wait_cycles++) begin
+      if (!refill_req.valid && !u_refill.in_flight) break;
+      @(negedge clk);
+    end
     @(negedge clk);
     count_before = cfg_events;
     u_dut.page_q[3] = ~u_dut.page_q[3];
@@ -963,13 +1039,20 @@ module tb_xmem;
     $display("loads %0d (kept answers %0d, keeps %0d, errors %0d), stores %0d (errors %0d)",
              loads_done, kept_hits, keeps, load_errors, stores_done, store_errors);
     $display("cycles with two posts %0d, with a full buffer %0d", dual_posts, full_cycles);
+    $display("refills %0d, loads the master held %0d for %0d cycles (longest %0d)",
+             u_refill.refills_done, held_loads, held_cycles, longest_hold);
     check(loads_done > 1000 && stores_done > 2000, "traffic volume");
     check(kept_hits > 20 && keeps > 40, "kept responses exercised");
     check(load_errors > 10 && store_errors > 10, "error responses exercised");
     check(dual_posts > 100 && full_cycles > 100, "two posts per cycle and a full buffer");
     check(u_mem.protocol_errors == 0, $sformatf("%0d protocol errors", u_mem.protocol_errors));
     check(u_mem.max_writes_in_flight <= 1, "one store on the bus at a time");
-    check(u_mem.max_reads_in_flight <= 1, "one load on the bus at a time");
+    check(u_mem.max_reads_in_flight <= 2, "one refill and one load on the bus at a time");
+    check(u_refill.protocol_errors == 0, $sformatf(
+          "%0d refill port errors", u_refill.protocol_errors));
+    check(u_refill.refills_done > 1000 && refill_reads >= u_refill.refills_done,
+          "refills share the read channel");
+    check(held_loads > 100 && longest_hold >= 4, "loads held by the master for several cycles");
   endtask
 
 endmodule
