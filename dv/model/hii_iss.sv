@@ -1462,7 +1462,7 @@ package hii_iss_pkg;
     function void exec(logic [23:0] addr);
       logic [7:0] b  [6];
       logic [6:0] op;
-      logic [15:0] k16, a, a2, w, w2, cw;
+      logic [15:0] k16, a, a2, w, w2, cw, frame_st1;
       logic [39:0] v;
       logic [5:0] x, y;
       int fn, kind, s, lvl;
@@ -1482,10 +1482,17 @@ package hii_iss_pkg;
           int ptr;
           ptr = (op == 7'h01) ? 9 : 10;
           a   = ptr_value(ptr) & 16'hFFFE;
-          w   = rd_word(a);
-          w2  = rd_word(a + 16'd1);
-          cw  = rd_word(a + 16'd2);
-          if (op == 7'h02) v = 40'(rd_word(a + 16'd3));
+          if (op == 7'h01) begin
+            // a frame pair in the external window is one 32-bit load
+            rd_pair(a, w, w2);
+            if (a + 16'd2 >= ExtDataBase) rd_pair(a + 16'd2, cw, frame_st1);
+            else cw = rd_word(a + 16'd2);
+          end else begin
+            w  = rd_word(a);
+            w2 = rd_word(a + 16'd1);
+            cw = rd_word(a + 16'd2);
+            v  = 40'(rd_word(a + 16'd3));
+          end
           flow_taken = 1;
           flow_target = regs[RegReta][23:0];
           restore_repeat = 1;
@@ -1687,10 +1694,8 @@ package hii_iss_pkg;
           if (taken) begin
             a = (regs[RegSp][15:0] & 16'hFFFE) - 16'd4;
             wr(RegSp, 40'(a));
-            st_word(a, regs[RegReta][15:0]);
-            st_word(a + 16'd1, {8'h00, regs[RegReta][23:16]});
-            st_word(a + 16'd2, regs[RegCfct][15:0]);
-            st_word(a + 16'd3, regs[RegSt1][15:0]);
+            st_pair(a, regs[RegReta][15:0], {8'h00, regs[RegReta][23:16]});
+            st_pair(a + 16'd2, regs[RegCfct][15:0], regs[RegSt1][15:0]);
             wr(RegReta, 40'(next));
             wr(RegCfct, 40'(cfct_now()));
             clear_repeat = 1;

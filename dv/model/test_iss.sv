@@ -826,6 +826,37 @@ module test_iss;
     expect_reg(RegA1, 40'h12345678);
     done();
 
+    // a call frame at the top of the window is two wide stores, and ret reads it back with
+    // two wide loads
+    run("xmem_call_frame",
+        '{
+            8'h21,
+            8'h06,
+            8'h00,  // call 6
+            8'h20,
+            8'h00,
+            8'h00,  // halt at 3
+            8'h01  // 6: ret
+        });
+    rec = iss.step();
+    if (iss.ext_stores.size() != 2 || !iss.ext_stores[0].wide || !iss.ext_stores[1].wide ||
+        iss.ext_stores[0].addr !== 32'h4000_7FF8 || iss.ext_stores[1].addr !== 32'h4000_7FFC) begin
+      $display("FAIL %s: wide stores at 40007ff8 and 40007ffc expected, %0d stores", case_name,
+               iss.ext_stores.size());
+      case_errors++;
+    end
+    rec = iss.step();
+    if (iss.ext_loads.size() != 2 || !iss.ext_loads[0].wide || !iss.ext_loads[1].wide ||
+        iss.ext_loads[0].addr !== 32'h4000_7FF8 || iss.ext_loads[1].addr !== 32'h4000_7FFC) begin
+      $display("FAIL %s: wide loads at 40007ff8 and 40007ffc expected, %0d loads", case_name,
+               iss.ext_loads.size());
+      case_errors++;
+    end
+    go();
+    expect_pc(24'd3);
+    expect_reg(RegSp, 40'h0);
+    done();
+
     // a load that answers with an error faults with slot 8 and is captured; a store error
     // counts, is captured behind it and raises NMI_STATUS bit 2
     run("xmem_load_error",
