@@ -228,6 +228,10 @@ and a ``bcc.nz`` loop once the BTB predicts it. ``bcc_pair`` and ``bcc_dma`` del
 branch's alternate fill (a second branch right behind the first, one packet behind it, behind a
 jump and backward, and DMA writes on the ITCM port) and check both the D hold that the timing
 rules give and a mispredict of at most 5 cycles.
+``bcc_next`` and ``ccall_loop`` take a branch to the next packet and a ``ccall`` on their first
+four passes and fall through on the other twelve. From the third pass that falls through, once
+the BTB has had two passes to forget the taken ones, no cycle may be lost, and
+``bcc_next_taken`` requires the same of the trained taken passes.
 
 ``make test-adc`` streams echo blocks from an ADC model through the slave into a DTCM ring with
 a flag and an acknowledge per block. The firmware runs the correlation kernel on each block,

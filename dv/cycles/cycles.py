@@ -24,11 +24,16 @@ PAIR_HOLD = {"adj": 1, "gap": 0, "jump": 1, "back": 2}
 # With a slave access to the ITCM present, adjacent branches wait 2 cycles, and 3 when DMA took
 # one of the first branch's fill cycles
 DMA_PAIR_HOLD = 3
+# Passes on which bcc_next.s takes its branch to the next packet
+NEXT_TAKEN = 4
+# Cases that check another case's program
+PROGRAM = {"bcc_next_taken": "bcc_next"}
 
 
 class Run:
     def __init__(self, bench, out, name, plusargs):
-        source = os.path.join(HERE, "..", "tests", "cases", "cycles", name + ".s")
+        source = os.path.join(HERE, "..", "tests", "cases", "cycles",
+                              PROGRAM.get(name, name) + ".s")
         with open(source, encoding="utf-8") as handle:
             assembler, text = hiias.assemble(handle.read(), source)
         image = os.path.join(out, name + ".img")
@@ -113,6 +118,49 @@ def bcc_loop(run):
                 f"fall-through mispredicted: {exit_cost} cycles, limit {MISPREDICT_LIMIT}")
 
 
+def bcc_next(run):
+    # The BTB learns the branch to the next packet on its taken passes, and the first two
+    # passes that fall through retrain it; from then on no pass loses a cycle
+    branches = run.indices("branch")
+    skips = run.indices("skip")
+    lost = [run.retired[b][0] - run.retired[a][0] - (b - a)
+            for a, b in zip(branches[NEXT_TAKEN + 1:-1], branches[NEXT_TAKEN + 2:])]
+    first = run.retired[skips[0] + 1][0] - run.retired[skips[0]][0] - 1
+    last = branches[-1]
+    exit_cost = run.retired[last + 1][0] - run.retired[last][0] - 1
+    ok = (len(branches) == 16 and len(skips) == 16 and lost and not any(lost)
+          and first <= MISPREDICT_LIMIT and exit_cost <= MISPREDICT_LIMIT
+          and run.retired[last + 1][1] == run.labels["after"])
+    return ok, (f"passes not taken after the first two lose {sorted(set(lost))} cycles each; "
+                f"first pass mispredicted {first} cycles, loop exit {exit_cost}, "
+                f"limit {MISPREDICT_LIMIT}")
+
+
+def bcc_next_taken(run):
+    # Taken passes after the first two, which train the BTB on both branches
+    branches = run.indices("branch")
+    lost = [run.retired[b][0] - run.retired[a][0] - (b - a)
+            for a, b in zip(branches[1:NEXT_TAKEN - 1], branches[2:NEXT_TAKEN])]
+    return bool(lost) and not any(lost), (
+        f"trained taken passes lose {sorted(set(lost))} cycles each, expected 0")
+
+
+def ccall_loop(run):
+    # A ccall is dispatched as not taken, so each taken pass is a mispredict, and the first
+    # two passes that fall through may still find the BTB entry of the taken ones
+    func = run.labels["func"]
+    calls = run.indices("call")
+    taken = [i for i in calls if run.retired[i + 1][1] == func]
+    mispredicts = [run.retired[i + 1][0] - run.retired[i][0] - 1 for i in taken]
+    branches = run.indices("branch")
+    lost = [run.retired[b][0] - run.retired[a][0] - (b - a)
+            for a, b in zip(branches[len(taken) + 1:-1], branches[len(taken) + 2:])]
+    ok = (len(calls) == 16 and len(taken) == 4 and len(branches) == 16 and lost
+          and not any(lost) and max(mispredicts) <= MISPREDICT_LIMIT)
+    return ok, (f"taken calls mispredicted {sorted(set(mispredicts))} cycles, limit "
+                f"{MISPREDICT_LIMIT}; passes not taken after the first two lose "
+                f"{sorted(set(lost))} cycles each, expected 0")
+
 def branch_pair(run, first_label, second_label):
     """Cycles the second branch waits after the first, and the cost of its mispredict."""
     first, second = run.indices(first_label)[0], run.indices(second_label)[0]
@@ -155,6 +203,9 @@ CASES = [
     ("mac_chain", mac_chain),
     ("store_split", store_split),
     ("bcc_loop", bcc_loop),
+    ("bcc_next", bcc_next),
+    ("bcc_next_taken", bcc_next_taken),
+    ("ccall_loop", ccall_loop),
     ("bcc_pair", bcc_pair),
     ("bcc_dma", bcc_dma, "+itcm_dma"),
 ]
@@ -198,7 +249,7 @@ def main():
             verdict = "PASS" if ok else "FAIL"
             passed += ok
             failed += not ok
-        print(f"{name:12s} {verdict:5s}  {text}")
+        print(f"{name:14s} {verdict:5s}  {text}")
     if known:
         print(f"{known} known failing case(s) listed in dv/known_issues.txt, not counted")
     print(f"{passed} passed, {failed} failed")
