@@ -103,7 +103,7 @@ R3-5  a fetch bus error on bytes that a packet     medium   the core reports kin
 R3-6  from unknown flops the DTCM's DMA read       low      the flag loads only behind a valid stage             ``make x-start``                      passes
       stale flag took an empty stage's unknown
       bank and row and went unknown
-R3-7  a packet dispatched in the cycle a ``ret``   high      the ret's reload of reta and cfct wins where the     ``restore_return`` in make formal     passes
+R3-7  a packet dispatched in the cycle a ``ret``   high     the ret's reload of reta and cfct wins where the     ``restore_return`` in make formal     passes
       committed overwrote the ret's reload of               dispatched packet left them                          and make formal-sva
       cfct, so a later entry or ret restored the
       wrong repeat flags
@@ -113,7 +113,7 @@ R3-8  an MPU region with bad parity over a         high     supervisor checks pa
 R3-9  a ``ccall`` that falls through costs 5       low      none in this release; R restarts the pipeline to     ``ccall_loop`` in test-cycles         open,
       cycles on every pass, where the instruction           drop the frame stores and sp step that the packet                                          listed
       set gives a correctly predicted branch none           was dispatched with
-R3-10 a taken ``bcc`` to the next packet loses     low       none in this release; D takes the BTB mark on a      ``bcc_next_taken`` in test-cycles     open,
+R3-10 a taken ``bcc`` to the next packet loses     low      none in this release; D takes the BTB mark on a      ``bcc_next_taken`` in test-cycles     open,
       cycles on every pass once the BTB has                 packet that continues in sequence for a stale one                                          listed
       learned it                                            and refetches
 ===== ============================================ ======== ==================================================== ===================================== ========
