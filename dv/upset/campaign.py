@@ -91,6 +91,7 @@ TIMING_ONLY = "same_cycles: the blocks took different times"
 # Configuration registers: source of their parity event (Interface, Configuration parity)
 CONFIG_SOURCE = {"mpu": 8, "icfg": 9, "xpage": 10, "icctrl": 11, "wdt": 12, "scrub": 13, "dbg": 14}
 NMI_CONFIG = 1 << 3
+REGISTER_END_MARGIN = 64
 
 # Register indices (Instruction set, Registers)
 REGISTER_INDEX = dict(
@@ -528,10 +529,13 @@ def draw(args, workloads):
         add("unread", "never read", workload, "dtcm", word, rng.sample(range(ARRAY["dtcm"].width), 2), cycle)
 
     # A configuration upset raises the error NMI, and the kernels have no handler at its
-    # vector, so their register trials keep to the core's register files
+    # vector, so their register trials keep to the core's register files. A register upset
+    # comes at least REGISTER_END_MARGIN cycles before the clean run ends, because the NMI
+    # that it requests three cycles later would otherwise be entered after the run's end,
+    # where the model no longer follows the design.
     for _ in range(args.register):
         workload = rng.choice(workloads)
-        cycle = rng.randint(1, workload.cycles)
+        cycle = rng.randint(1, max(1, workload.cycles - REGISTER_END_MARGIN))
         drawn = workload.reg_bits - workload.cfg_bits if workload.kernel else workload.reg_bits
         bit = rng.randrange(drawn) if drawn else 0
         add("register", "uniform", workload, "reg", bit, (), cycle)
