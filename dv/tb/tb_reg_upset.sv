@@ -554,19 +554,21 @@ module tb_reg_upset;
     endcase
   endfunction
 
-  // Flip bit n in place and name it
-  function automatic string flip(int unsigned n);
+  // Register, data bit or parity and name of bit n, walking the groups as bits() counts them
+  function automatic string locate(input int unsigned n, output group_e group,
+                                   output int unsigned index, output int unsigned position,
+                                   output bit parity);
     int unsigned rest;
     rest = n;
     for (int unsigned group_index = 0; group_index < NumGroups; group_index++) begin
-      group_e group;
       group = group_e'(group_index);
-      for (int unsigned index = 0; index < registers(group); index++) begin
+      for (index = 0; index < registers(group); index++) begin
         int unsigned width;
+        string name;
         width = data_width(group, index);
         if (rest < width) begin
-          int unsigned position;
           position = rest;
+          parity = 1'b0;
           unique case (group)
             GroupDuSt0: position = mask_bit(St0Bits, rest);
             GroupAguSt2, GroupCopySt2: position = mask_bit(St2Bits, rest);
@@ -576,15 +578,10 @@ module tb_reg_upset;
             GroupIcfg: position = icfg_position(rest);
             default: ;
           endcase
-          flipped_group = group;
-          flipped_index = index;
-          flip_data(group, index, position);
           return $sformatf("%s %s", file_of(group), bit_name(group, index, position));
         end else if (rest == width) begin
-          string name;
-          flipped_group = group;
-          flipped_index = index;
-          flip_parity(group, index);
+          position = 0;
+          parity = 1'b1;
           if (is_config(group)) begin
             return $sformatf("%s %s parity", file_of(group), config_name(group, index));
           end
@@ -596,6 +593,33 @@ module tb_reg_upset;
     end
     $fatal(1, "tb_reg_upset: bit %0d of %0d does not exist", n, bits());
     return "";
+  endfunction
+
+  // Flip bit n in place and name it
+  function automatic string flip(int unsigned n);
+    group_e group;
+    int unsigned index;
+    int unsigned position;
+    bit parity;
+    string name;
+    name = locate(n, group, index, position, parity);
+    flipped_group = group;
+    flipped_index = index;
+    if (parity) flip_parity(group, index);
+    else flip_data(group, index, position);
+    return name;
+  endfunction
+
+  // Bit whose name is given (as the upset lines print it), or bits() when there is none
+  function automatic int unsigned find(input string wanted);
+    group_e group;
+    int unsigned index;
+    int unsigned position;
+    bit parity;
+    for (int unsigned n = 0; n < bits(); n++) begin
+      if (locate(n, group, index, position, parity) == wanted) return n;
+    end
+    return bits();
   endfunction
 
 endmodule

@@ -169,7 +169,13 @@ module tb_upset #(
         end
       end
       "reg": begin
-        if (!$value$plusargs("upset_bit=%d", target_addr)) plan_error("no +upset_bit");
+        // a directed run names the bit as the upset lines print it (+upset_reg=pfu.com brc1 parity)
+        if ($value$plusargs("upset_reg=%s", text)) begin
+          target_addr = u_reg.find(text);
+          if (target_addr >= u_reg.bits()) plan_error($sformatf("no register bit '%s'", text));
+        end else if (!$value$plusargs("upset_bit=%d", target_addr)) begin
+          plan_error("no +upset_bit or +upset_reg");
+        end
         bit_text = $sformatf("%0d", target_addr);
       end
       default: plan_error($sformatf("unknown array '%s'", array_name));

@@ -1160,6 +1160,76 @@ def run_directed(args, bench_args, say):
     return not problems
 
 
+REG_SOURCE = os.path.join(HERE, "..", "tests", "cases", "upset", "reg_replace.s")
+# (case, upset register bit as the bench names it, label of the packet that faults with slot 10)
+REG_CASES = (("adop-mov", "agu.spec r4 parity", None),
+             ("window-replace", "pfu.com reta parity", None),
+             ("adop-add", "agu.spec r5 parity", "add_dst"))
+
+
+def run_register_case(args, bench_args, image, symbols, case, name, label):
+    """One parity upset before the first packet: a replaced register leaves the run bit-exact
+    with no event, and a register read by an address-stage AU op faults exactly that packet."""
+    folder = os.path.join(args.out, "directed")
+    command = [args.tb, "+prog=" + image] + bench_args + [
+        "+upset_array=reg", "+upset_reg=" + name, "+upset_cycle=0"]
+    if label:
+        command.append("+upset_model=%x,1,10" % symbols[label])
+    log = os.path.join(folder, case + ".log")
+    code, lines = run_bench(command, log)
+    run = parse_run(code, lines)
+    fault = run.fault or {}
+    problems = []
+    if run.register != name:
+        problems.append("upset %s, %s expected" % (run.register or "none", name))
+    if not run.passed:
+        problems.append("bench: %s" % what_happened(run))
+    if label is None:
+        if fault:
+            problems.append("slot %s at pc %s for an upset that a write replaced" % (
+                fault.get("slot"), fault.get("pc")))
+        end = snapshot(run.snapshots.get("end"))
+        if end is None or run.readout != "done":
+            problems.append("readout %s" % run.readout)
+        elif end.counters.get(CNT_REG, 0) or end.valid:
+            problems.append("CNT_REG %d, capture %d for an upset that a write replaced" % (
+                end.counters.get(CNT_REG, 0), end.valid))
+    elif fault.get("slot") != "10" or int(fault.get("pc", "0"), 16) != symbols[label]:
+        problems.append("first parity fault %s, slot 10 at pc %06x expected" % (fault or "none", symbols[label]))
+    elif run.model == 0 or int(fault["packet"]) != run.model:
+        problems.append("fault at packet %s, the model's packet is %d" % (fault["packet"], run.model))
+    else:
+        trial = Trial(0, "register", "directed", None, "reg", 0, (), 0)
+        readout, _ = check_readout(trial, run, 10, symbols[label])
+        problems += ["error unit " + text for text in readout]
+    verdict = "PASS" if not problems else "FAIL"
+    if label:
+        detail = "slot 10 at packet %s" % fault.get("packet")
+    else:
+        detail = "bit-exact, no event"
+    say_text = "%-16s %-4s %s: %s, log %s" % (case, verdict, name, "; ".join(problems) or detail, log)
+    return not problems, say_text
+
+
+def run_register_cases(args, bench_args, say):
+    """The directed register cases of REG_CASES, each a run of its own."""
+    folder = os.path.join(args.out, "directed")
+    os.makedirs(folder, exist_ok=True)
+    with open(REG_SOURCE, encoding="utf-8") as handle:
+        source = handle.read()
+    assembler, text = hiias.assemble(source, REG_SOURCE, SIZES)
+    image = os.path.join(folder, "reg_replace.img")
+    with open(image, "w", encoding="utf-8") as handle:
+        handle.write(text)
+    results = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda case: run_register_case(args, bench_args, image, assembler.symbols, *case),
+                                REG_CASES))
+    for _, text in results:
+        say(text)
+    return sum(1 for good, _ in results if good), sum(1 for good, _ in results if not good)
+
+
 # CAMPAIGN
 
 def campaign(args, bench_args, say):
@@ -1172,6 +1242,16 @@ def campaign(args, bench_args, say):
         else:
             failed += 1
             exit_code = 1
+    if args.register_cases:
+        good, bad = run_register_cases(args, bench_args, say)
+        passed += good
+        failed += bad
+        if bad:
+            exit_code = 1
+    # FAIL_FAST=1, as in the mutant runs, starts no drawn trial after a failed directed case
+    if exit_code and os.environ.get("FAIL_FAST") == "1":
+        say("drawn trials not run: a directed case failed and FAIL_FAST is set")
+        return passed, failed, exit_code
 
     try:
         trials = []
@@ -1308,6 +1388,8 @@ def main(argv=None):
     parser.add_argument("--cache-double", type=int, default=0,
                         help="double-bit cache upsets in words read after the upset")
     parser.add_argument("--directed", action="store_true", help="run the mac2 coefficient case")
+    parser.add_argument("--register-cases", action="store_true",
+                        help="run the directed register cases (address-stage AU op, replaced registers)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="runs in parallel")
     args, bench_args = parser.parse_known_args(argv)
     bad = [arg for arg in bench_args if not arg.startswith("+")]

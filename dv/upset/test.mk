@@ -2,7 +2,7 @@
 # the instruction cache's tag and data RAMs during runs from external program memory.
 # make upset runs the full campaign outside CI. The CI tests run fixed-seed subsets: every
 # TCM and register class with the mac2 coefficient case, then TCM double-bit upsets, register
-# upsets and cache upsets alone.
+# upsets with the directed register cases, and cache upsets alone.
 # Reports and the logs of missed upsets go to $(BUILD)/upset*/.
 UPSET_DIR := $(BUILD)/upset
 UPSET_SEED ?= 1
@@ -21,7 +21,7 @@ TESTS += upset upset-double upset-reg upset-cache
 upset: tb-build
 	@mkdir -p $(UPSET_DIR)
 	bench=$(TB_BENCH); test -x $$bench || bench=not-built; \
-	$(UPSET_CAMPAIGN) --tb $$bench --out $(UPSET_DIR) --directed --single $(UPSET_SINGLE) \
+	$(UPSET_CAMPAIGN) --tb $$bench --out $(UPSET_DIR) --directed --register-cases --single $(UPSET_SINGLE) \
 	  --double $(UPSET_DOUBLE) --unread $(UPSET_UNREAD) --register $(UPSET_REGISTER) \
 	  --cache $(UPSET_CACHE) --cache-double $(UPSET_CACHE_DOUBLE) \
 	  $(TEST_RUN_ARGS) 2>&1 | tee $(UPSET_DIR)/campaign.log
@@ -38,11 +38,11 @@ test-$(1): tb-build
 	  test -x $$$$bench || bench=not-built; \
 	  $(UPSET_CAMPAIGN) --tb $$$$bench --out $(BUILD)/$(1)/run $(2) $(TEST_RUN_ARGS); \
 	} >$(BUILD)/$(1)/test.log 2>&1 || code=$$$$?; \
-	grep -E '^(mac2-coefficient|MISS|single-bit|double-bit|register|error unit|campaign not run)' $(BUILD)/$(1)/test.log || true; \
+	grep -E '^(mac2-coefficient|adop-|window-replace|MISS|single-bit|double-bit|register|error unit|campaign not run)' $(BUILD)/$(1)/test.log || true; \
 	dv/test_result.sh record $(1) $$$$code $(BUILD)/$(1)/test.log $(BUILD)/$(1)/status
 endef
 
 $(eval $(call upset_test,upset,--directed --single 200 --double 30 --register 30 --unread 2))
 $(eval $(call upset_test,upset-double,--double 100))
-$(eval $(call upset_test,upset-reg,--register 50))
+$(eval $(call upset_test,upset-reg,--register-cases --register 50))
 $(eval $(call upset_test,upset-cache,--cache 60 --cache-double 30))
