@@ -218,7 +218,8 @@ at both ends every program that fits, 40 random programs and 20 external ones, t
 1,000 single-bit, 200 double-bit and 200 register TCM upsets with 300 single- and 100 double-bit
 cache upsets. The mac2 coefficient case and the never-read upsets of the campaign run at the
 default parameters only, because the first keeps its data at 0x2900 to 0x5000 and the second
-waits for scrubber passes timed for a 64 KB DTCM.
+waits for scrubber passes timed for a 64 KB DTCM. The directed register cases also run at the
+default parameters only, because their stack is at 0x7E00.
 
 ``make test-cycles`` runs the requirement's examples under the timing rules of ``isa.rst``
 (Timing) and fails on one cycle more than they allow: ``rpt 63`` inside two ``rptb`` levels with
