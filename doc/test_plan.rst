@@ -33,7 +33,9 @@ core bring-up                        test-core             trace records, idle a
                                                            entries, a parity fault in each
                                                            stage that checks one with its error
                                                            event, both slot-14 fallbacks, NMI
-                                                           entries whatever INTM is
+                                                           entries whatever INTM is, an upset
+                                                           of the committed reta replaced by
+                                                           a window store
 error unit                           test-err,             capture, overflow, every counter,      runs
                                      test-err-banks8       watchdog, NMI request and acknowledge,
                                                            reset in traffic, watchdog setup

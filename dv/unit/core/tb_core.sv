@@ -15,6 +15,7 @@ module tb_core;
   localparam pc_t HandlerPc = VectorBase + 24'(8 * IrqSlot);
   localparam int unsigned CycleLimit = 2000;
   localparam int unsigned Phase2Limit = 6000;
+  localparam int unsigned Phase3Limit = 400;
 
   // Program, as the assembler gives it:
   //   000000  ld #0x7e00, ssp
@@ -181,6 +182,26 @@ module tb_core;
   localparam pc_t Line2Pc = Vectors2 + 24'(8 * IrqSlot);
   localparam pc_t N4TrapPc = 24'h0010e2;
   localparam pc_t Halt2Pc = 24'h0010eb;
+
+  // Third program, as the assembler gives it. The bench upsets the parity of the committed
+  // reta before the first packet. The 32-bit window store replaces reta whole, so the window
+  // read finds good parity and nothing faults. Vectors stay at 0x1400.
+  //   001800         ld #0x7e00, ssp
+  //   001804         ld #0x1400, vbr
+  //   001808         ldl #0x012345, a0
+  //   00180e         stl a0, *(#0x8030)
+  //   001813         nop
+  //   001814         nop
+  //   001815         nop
+  //   001816         ld *(#0x8030), t2
+  //   00181b  halt3: b halt3
+  localparam string Phase3Image[2] = '{
+      "@001800 30 12 00 7e 30 29 00 14 50 00 45 23 01 00 44 00",
+      "@001810 b0 30 80 00 00 00 40 06 b0 30 80 20 00 00"
+  };
+  localparam pc_t Phase3Boot = 24'h001800;
+  localparam pc_t ReadReta3Pc = 24'h001816;
+  localparam pc_t Halt3Pc = 24'h00181b;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -554,6 +575,59 @@ module tb_core;
     irq_nmi = 1'b0;
   endtask
 
+  // THIRD PROGRAM: AN UPSET REPLACED BY A WINDOW STORE
+  task automatic run_phase3();
+    logic [23:0] addr;
+    logic [31:0] words[int unsigned];
+    string line;
+    int unsigned first;
+    int unsigned faults;
+    bit read_back;
+    int unsigned limit;
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    fetch_en = 1'b0;
+    foreach (Phase3Image[i]) begin
+      line = Phase3Image[i];
+      void'($sscanf(line.substr(1, 6), "%h", addr));
+      for (int b = 0; 8 + 3 * b < line.len(); b++) begin
+        int unsigned at;
+        at = int'(addr) + b;
+        if (!words.exists(at >> 2)) words[at>>2] = '0;
+        words[at>>2][8*(at%4)+:8] = 8'(line.substr(8 + 3 * b, 9 + 3 * b).atohex());
+      end
+    end
+    foreach (words[w]) load_word(w, words[w]);
+    boot_addr = Phase3Boot;
+    events.delete();
+    first = records.size();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    u_core.u_pfu.com_par_q[0][1] = ~u_core.u_pfu.com_par_q[0][1];
+    @(negedge clk);
+    fetch_en = 1'b1;
+    limit = cycle + Phase3Limit;
+    while (!(records.size() > first && records[records.size()-1].pc == Halt3Pc) &&
+           cycle < limit) begin
+      @(negedge clk);
+    end
+
+    faults = 0;
+    read_back = 1'b0;
+    for (int i = first; i < records.size(); i++) begin
+      if (records[i].fault != FaultNone || records[i].entry) faults++;
+      if (records[i].pc == ReadReta3Pc && has_reg(records[i], RegT2, 40'h2345)) read_back = 1'b1;
+    end
+    check(records.size() > first && records[records.size()-1].pc == Halt3Pc,
+          "third program ends at halt");
+    check(faults == 0, $sformatf("reta replaced by the window store: %0d faults or entries", faults));
+    check(read_back, "window read of the replaced reta");
+    check(events.size() == 0, $sformatf("no parity event, seen %0d", events.size()));
+    check(u_core.u_pfu.com_par_bad_o == '0, "committed reta takes fresh parity");
+  endtask
+
   task automatic run_phase2();
     logic [23:0] addr;
     logic [31:0] words[int unsigned];
@@ -845,13 +919,14 @@ module tb_core;
     check(nmi_acks == 0 && nmi_dispatches == 0, "no NMI from the interrupt line");
 
     run_phase2();
+    run_phase3();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
 
   initial begin
-    #((CycleLimit + Phase2Limit) * 20);
+    #((CycleLimit + Phase2Limit + Phase3Limit) * 20);
     $display("FAIL time limit");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;
