@@ -33,7 +33,9 @@ core bring-up                        test-core             trace records, idle a
                                                            entries, a parity fault in each
                                                            stage that checks one with its error
                                                            event, both slot-14 fallbacks, NMI
-                                                           entries whatever INTM is
+                                                           entries whatever INTM is, an upset
+                                                           of the committed reta replaced by
+                                                           a window store
 error unit                           test-err,             capture, overflow, every counter,      runs
                                      test-err-banks8       watchdog, NMI request and acknowledge,
                                                            reset in traffic, watchdog setup
@@ -220,7 +222,8 @@ at both ends every program that fits, 40 random programs and 20 external ones, t
 1,000 single-bit, 200 double-bit and 200 register TCM upsets with 300 single- and 100 double-bit
 cache upsets. The mac2 coefficient case and the never-read upsets of the campaign run at the
 default parameters only, because the first keeps its data at 0x2900 to 0x5000 and the second
-waits for scrubber passes timed for a 64 KB DTCM.
+waits for scrubber passes timed for a 64 KB DTCM. The directed register cases also run at the
+default parameters only, because their stack is at 0x7E00.
 
 ``make test-cycles`` runs the requirement's examples under the timing rules of ``isa.rst``
 (Timing) and fails on one cycle more than they allow: ``rpt 63`` inside two ``rptb`` levels with
@@ -255,6 +258,14 @@ no configuration parity, so the bench forces slot 10 on the model at every packe
 design takes it while the upset MPU register or XPAGE holds bad parity. The kernels have no
 handler at the error NMI's vector, so their register trials keep to the core's register files,
 and the configuration bits are upset in the random programs, whose NMI vector halts.
+
+Random cycles rarely put a register upset just before the one packet that tells a read from a
+write, so ``--register-cases`` (in ``test-upset-reg``) runs the directed program ``reg_replace``
+three times, each with one parity bit flipped before the first packet. An address-stage ``aadd``
+reads its destination, so an upset of r5 must fault that packet with slot 10 (the model is
+forced there) and be captured as a pointer parity error at its address. An ``amov`` replaces r4
+and a register-window store replaces the committed brc1, which the window then reads, so those
+two runs must stay bit-exact with no fault and no count.
 
 Cache trials (``--cache`` and ``--cache-double`` of the campaign, ``test-upset-cache`` in CI) put a
 single- or double-bit upset into a tag entry or data word of the instruction cache at a random
