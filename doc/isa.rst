@@ -56,7 +56,9 @@ narrower destination takes the low bits.
 Every register holds a parity bit, which is checked wherever the register is read. A packet
 that reads a register with a parity error faults with slot 10. A write that replaces only part
 of a register reads the rest, so a register-window store of one half, a flag update of st0 and
-a step of a repeat count check the register too. Every packet reads the modes in st1, so an st1
+a step of a repeat count check the register too. A 16-bit register-window store reads the
+register it writes even where it replaces the whole register, while a 32-bit store that
+replaces a register whole does not read it. Every packet reads the modes in st1, so an st1
 parity error faults the next packet.
 
 Slot 10 is also taken by a packet in user mode whose fetch word or data operand the MPU checked
