@@ -121,7 +121,7 @@ known issues and are the first runs to repeat.
 | double-bit TCM upsets detected | all | 100 of 100 read after the upset, release RTL; 1,000 of 1,000 and 100 of 100 never read (scrubber) on earlier RTL | `make test-upset-double`, `make upset` |
 | register and configuration register upsets detected | all | 50 of 50 in CI, release RTL, with the MPU regions, ICFG, XPAGE, ICCTRL, watchdog, scrub and debug setup among the flipped bits | `make test-upset-reg`, `make upset` |
 | single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 90 of 90 in CI, release RTL | `make test-upset-cache` |
-| RTL line and branch coverage of the CI runs | 90 % | lines 96.0 %, branches 96.7 % on earlier RTL (before the configuration parity), every uncovered item with its reason; not repeated on the release RTL | `make coverage` |
+| RTL line and branch coverage of the CI runs | 90 % | lines 95.9 % (1,227 of 1,280), branches 96.9 % (1,923 of 1,985), functional bins 90.9 % (298 of 328), release RTL; every uncovered item has its reason in `dv/coverage/unreached.txt` | `make coverage` |
 | interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven | 23 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles | `make formal` |
 | deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 107 rows: 95 killed in the release CI rehearsal; 91 proven equal with eqy, 80 equal by argument, 50 and 82 not visible in simulation, and 60, 62, 72, 78, 87, 111 and 112 open and listed, past the limit of two waivers; row 81 re-pointed to `test-kernels`, which kills it, after it ran past the time limit on `test-top` | `make mutants` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | lint, elab and `make test` took 25 minutes on 8 cores (51 of 52 passed; `test-upset` failed on six latent-word trials, mended after and then passed alone, 263 of 263); the mutant stage of 108 rows was still running when this release was committed, so the whole run was not timed | `bash .ci/run` |
