@@ -1886,6 +1886,154 @@ module tb_jtag_cases #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // jtag_boot_nmi: the error NMI and a mode change made while halted on reset
+  // ---------------------------------------------------------------------------
+  localparam logic [15:0] BootStack = 16'h7E00;
+  localparam int unsigned BootEccWord = 'h2234;  // even word of its pair, never read
+  localparam int unsigned BootNmiCount = 'h3F10;
+  localparam int unsigned BootFetchFaults = 'h3F11;
+  localparam int unsigned BootRecords = 4;
+
+  trace_t boot_records[$];  // first records after the resume
+  bit boot_watch = 0;
+
+  initial begin
+    forever begin
+      @(negedge tb_top.clk);
+      if (boot_watch && tb_top.rst_n && tb_top.trace.valid && boot_records.size() < BootRecords)
+        boot_records.push_back(tb_top.trace);
+    end
+  end
+
+  // vbr keeps its reset value 0 in this case
+  function automatic logic [23:0] boot_vector(fault_e slot);
+    return 24'(VectorSlotBytes * int'(slot));
+  endfunction
+
+  // Value a record wrote to a register, all X when it wrote none
+  function automatic logic [39:0] record_reg(trace_t record, logic [5:0] idx);
+    for (int i = 0; i < TraceRegWrites; i++) begin
+      if (record.regs[i].valid && record.regs[i].idx == idx) return 40'(record.regs[i].value);
+    end
+    return 'x;
+  endfunction
+
+  function automatic string boot_text();
+    string text;
+    text = "";
+    foreach (boot_records[i]) begin
+      text = {
+        text,
+        $sformatf(
+            " %06h%s%s fault %0d",
+            boot_records[i].pc,
+            boot_records[i].entry ? " entry" : "",
+            boot_records[i].user ? " user" : "",
+            boot_records[i].fault
+        )
+      };
+    end
+    return text;
+  endfunction
+
+  // Halts the running core, then resets it with halt-on-reset, so that it waits before its
+  // first packet with a stack for entries
+  task automatic halt_at_boot(input string what, output bit seen);
+    halt_core(seen);
+    if (!seen) return;
+    write_dbg(IdxDbgCtrl, 0, CtrlHaltOnReset, what);
+    tb_top.core_reset(10);
+    core_cycles(100);
+    seen = tb_top.halted === 1'b1;
+    check(seen, $sformatf("%s: halted_o low after rst_ni", what));
+    if (!seen) return;
+    expect_quiet(QuietCycles, what);
+    write_reg16(RegSsp, BootStack, what);
+  endtask
+
+`ifndef TB_GATE
+  task automatic boot_nmi_case();
+    bit seen;
+    logic [15:0] value;
+    int unsigned entries_before;
+    logic [23:0] boot;
+
+    tb_top.u_jtag.reset_trst();
+    boot = tb_top.boot_addr;
+    wait_packets(20);
+
+    // an uncorrectable debug read requests the error NMI before the first packet
+    halt_at_boot("halt-on-reset", seen);
+    if (!seen) return;
+    entries_before = tb_top.nmi_entries;
+    tb_top.flip_dtcm_bits(BootEccWord, 22'(1 << 2 | 1 << 11));
+    tb_top.dtcm_poisoned[BootEccWord] = 1;
+    expect_error_read(data_addr(BootEccWord), "debug read of an uncorrectable DTCM word");
+    for (int unsigned n = 0; n < QuietCycles && tb_top.err_nmi !== 1'b1; n++) core_cycles(1);
+    check(tb_top.err_nmi === 1'b1, "err_nmi_o low after an uncorrectable debug read");
+    expect_quiet(QuietCycles, "error NMI requested while halted on reset");
+    read_unit(NmiStatus, 16'h0002, "NMI_STATUS while halted on reset");
+    check(tb_top.nmi_entries == entries_before, "error NMI entered while halted on reset");
+
+    // the entry comes first after the resume and returns to the boot packet
+    boot_records.delete();
+    boot_watch = 1;
+    resume_core();
+    wait_nmi_entries(entries_before + 1, "error NMI requested while halted on reset");
+    wait_model_word(BootNmiCount, 16'h0001, "NMI handler");
+    boot_watch = 0;
+    $display("jtag_boot_nmi: first records after the resume with the NMI pending:%s", boot_text());
+    check(boot_records.size() != 0 && boot_records[0].entry &&
+          boot_records[0].pc == boot_vector(FaultNmi), $sformatf(
+          "resume with the NMI pending: retired%s, expected the entry at %06h first",
+          boot_text(),
+          boot_vector(FaultNmi)
+          ));
+    if (boot_records.size() != 0 && boot_records[0].entry)
+      check(record_reg(boot_records[0], RegReta) === 40'(boot), $sformatf(
+            "NMI entry before the first packet wrote reta %010h, expected the boot address %06h",
+            record_reg(boot_records[0], RegReta),
+            boot
+            ));
+    write_dtcm(BootEccWord, 16'h5A5A);
+    read_dtcm(BootEccWord, value);
+
+    // user mode written before the first packet refetches it under that mode, and the MPU
+    // denies a user fetch outside every region
+    halt_at_boot("halt-on-reset before a mode change", seen);
+    if (!seen) return;
+    write_reg16(RegSt1, 16'(tb_top.iss.get_reg(RegSt1)) | 16'(1 << St1Um),
+                "user mode before the first packet");
+    write_dbg(IdxDbgCtrl, 0, 16'h0000, "halt-on-reset off");
+    boot_records.delete();
+    boot_watch = 1;
+    resume_core();
+    wait_model_word(BootFetchFaults, 16'h0001, "fetch fault handler");
+    boot_watch = 0;
+    $display("jtag_boot_nmi: first records after the resume in user mode:%s", boot_text());
+    check(
+        boot_records.size() >= 2 && boot_records[0].pc == boot && !boot_records[0].entry &&
+          boot_records[0].user && boot_records[0].fault == FaultMpuFetch &&
+          boot_records[1].entry && boot_records[1].pc == boot_vector(FaultMpuFetch),
+        $sformatf(
+        "resume in user mode: retired%s, expected %06h user fault %0d and the entry at %06h",
+        boot_text(),
+        boot,
+        FaultMpuFetch,
+        boot_vector(FaultMpuFetch)
+        ));
+    hold_watchdog = 0;
+    core_cycles(1000);
+    stop_program();
+  endtask
+`else
+  // The gate netlist has no DTCM RAM instance to upset
+  task automatic boot_nmi_case();
+    check(0, "jtag_boot_nmi upsets the DTCM RAM by hierarchy, which the gate build does not have");
+  endtask
+`endif
+
+  // ---------------------------------------------------------------------------
   // ENTRY
   // ---------------------------------------------------------------------------
   task automatic run(input string name);
@@ -1907,6 +2055,7 @@ module tb_jtag_cases #(
       "jtag_ecc": ecc_case();
       "jtag_itcm": itcm_case();
       "jtag_fetch_error": fetch_error_case();
+      "jtag_boot_nmi": boot_nmi_case();
       default: check(0, $sformatf("no JTAG case %s", name));
     endcase
     if (tb_top.u_jtag.errors_seen())

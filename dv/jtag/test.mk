@@ -21,3 +21,18 @@ test-jtag-top: tb-build
 	} >$(JTAG_TOP_DIR)/test.log 2>&1 || code=$$?; \
 	grep -E '^jtag_[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(JTAG_TOP_DIR)/test.log || true; \
 	dv/test_result.sh record jtag-top $$code $(JTAG_TOP_DIR)/test.log $(JTAG_TOP_DIR)/status
+
+# The JTAG cases before the first packet after reset alone, for mutant runs; not in make test,
+# where test-jtag-top runs them with the others
+JTAG_BOOT_DIR := $(BUILD)/jtag-boot
+.PHONY: test-jtag-boot
+test-jtag-boot: tb-build
+	@mkdir -p $(JTAG_BOOT_DIR)
+	@rm -f $(JTAG_BOOT_DIR)/status
+	@echo "test-jtag-boot: running, log in $(JTAG_BOOT_DIR)/test.log"
+	@code=0; \
+	{ test -x $(TB_BENCH) || { tail -n 30 $(TB_DIR)/build.log; echo "no testbench binary"; false; } && \
+	  CASES="jtag_boot_*" RANDOM_SEEDS=0 dv/jtag/run_jtag.sh $(TB_BENCH) $(JTAG_BOOT_DIR) $(TEST_RUN_ARGS); \
+	} >$(JTAG_BOOT_DIR)/test.log 2>&1 || code=$$?; \
+	grep -E '^jtag_[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(JTAG_BOOT_DIR)/test.log || true; \
+	dv/test_result.sh record jtag-boot $$code $(JTAG_BOOT_DIR)/test.log $(JTAG_BOOT_DIR)/status

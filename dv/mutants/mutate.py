@@ -352,7 +352,8 @@ def run_mutant(row, files, timeout, jobs, objects):
 
 
 # Tests on the top-level benches, whose mutants take longest and start first
-TOP_BENCH_TESTS = {"test-top", "test-penalty", "test-kernels", "test-latency", "test-cycles"}
+TOP_BENCH_TESTS = {"test-top", "test-penalty", "test-kernels", "test-latency", "test-cycles",
+                   "test-jtag-boot"}
 RUNNING = set()  # process groups of the tests in flight
 
 
