@@ -1886,7 +1886,7 @@ module tb_jtag_cases #(
   endtask
 
   // ---------------------------------------------------------------------------
-  // jtag_boot_nmi: the error NMI and a mode change made while halted on reset
+  // jtag_boot_nmi: the error NMI and a mode change before the first packet after reset
   // ---------------------------------------------------------------------------
   localparam logic [15:0] BootStack = 16'h7E00;
   localparam int unsigned BootEccWord = 'h2234;  // even word of its pair, never read
@@ -1895,15 +1895,28 @@ module tb_jtag_cases #(
   localparam int unsigned BootRecords = 4;
 
   trace_t boot_records[$];  // first records after the resume
+  longint unsigned boot_record_cycles[$];
+  longint unsigned boot_resumed;  // first cycle with halted_o low after the resume
   bit boot_watch = 0;
 
   initial begin
     forever begin
       @(negedge tb_top.clk);
+      if (boot_watch && tb_top.halted === 1'b0 && boot_resumed == 0) boot_resumed = tb_top.cycle;
       if (boot_watch && tb_top.rst_n && tb_top.trace.valid && boot_records.size() < BootRecords)
+      begin
         boot_records.push_back(tb_top.trace);
+        boot_record_cycles.push_back(tb_top.cycle);
+      end
     end
   end
+
+  task automatic boot_watch_start();
+    boot_records.delete();
+    boot_record_cycles.delete();
+    boot_resumed = 0;
+    boot_watch = 1;
+  endtask
 
   // vbr keeps its reset value 0 in this case
   function automatic logic [23:0] boot_vector(fault_e slot);
@@ -1952,51 +1965,79 @@ module tb_jtag_cases #(
   endtask
 
 `ifndef TB_GATE
+  // While the core is halted, an uncorrectable debug read requests the error NMI, which must
+  // retire first after the resume. Returns the cycles from the fall of halted_o to the entry.
+  task automatic nmi_at_resume(input logic [15:0] count, input string what,
+                               output longint unsigned latency);
+    int unsigned entries_before;
+    logic [15:0] value;
+    latency = 0;
+    entries_before = tb_top.nmi_entries;
+    tb_top.flip_dtcm_bits(BootEccWord, 22'(1 << 2 | 1 << 11));
+    tb_top.dtcm_poisoned[BootEccWord] = 1;
+    expect_error_read(data_addr(BootEccWord), $sformatf(
+                      "%s: debug read of an uncorrectable DTCM word", what));
+    for (int unsigned n = 0; n < QuietCycles && tb_top.err_nmi !== 1'b1; n++) core_cycles(1);
+    check(tb_top.err_nmi === 1'b1, $sformatf(
+          "%s: err_nmi_o low after an uncorrectable debug read", what));
+    expect_quiet(QuietCycles, what);
+    read_unit(NmiStatus, 16'h0002, $sformatf("%s: NMI_STATUS while halted", what));
+    check(tb_top.nmi_entries == entries_before, $sformatf(
+          "%s: error NMI entered while halted", what));
+
+    boot_watch_start();
+    resume_core();
+    wait_nmi_entries(entries_before + 1, what);
+    wait_model_word(BootNmiCount, count, $sformatf("%s: NMI handler", what));
+    boot_watch = 0;
+    $display("jtag_boot_nmi: %s: first records after the resume:%s", what, boot_text());
+    check(boot_records.size() != 0 && boot_records[0].entry &&
+          boot_records[0].pc == boot_vector(FaultNmi), $sformatf(
+          "%s: retired%s after the resume, expected the NMI entry at %06h first",
+          what,
+          boot_text(),
+          boot_vector(FaultNmi)
+          ));
+    if (boot_records.size() != 0 && boot_resumed != 0) begin
+      latency = boot_record_cycles[0] - boot_resumed;
+      $display("jtag_boot_nmi: %s: the first record retired %0d cycles after halted_o fell",
+               what, latency);
+    end
+    write_dtcm(BootEccWord, 16'h5A5A);
+    read_dtcm(BootEccWord, value);
+  endtask
+
   task automatic boot_nmi_case();
     bit seen;
-    logic [15:0] value;
-    int unsigned entries_before;
     logic [23:0] boot;
+    longint unsigned run_latency;
+    longint unsigned boot_latency;
 
     tb_top.u_jtag.reset_trst();
     boot = tb_top.boot_addr;
     wait_packets(20);
 
-    // an uncorrectable debug read requests the error NMI before the first packet
+    // the NMI requested while halted in the run, for the latency from the resume
+    halt_core(seen);
+    if (!seen) return;
+    nmi_at_resume(16'h0001, "halted in the run", run_latency);
+
+    // the same before the first packet after reset: the take conditions do not wait for a
+    // packet, so the entry retires as soon after the resume and returns to the boot address
     halt_at_boot("halt-on-reset", seen);
     if (!seen) return;
-    entries_before = tb_top.nmi_entries;
-    tb_top.flip_dtcm_bits(BootEccWord, 22'(1 << 2 | 1 << 11));
-    tb_top.dtcm_poisoned[BootEccWord] = 1;
-    expect_error_read(data_addr(BootEccWord), "debug read of an uncorrectable DTCM word");
-    for (int unsigned n = 0; n < QuietCycles && tb_top.err_nmi !== 1'b1; n++) core_cycles(1);
-    check(tb_top.err_nmi === 1'b1, "err_nmi_o low after an uncorrectable debug read");
-    expect_quiet(QuietCycles, "error NMI requested while halted on reset");
-    read_unit(NmiStatus, 16'h0002, "NMI_STATUS while halted on reset");
-    check(tb_top.nmi_entries == entries_before, "error NMI entered while halted on reset");
-
-    // the entry comes first after the resume and returns to the boot packet
-    boot_records.delete();
-    boot_watch = 1;
-    resume_core();
-    wait_nmi_entries(entries_before + 1, "error NMI requested while halted on reset");
-    wait_model_word(BootNmiCount, 16'h0001, "NMI handler");
-    boot_watch = 0;
-    $display("jtag_boot_nmi: first records after the resume with the NMI pending:%s", boot_text());
-    check(boot_records.size() != 0 && boot_records[0].entry &&
-          boot_records[0].pc == boot_vector(FaultNmi), $sformatf(
-          "resume with the NMI pending: retired%s, expected the entry at %06h first",
-          boot_text(),
-          boot_vector(FaultNmi)
-          ));
+    nmi_at_resume(16'h0002, "halted on reset", boot_latency);
     if (boot_records.size() != 0 && boot_records[0].entry)
       check(record_reg(boot_records[0], RegReta) === 40'(boot), $sformatf(
             "NMI entry before the first packet wrote reta %010h, expected the boot address %06h",
             record_reg(boot_records[0], RegReta),
             boot
             ));
-    write_dtcm(BootEccWord, 16'h5A5A);
-    read_dtcm(BootEccWord, value);
+    check(boot_latency == run_latency, $sformatf(
+          "NMI entry retired %0d cycles after the resume on reset, %0d after one in the run",
+          boot_latency,
+          run_latency
+          ));
 
     // user mode written before the first packet refetches it under that mode, and the MPU
     // denies a user fetch outside every region
@@ -2005,8 +2046,7 @@ module tb_jtag_cases #(
     write_reg16(RegSt1, 16'(tb_top.iss.get_reg(RegSt1)) | 16'(1 << St1Um),
                 "user mode before the first packet");
     write_dbg(IdxDbgCtrl, 0, 16'h0000, "halt-on-reset off");
-    boot_records.delete();
-    boot_watch = 1;
+    boot_watch_start();
     resume_core();
     wait_model_word(BootFetchFaults, 16'h0001, "fetch fault handler");
     boot_watch = 0;

@@ -1,8 +1,9 @@
-; The error NMI and a mode change made over JTAG while the core is halted on reset, before its
-; first packet. vbr stays at its reset value 0, so the vectors sit below the boot address. The
-; NMI handler clears NMI_STATUS and counts its entries. The handler of an MPU fetch violation
-; (slot 4), which a user fetch outside every region takes, counts its entries and starts again
-; in supervisor mode. The testbench writes STOP over JTAG when it is done.
+; The error NMI requested over JTAG while the core is halted in the run and while it is halted
+; on reset before its first packet, and user mode written there. vbr stays at its reset value
+; 0, so the vectors sit below the boot address. The NMI handler clears NMI_STATUS and counts
+; its entries. The handler of an MPU fetch violation (slot 4), which a user fetch outside every
+; region takes, counts its entries and starts again in supervisor mode. The testbench writes
+; STOP over JTAG when it is done.
         .equ STOP, 0x3f00
         .equ NMI_COUNT, 0x3f10
         .equ FETCH_FAULTS, 0x3f11
