@@ -113,6 +113,7 @@ known issues and are the first runs to repeat.
 | the FIR at the parameter ends (small: ITCM 8 KB, DTCM 16 KB in 8 banks, cache 4 KB, 8 lines; large: ITCM 64 KB, DTCM 64 KB in 16 banks, cache 16 KB, 64 lines) | at least 1.9 | 1.939 at both ends, outputs bit-exact | `make test-top-small`, `make test-top-large` |
 | programs, kernels and upsets at each parameter end | pass | 105 checks pass at each end; at the small end the directed programs that do not fit its TCMs are left out by rule | `make test-top-small`, `make test-top-large` |
 | correlation of ADC blocks streamed through the slave, against NumPy | bit-exact | bit-exact, 8 seeds of 64 blocks, release RTL | `make adc-long` |
+| random programs against the model, 200 from the ITCM and 100 from external memory, 800 packets each, with every directed program | pass | 528 of 528, release RTL (`xmem_call_frame` as its then known issue of the model, since mended) | `make top-long` |
 | random programs with random interrupt lines against the model | pass | 100 of 100, release RTL | `make irq-random` |
 | `rpt 63` in two `rptb` levels, `rptb \|\| lda` then an access through the pointer, back-to-back MACs | no lost cycle | none lost | `make test-cycles` |
 | a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost | `make test-cycles` |
