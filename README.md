@@ -55,10 +55,11 @@ The top meets 64 MHz at the IHP SG13G2 slow corner after layout, with no hold vi
 fast corner and no router DRC violation. Its synthesized netlist is checked against the RTL, run
 under the top-level bench and started from unknown values (see `syn/README.rst`).
 
-What is still open is listed in `dv/known_issues.txt`, a line and a reason each: one top-level
-program whose reference model does not yet follow the stated frame access rule, the limits of
-each test and proof, and the runs below that were not repeated on this RTL. None of them is a
-known data corruption or hang of the design.
+What is still open is listed in `dv/known_issues.txt`, a line and a reason each: two cycle
+cases that lose cycles where the instruction set gives none (a `ccall` that falls through and a
+taken branch to the next packet), the JTAG programs at bench seeds other than their own, the
+mutants that survive, and the limits of each test and proof. None of them is a known data
+corruption or hang of the design.
 
 ## Documents
 
@@ -88,8 +89,8 @@ flops and SRAM words, on the RTL and the netlist), described in `syn/README.rst`
 
 CI leaves out the longer runs, each a make target of its own: `make top-long` (200 random
 programs of 800 packets), `make adc-long` (8 seeds of 64 ADC blocks), `make irq-random` (100
-random programs with random interrupt lines), `make upset` (the full upset campaign, about 45
-minutes on 4 cores), `make top-ends-long` (the top-level bench built with every parameter at its
+random programs with random interrupt lines), `make upset` (the full upset campaign of 14,600
+trials, 86 minutes with 6 processes on a shared machine), `make top-ends-long` (the top-level bench built with every parameter at its
 small and at its large end), `make coverage` and `make pnr` (23 minutes on 4 cores). CI runs
 their fixed-seed subsets: 20 random programs from the ITCM and 8 from external memory in
 `test-top`, 8 in `test-irq-random`, `test-adc`, `test-upset`, `test-upset-double`,
@@ -100,9 +101,11 @@ parameter ends. The tools each step uses are listed in `tools/README.rst`.
 
 Every figure below names the make target that measured it. "Release RTL" marks a run on the RTL
 of this release (a build that differs from it at most in assertions and testbench checks). The
-rows that say "earlier RTL" were not repeated on this release, because the full upset campaign,
-`make coverage` and `make top-long` did not fit the time of the release runs; they are listed as
-known issues and are the first runs to repeat.
+long runs (`make upset`, `make top-long`, `make coverage`, `make equiv` and the gate-level
+runs) were made on the release RTL with the testbench as it stood then; later bench changes
+added test cases and mended one model rule, and those cases run in `make test`. The upset
+campaign ran with the register draw that keeps each register upset 64 cycles before the end of
+its run, and without the three directed register cases that `test-upset-reg` runs.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -118,10 +121,10 @@ known issues and are the first runs to repeat.
 | `rpt 63` in two `rptb` levels, `rptb \|\| lda` then an access through the pointer, back-to-back MACs | no lost cycle | none lost | `make test-cycles` |
 | a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost | `make test-cycles` |
 | interrupt line to the handler's first packet in D, handler in the ITCM | at most 14 cycles | 10 cycles worst, from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle and behind an external load | `make test-latency` |
-| 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000) on earlier RTL; on the release RTL the campaign was stopped after about 1,500 of its 14,600 trials for time (known issue `release-upset-partial`) | `make upset` |
-| double-bit TCM upsets detected | all | 100 of 100 read after the upset, release RTL; 1,000 of 1,000 and 100 of 100 never read (scrubber) on earlier RTL | `make test-upset-double`, `make upset` |
-| register and configuration register upsets detected | all | 50 of 50 in CI, release RTL, with the MPU regions, ICFG, XPAGE, ICCTRL, watchdog, scrub and debug setup among the flipped bits | `make test-upset-reg`, `make upset` |
-| single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 90 of 90 in CI, release RTL | `make test-upset-cache` |
+| 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000), release RTL | `make upset` |
+| double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset and 100 of 100 never read (found by the scrubber), release RTL | `make upset`, `make test-upset-double` |
+| register and configuration register upsets detected | all | 1,000 of 1,000, release RTL, with the MPU regions, ICFG, XPAGE, ICCTRL, watchdog, scrub and debug setup among the flipped bits (180 of them reported as configuration events) | `make upset`, `make test-upset-reg` |
+| single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 2,000 of 2,000 single-bit and 500 of 500 double-bit, release RTL; 65 data upsets read in programs where the bench cannot tell a hit are not checked for their event | `make upset`, `make test-upset-cache` |
 | RTL line and branch coverage of the CI runs | 90 % | lines 95.9 % (1,227 of 1,280), branches 96.9 % (1,923 of 1,985), functional bins 90.9 % (298 of 328), release RTL; every uncovered item has its reason in `dv/coverage/unreached.txt` | `make coverage` |
 | interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven | 23 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles | `make formal` |
 | deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 107 rows: 95 killed in the release CI rehearsal; 91 proven equal with eqy, 80 equal by argument, 50 and 82 not visible in simulation, and 60, 62, 72, 78, 87, 111 and 112 open and listed, past the limit of two waivers; row 81 re-pointed to `test-kernels`, which kills it, after it ran past the time limit on `test-top` | `make mutants` |
