@@ -57,11 +57,15 @@ module jtag_host (
   int unsigned last_polls = 0;  // busy answers of the last command
   int unsigned trst_resets = 0;
 
+  // trst_ni falls after time zero, as rst_ni does, so that the asynchronous resets of the TAP
+  // and of the TCK side of the crossing see its edge. Held low from time zero, it resets
+  // nothing in simulation, and those flops keep their random start values.
   initial begin
     tck_o   = 1'b0;
     tms_o   = 1'b1;
     tdi_o   = 1'b0;
-    trst_no = 1'b0;
+    trst_no = 1'b1;
+    #1 trst_no = 1'b0;
   end
 
   // ---------------------------------------------------------------------------
