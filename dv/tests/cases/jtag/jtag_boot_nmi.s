@@ -11,6 +11,12 @@
         .equ STACK, 0x7e00
 ; bench: +boot=100
 
+; The words the program and the bench count in start at zero, whatever the DTCM held
+        .data STOP
+        .word 0
+        .data NMI_COUNT
+        .word 0, 0
+
         .org 8 * 1
         b nmi
         .org 8 * 4
