@@ -57,8 +57,8 @@ under the top-level bench and started from unknown values (see `syn/README.rst`)
 
 What is still open is listed in `dv/known_issues.txt`, a line and a reason each: two cycle
 cases that lose cycles where the instruction set gives none (a `ccall` that falls through and a
-taken branch to the next packet), the JTAG programs at bench seeds other than their own, the
-mutants that survive, and the limits of each test and proof. None of them is a known data
+taken branch to the next packet), the mutants that survive, and the limits of each test and
+proof. None of them is a known data
 corruption or hang of the design.
 
 ## Documents
