@@ -358,7 +358,7 @@ Proof                   States                                          Depth   
                         state after the youngest packet left in place,
                         and the entry saves the flags and rptc in cfct
                         and ends every level
-``restore_return``      the same with ret and reti, which restore the   13           fails
+``restore_return``      the same with ret and reti, which restore the   13           runs
                         flags and rptc from cfct
 ======================= =============================================== ============ =====
 
@@ -407,9 +407,9 @@ We state these assumptions:
   restores its flags when it commits.
 
 Not covered: ``hii_iq`` itself, a core read meeting a DMA write of the same word, and ECC
-write-back cancellation. Restores on a return are not proven. ``restore_return`` fails because
-the speculative state keeps the old cfct when a packet is dispatched in the cycle in which a
-ret commits, a design fault listed with the known issues.
+write-back cancellation. ``restore_return`` found that the speculative state kept the old cfct
+when a packet was dispatched in the cycle in which a ret committed (Design review, R3-7); it
+passes since the ret's reload wins.
 ``repeat_pfu`` stays bounded because neither k-induction nor PDR closed on the whole flow unit,
 and ``repeat_dispatch`` keeps the improperly nested bodies that the invariants of
 ``repeat_unbounded`` leave out.
