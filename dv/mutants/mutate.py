@@ -353,7 +353,7 @@ def run_mutant(row, files, timeout, jobs, objects):
 
 # Tests on the top-level benches, whose mutants take longest and start first
 TOP_BENCH_TESTS = {"test-top", "test-penalty", "test-kernels", "test-latency", "test-cycles",
-                   "test-jtag-boot"}
+                   "test-jtag-boot", "test-top-small", "test-top-large"}
 RUNNING = set()  # process groups of the tests in flight
 
 
