@@ -115,13 +115,13 @@ test-top-$(1): tb-$(1)-build test-iss
 	@echo "test-top-$(1): running, log in $(BUILD)/top-$(1)/test.log"
 	@code=0; \
 	{ test -x $(BUILD)/tb-$(1)/obj/Vtb_top || { tail -n 30 $(BUILD)/tb-$(1)/build.log; echo "no testbench binary"; false; } && \
-	  dv/tb/run_end.sh $(BUILD)/tb-$(1)/obj/Vtb_top $(BUILD)/top-$(1) $(END_OPTIONS) -- $(TEST_RUN_ARGS); \
+	  ISS_BENCH=$(KERN_ISS) dv/tb/run_end.sh $(BUILD)/tb-$(1)/obj/Vtb_top $(BUILD)/top-$(1) $(END_OPTIONS) -- $(TEST_RUN_ARGS); \
 	} >$(BUILD)/top-$(1)/test.log 2>&1 || code=$$$$?; \
 	grep -E '^(testbench|step|fir64-rate)' $(BUILD)/top-$(1)/test.log || true; \
 	dv/test_result.sh record top-$(1) $$$$code $(BUILD)/top-$(1)/test.log $(BUILD)/top-$(1)/status
 
 top-$(1)-long: tb-$(1) test-iss
-	dv/tb/run_end.sh $(BUILD)/tb-$(1)/obj/Vtb_top $(BUILD)/top-$(1)-long $(END_LONG_OPTIONS) -- \
+	ISS_BENCH=$(KERN_ISS) dv/tb/run_end.sh $(BUILD)/tb-$(1)/obj/Vtb_top $(BUILD)/top-$(1)-long $(END_LONG_OPTIONS) -- \
 	  $(TEST_RUN_ARGS)
 endef
 
