@@ -261,11 +261,13 @@ and the configuration bits are upset in the random programs, whose NMI vector ha
 
 Random cycles rarely put a register upset just before the one packet that tells a read from a
 write, so ``--register-cases`` (in ``test-upset-reg``) runs the directed program ``reg_replace``
-three times, each with one parity bit flipped before the first packet. An address-stage ``aadd``
+five times, each with one parity bit flipped before the first packet. An address-stage ``aadd``
 reads its destination, so an upset of r5 must fault that packet with slot 10 (the model is
-forced there) and be captured as a pointer parity error at its address. An ``amov`` replaces r4
-and a register-window store replaces the committed brc1, which the window then reads, so those
-two runs must stay bit-exact with no fault and no count.
+forced there) and be captured as a pointer parity error at its address. A 16-bit window store
+reads the register it writes even where it replaces it whole, so an upset of the committed brc1
+or of t3 must fault its ``st #k16`` with slot 10 and be captured in the same way. An ``amov``
+replaces r4 and a 32-bit window store replaces the committed reta, which the window then reads,
+so those two runs must stay bit-exact with no fault and no count.
 
 Cache trials (``--cache`` and ``--cache-double`` of the campaign, ``test-upset-cache`` in CI) put a
 single- or double-bit upset into a tag entry or data word of the instruction cache at a random

@@ -1168,12 +1168,15 @@ REG_SOURCE = os.path.join(HERE, "..", "tests", "cases", "upset", "reg_replace.s"
 # (case, upset register bit as the bench names it, label of the packet that faults with slot 10)
 REG_CASES = (("adop-mov", "agu.spec r4 parity", None),
              ("window-replace", "pfu.com reta parity", None),
+             ("window-store-brc1", "pfu.com brc1 parity", "brc1_store"),
+             ("window-store-t3", "du t3 parity", "t3_store"),
              ("adop-add", "agu.spec r5 parity", "add_dst"))
 
 
 def run_register_case(args, bench_args, image, symbols, case, name, label):
     """One parity upset before the first packet: a replaced register leaves the run bit-exact
-    with no event, and a register read by an address-stage AU op faults exactly that packet."""
+    with no event, and a register that a packet reads (an address-stage AU op, a 16-bit window
+    store) faults exactly that packet."""
     folder = os.path.join(args.out, "directed")
     command = [args.tb, "+prog=" + image] + bench_args + [
         "+upset_array=reg", "+upset_reg=" + name, "+upset_cycle=0"]
