@@ -48,3 +48,22 @@ test-jtag-boot: jtag-boot-build
 	} >$(JTAG_BOOT_DIR)/test.log 2>&1 || code=$$?; \
 	grep -E '^jtag_[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(JTAG_BOOT_DIR)/test.log || true; \
 	dv/test_result.sh record jtag-boot $$code $(JTAG_BOOT_DIR)/test.log $(JTAG_BOOT_DIR)/status
+
+# Every JTAG program at bench seeds 1 to JTAG_SEED_LAST on the top-level bench, so that the TCK
+# period and phase and the host's timing against reset vary; outside make test, because the 130
+# runs take far longer than the rest of the JTAG tests
+JTAG_SEEDS_DIR := $(BUILD)/jtag-seeds
+JTAG_SEED_LAST ?= 10
+JTAG_SEED_JOBS ?= 3
+.PHONY: jtag-seeds
+
+jtag-seeds: tb-build
+	@mkdir -p $(JTAG_SEEDS_DIR)
+	@echo "jtag-seeds: running, log in $(JTAG_SEEDS_DIR)/test.log"
+	@code=0; \
+	{ test -x $(TB_BENCH) || { tail -n 30 $(TB_DIR)/build.log; echo "no testbench binary"; false; } && \
+	  BENCH_SEEDS="$$(seq -s ' ' 1 $(JTAG_SEED_LAST))" RANDOM_SEEDS=0 RUN_JOBS=$(JTAG_SEED_JOBS) \
+	    dv/jtag/run_jtag.sh $(TB_BENCH) $(JTAG_SEEDS_DIR) $(TEST_RUN_ARGS); \
+	} >$(JTAG_SEEDS_DIR)/test.log 2>&1 || code=$$?; \
+	grep -E '^jtag_[a-z0-9_]+@[0-9]+ +(FAIL|KNOWN|FIXED) |passed, ' $(JTAG_SEEDS_DIR)/test.log || true; \
+	exit $$code
