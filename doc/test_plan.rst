@@ -138,6 +138,12 @@ of mispredicted branches and behind a fault, debug reads of uncorrectable DTCM a
 with the error unit's capture, counters and NMI, DMA beats into the ITCM against fetch, debug
 and merges, and fetch bus and cache code errors in the error unit.
 
+Each JTAG program runs in ``make test-jtag-top`` at one bench seed, derived from its name.
+``make jtag-seeds`` runs every JTAG program at bench seeds 1 to 10 (``JTAG_SEED_LAST``), which
+vary the TCK period, its phase against the core clock and the host's timing against both
+resets. It is not part of ``make test``, because its 130 runs take about 45 minutes two at a
+time.
+
 The ``dma_*`` programs run with a DMA host model on the AXI4 slave port, random valid gaps and
 backpressure, an AXI4 protocol checker on the port, and a reference of the slave written from
 the specification that checks every response and read beat. A DMA write to the DTCM is
