@@ -48,7 +48,6 @@ module hii_dmem #(
   localparam int unsigned CodeWidth = DataWidth + CheckWidth;
   localparam int unsigned ReadPorts = 3;
   localparam int unsigned WbDepth = 4;
-  localparam int unsigned StarveLimit = 8;
 
   // Every word read counts against the event queue until its check, so a read starts only
   // when the queue could take an error from every word that may still be in flight: three
@@ -56,7 +55,6 @@ module hii_dmem #(
   // the scrubber's word.
   localparam int unsigned EventReserve = 3 * 2 * ReadPorts + 3 * 2 + 1;
   localparam int unsigned EventDepth = EventReserve + 3;
-  localparam int unsigned AheadWidth = $clog2(EventReserve + 1);
   localparam int unsigned EventSources = 2 * ReadPorts + 2 + 1;
   localparam int unsigned KindWidth = $bits(hii_pkg::err_kind_e);
   localparam int unsigned EventWidth = KindWidth + BankWidth + RowWidth + CheckWidth;
@@ -324,184 +322,86 @@ module hii_dmem #(
   // ---------------------------------------------------------------------------
   // DMA AND DEBUG
   // ---------------------------------------------------------------------------
-  // A beat covers the even word (strobes 1:0) and the odd word (strobes 3:2) of one row.
-  // A half is written only with both of its strobes; a single byte strobe, or an address
-  // past the DTCM, is answered with an error and changes nothing.
-  typedef struct packed {
-    logic                      read;
-    logic                      error;
-    logic [1:0][BankWidth-1:0] bank;
-    logic [RowWidth-1:0]       row;
-  } ext_stage_t;
+  localparam int unsigned FreeWidth = $clog2(EventDepth + 1);
 
-  logic [AddrWidth-1:1] ext_pair;
-  logic [1:0] ext_half;
-  logic ext_reject;
-  logic ext_no_bank;
-  logic ext_accept;
-  logic ext_read_room_q;  // the event queue can take a forced read
-  logic ext_meets_w;
-  logic [BANKS-1:0] ext_banks;
-  logic [$clog2(StarveLimit+1)-1:0] starve_q;
+  logic [1:0][1:0] ext_valid;  // [slot][half], slot 0 forced
+  logic [1:0][BankWidth-1:0] ext_bank;
+  logic [RowWidth-1:0] ext_row;
+  logic ext_write;
   logic [1:0][CodeWidth-1:0] ext_code;
-  ext_stage_t ext_new;
-  ext_stage_t ext_s1_q;
-  ext_stage_t ext_s2_q;
-  logic ext_s1_valid_q;
-  logic ext_s2_valid_q;
-  logic [1:0][CodeWidth-1:0] ext_raw_q;
-  logic [1:0] ext_stale_s1_q, ext_stale_s2_q;
-  logic [1:0] ext_hit_s1, ext_hit_s2;
+  logic [1:0] ext_block;
+  logic [1:0] ext_hit;
+  logic [1:0] ext_err_valid;
+  logic [1:0] ext_err_uncorr;
+  logic [1:0][BankWidth-1:0] ext_err_bank;
+  logic [RowWidth-1:0] ext_err_row;
+  logic [1:0][CheckWidth-1:0] ext_err_syndrome;
+  logic [1:0] ext_wb_valid;
+  logic [1:0][DataWidth-1:0] ext_wb_data;
+  logic scrub_reading;
+  logic ev_valid;
+  logic [FreeWidth-1:0] ev_free;
 
-  assign ext_pair = ext_req_i.addr[AddrWidth-1:1];
-  assign ext_reject = ext_req_i.valid && (
-      (|ext_req_i.addr[23:AddrWidth]) ||
-      (ext_req_i.write && (^ext_req_i.strb[1:0] || ^ext_req_i.strb[3:2])));
-  assign ext_half[0] = !ext_req_i.write || &ext_req_i.strb[1:0];
-  assign ext_half[1] = !ext_req_i.write || &ext_req_i.strb[3:2];
-  assign ext_no_bank = ext_req_i.valid && (ext_reject || ext_half == 2'b00);
-  assign ext_force = 32'(starve_q) >= StarveLimit;
-  assign read_hold = ext_req_i.valid && 32'(starve_q) + 1 >= StarveLimit;
-
-  for (genvar half = 0; half < 2; half++) begin : gen_ext_enc
-    hii_secded_enc #(
-        .DATA_WIDTH (DataWidth),
-        .CHECK_WIDTH(CheckWidth)
-    ) u_enc (
-        .data_i(ext_req_i.wdata[16*half+:16]),
-        .code_o(ext_code[half])
-    );
-  end
-
-  always_comb begin
-    ext_banks = '0;
-    for (int unsigned half = 0; half < 2; half++) begin
-      if (ext_half[half]) begin
-        ext_banks[ext_new.bank[half]] = 1'b1;
-      end
-    end
-  end
-
-  // A DMA write stays off every bank of the stores in W until W moves on, so a store that
-  // waits behind E is never overtaken on its other bank.
-  assign ext_meets_w = ext_req_i.write && |(ext_banks & wr_banks);
-
-  always_comb begin
-    ext_new.read    = !ext_req_i.write;
-    ext_new.error   = ext_reject;
-    ext_new.bank[0] = {ext_pair[AddrWidth-1:RowWidth+1], 1'b0};
-    ext_new.bank[1] = {ext_pair[AddrWidth-1:RowWidth+1], 1'b1};
-    ext_new.row     = ext_pair[RowWidth:1];
-  end
+  hii_dmem_dma #(
+      .BANKS        (BANKS),
+      .ADDR_WIDTH   (AddrWidth),
+      .READ_PORTS   (ReadPorts),
+      .EVENT_DEPTH  (EventDepth),
+      .EVENT_RESERVE(EventReserve)
+  ) u_dma (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ext_req_i      (ext_req_i),
+      .ext_ready_o    (ext_ready_o),
+      .ext_rsp_o      (ext_rsp_o),
+      .ext_keep_i     (ext_keep_i),
+      .force_o        (ext_force),
+      .read_hold_o    (read_hold),
+      .read_gate_i    (read_gate),
+      .req_valid_o    (ext_valid),
+      .req_bank_o     (ext_bank),
+      .req_row_o      (ext_row),
+      .req_write_o    (ext_write),
+      .req_code_o     (ext_code),
+      .req_block_o    (ext_block),
+      .grant_i        ({grant[ReqExt], grant[ReqExtForced]}),
+      .w_banks_i      (wr_banks),
+      .w_pending_i    (wr_pending),
+      .w_bank_i       ({req_bank[ReqF], req_bank[ReqE]}),
+      .w_row_i        ({req_row[ReqF], req_row[ReqE]}),
+      .w_drop_o       (wr_drop),
+      .write_en_i     (write_en),
+      .write_row_i    (sram_addr),
+      .sram_rdata_i   (sram_rdata),
+      .check_hit_i    (ext_hit),
+      .err_valid_o    (ext_err_valid),
+      .err_uncorr_o   (ext_err_uncorr),
+      .err_bank_o     (ext_err_bank),
+      .err_row_o      (ext_err_row),
+      .err_syndrome_o (ext_err_syndrome),
+      .wb_valid_o     (ext_wb_valid),
+      .wb_data_o      (ext_wb_data),
+      .read_checks_i  (rd_checks),
+      .scrub_reading_i(scrub_reading),
+      .event_free_i   (ev_free),
+      .event_valid_i  (ev_valid)
+  );
 
   for (genvar slot = 0; slot < 2; slot++) begin : gen_ext_req
     localparam int unsigned Req = slot == 0 ? ReqExtForced : ReqExt;
-    logic active;
 
-    assign active = ext_req_i.valid && !ext_no_bank && (slot == 0 ? ext_force : !ext_force);
-    assign req_valid[Req] = {2{active}} & ext_half;
-    assign req_bank[Req] = ext_new.bank;
-    assign req_row[Req] = ext_new.row;
-    assign req_write[Req] = ext_req_i.write;
-    assign req_code[Req] = ext_code;
-    if (slot == 0) begin : gen_forced
-      assign req_block[Req] = !ext_req_i.write && !ext_read_room_q;
-    end else begin : gen_normal
-      assign req_block[Req] = !ext_req_i.write && !read_gate || ext_meets_w;
-    end
+    assign req_valid[Req] = ext_valid[slot];
+    assign req_bank[Req]  = ext_bank;
+    assign req_row[Req]   = ext_row;
+    assign req_write[Req] = ext_write;
+    assign req_code[Req]  = ext_code;
+    assign req_block[Req] = ext_block[slot];
   end
 
-  // A forced write counts as written right after the W stores of its words, which are then
-  // not written again, so the DMA value is kept.
-  for (genvar port = 0; port < 2; port++) begin : gen_drop
-    for (genvar half = 0; half < 2; half++) begin : gen_half
-      assign wr_drop[port][half] = grant[ReqExtForced] && ext_req_i.write &&
-          wr_pending[port][half] && req_row[ReqE+port] == ext_new.row &&
-          (ext_half[0] && req_bank[ReqE+port][half] == ext_new.bank[0] ||
-           ext_half[1] && req_bank[ReqE+port][half] == ext_new.bank[1]);
-    end
-  end
-
-  assign ext_accept  = ext_no_bank || grant[ReqExtForced] || grant[ReqExt];
-  assign ext_ready_o = ext_accept;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      starve_q <= '0;
-    end else if (ext_req_i.valid && !ext_accept) begin
-      if (!ext_force) begin
-        starve_q <= starve_q + 1'b1;
-      end
-    end else if (!ext_keep_i) begin
-      starve_q <= '0;
-    end
-  end
-
-  // Read data one cycle after the grant, decoded in the next one
   for (genvar half = 0; half < 2; half++) begin : gen_ext_hit
-    assign ext_hit_s1[half] = write_en[ext_s1_q.bank[half]] &&
-        sram_addr[ext_s1_q.bank[half]] == ext_s1_q.row;
-    assign ext_hit_s2[half] = |(grant & writers_of(
-        req_store, req_bank, req_row, ext_s2_q.bank[half], ext_s2_q.row
+    assign ext_hit[half] = |(grant & writers_of(
+        req_store, req_bank, req_row, ext_err_bank[half], ext_err_row
     ));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ext_s1_valid_q <= 1'b0;
-      ext_s2_valid_q <= 1'b0;
-      ext_stale_s1_q <= '0;
-      ext_stale_s2_q <= '0;
-    end else begin
-      ext_s1_valid_q <= ext_accept;
-      ext_s2_valid_q <= ext_s1_valid_q;
-      ext_stale_s1_q <= '0;
-      ext_stale_s2_q <= ext_s1_valid_q ? ext_stale_s1_q | ext_hit_s1 : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    ext_s1_q     <= ext_new;
-    ext_s2_q     <= ext_s1_q;
-    ext_raw_q[0] <= sram_rdata[ext_s1_q.bank[0]];
-    ext_raw_q[1] <= sram_rdata[ext_s1_q.bank[1]];
-  end
-
-  logic [1:0][DataWidth-1:0] ext_data;
-  logic [1:0][CheckWidth-1:0] ext_syndrome;
-  logic [1:0] ext_single;
-  logic [1:0] ext_double;
-  logic ext_checked;
-  logic [1:0] ext_err_valid;
-  logic [1:0] ext_wb_valid;
-
-  for (genvar half = 0; half < 2; half++) begin : gen_ext_dec
-    hii_secded_dec #(
-        .DATA_WIDTH (DataWidth),
-        .CHECK_WIDTH(CheckWidth)
-    ) u_dec (
-        .code_i    (ext_raw_q[half]),
-        .data_o    (ext_data[half]),
-        .syndrome_o(ext_syndrome[half]),
-        .single_o  (ext_single[half]),
-        .double_o  (ext_double[half])
-    );
-  end
-
-  assign ext_checked   = ext_s2_valid_q && ext_s2_q.read && !ext_s2_q.error;
-  assign ext_err_valid = {2{ext_checked}} & (ext_single | ext_double);
-  assign ext_wb_valid  = {2{ext_checked}} & ext_single & ~ext_stale_s2_q & ~ext_hit_s2;
-
-  always_comb begin
-    ext_rsp_o       = '0;
-    ext_rsp_o.valid = ext_s2_valid_q;
-    if (ext_checked) begin
-      ext_rsp_o.rdata = ext_data;
-      ext_rsp_o.error = |ext_double;
-    end
-    if (ext_s2_valid_q && ext_s2_q.error) begin
-      ext_rsp_o.error = 1'b1;
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -530,9 +430,9 @@ module hii_dmem #(
     end
     for (int unsigned half = 0; half < 2; half++) begin
       wb_push[2*ReadPorts+half]      = ext_wb_valid[half];
-      wb_push_bank[2*ReadPorts+half] = ext_s2_q.bank[half];
-      wb_push_row[2*ReadPorts+half]  = ext_s2_q.row;
-      wb_push_data[2*ReadPorts+half] = ext_data[half];
+      wb_push_bank[2*ReadPorts+half] = ext_err_bank[half];
+      wb_push_row[2*ReadPorts+half]  = ext_err_row;
+      wb_push_data[2*ReadPorts+half] = ext_wb_data[half];
     end
   end
 
@@ -575,7 +475,6 @@ module hii_dmem #(
   logic [BankWidth-1:0] scrub_bank;
   logic [RowWidth-1:0] scrub_row;
   logic [CodeWidth-1:0] scrub_code;
-  logic scrub_reading;
   logic scrub_err_valid;
   logic scrub_err_uncorr;
   logic [BankWidth-1:0] scrub_err_bank;
@@ -624,9 +523,7 @@ module hii_dmem #(
   // and leave one per cycle, so none is merged or lost. The kind names the reader.
   logic [EventSources-1:0] ev_push;
   logic [EventSources-1:0][EventWidth-1:0] ev_data;
-  logic ev_valid;
   logic [EventWidth-1:0] ev_head;
-  logic [$clog2(EventDepth+1)-1:0] ev_free;
 
   always_comb begin
     for (int unsigned port = 0; port < ReadPorts; port++) begin
@@ -643,10 +540,10 @@ module hii_dmem #(
     for (int unsigned half = 0; half < 2; half++) begin
       ev_push[2*ReadPorts+half] = ext_err_valid[half];
       ev_data[2*ReadPorts+half] = {
-        ext_double[half] ? hii_pkg::ErrDma : hii_pkg::ErrCorrected,
-        ext_s2_q.bank[half],
-        ext_s2_q.row,
-        ext_syndrome[half]
+        ext_err_uncorr[half] ? hii_pkg::ErrDma : hii_pkg::ErrCorrected,
+        ext_err_bank[half],
+        ext_err_row,
+        ext_err_syndrome[half]
       };
     end
     ev_push[EventSources-1] = scrub_err_valid;
@@ -674,40 +571,6 @@ module hii_dmem #(
 
   assign read_gate = 32'(ev_free) >= EventReserve;
 
-  // FORCED READ ROOM
-  // The room of a forced read is decided a cycle early into a flop, which keeps the read ports'
-  // pending checks and the queue count off the bank arbiter. To lose no room in between, core
-  // and scrubber reads wait in the cycle after a DMA or debug request has waited 7 cycles and
-  // in every forced cycle, also of a write, since a debug read can go ahead of a waiting DMA
-  // write or follow a forced access. The room is given only after such a cycle and covers the
-  // events of the reads under way (two for every packet or beat, one for the scrubber's word,
-  // two for a forced read taken in that cycle) and the forced read's own two.
-  logic [AheadWidth-1:0] ev_ahead;
-
-  always_comb begin
-    ev_ahead = AheadWidth'(scrub_reading);
-    for (int unsigned port = 0; port < ReadPorts; port++) begin
-      ev_ahead = ev_ahead + AheadWidth'(2 * rd_checks[port]);
-    end
-    if (ext_s1_valid_q && ext_s1_q.read) begin
-      ev_ahead = ev_ahead + AheadWidth'(2);
-    end
-    if (ext_s2_valid_q && ext_s2_q.read) begin
-      ev_ahead = ev_ahead + AheadWidth'(2);
-    end
-    if (ext_force && !ext_req_i.write) begin
-      ev_ahead = ev_ahead + AheadWidth'(2);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ext_read_room_q <= 1'b0;
-    end else begin
-      ext_read_room_q <= read_hold && 32'(ev_free) + 32'(ev_valid) >= 32'(ev_ahead) + 2;
-    end
-  end
-
   always_comb begin
     hii_pkg::err_kind_e kind;
     logic [BankWidth-1:0] bank;
@@ -734,12 +597,6 @@ module hii_dmem #(
   `HII_ASSERT(WritesStableWhileHeld_A, w_hold_o |=> $stable(wr_e_i) && $stable(wr_f_i), clk_i,
               rst_ni)
 `ifndef SYNTHESIS
-  logic ext_force_free;  // forced request with room for a read
-
-  assign ext_force_free = ext_force && ext_req_i.valid && !ext_no_bank &&
-      (ext_req_i.write || ext_read_room_q);
-
-  `HII_ASSERT(ForcedTaken_A, ext_force_free |-> ext_accept, clk_i, rst_ni)
   `HII_ASSERT(WritesDoneOnLeave_A, !w_hold_o |-> (wr_pending & ~wr_taken) == '0, clk_i, rst_ni)
   `HII_ASSERT(NoStoreWhileForced_A, w_force_hold |-> wr_taken == wr_drop, clk_i, rst_ni)
 
@@ -752,17 +609,20 @@ module hii_dmem #(
       assign rd_bank_hit[port][half] = write_en[rd_err_bank[port][half]] &&
           sram_addr[rd_err_bank[port][half]] == rd_err_row[port];
     end
-    assign ext_bank_hit[half] = write_en[ext_s2_q.bank[half]] &&
-        sram_addr[ext_s2_q.bank[half]] == ext_s2_q.row;
+    assign ext_bank_hit[half] = write_en[ext_err_bank[half]] &&
+        sram_addr[ext_err_bank[half]] == ext_err_row;
   end
 
   // The bank and row of a check stage are unknown until a first request passes through it
-  `HII_ASSERT(WriteHitMatchesBanks_A, $isunknown({rd_err_bank, rd_err_row, ext_s2_q})
-              || rd_write_hit == rd_bank_hit && ext_hit_s2 == ext_bank_hit, clk_i, rst_ni)
+  logic check_unknown;
+
+  assign check_unknown = $isunknown({rd_err_bank, rd_err_row, ext_err_bank, ext_err_row});
+
+  `HII_ASSERT(WriteHitMatchesBanks_A,
+              check_unknown || rd_write_hit == rd_bank_hit && ext_hit == ext_bank_hit, clk_i,
+              rst_ni)
 `endif
   `HII_ASSERT_KNOWN(HoldKnown_A, {ac1_hold_o, w_hold_o, ext_ready_o}, clk_i, rst_ni)
   `HII_COVER(WriteBackDropped_C, wb_drop, clk_i, rst_ni)
-  `HII_COVER(ExtForced_C, ext_force && ext_accept, clk_i, rst_ni)
-  `HII_COVER(ForcedCountKept_C, ext_force && ext_accept && ext_keep_i, clk_i, rst_ni)
 
 endmodule

@@ -12,6 +12,7 @@ hii_dmem_arb.sv
 hii_dmem_port.sv
 hii_dmem_wb.sv
 hii_dmem_scrub.sv
+hii_dmem_dma.sv
 hii_dmem.sv
 hii_itcm_scrub.sv
 hii_itcm.sv

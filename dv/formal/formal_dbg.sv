@@ -148,8 +148,9 @@ module formal_dbg #(
       assign decoded_syndrome[2*port+half] =
           u_dmem.gen_rd[port].u_port.gen_dec[half].u_dec.syndrome_o;
     end
-    assign decoded_data[6+half] = u_dmem.gen_ext_dec[half].u_dec.code_i[hii_pkg::WordWidth-1:0];
-    assign decoded_syndrome[6+half] = u_dmem.gen_ext_dec[half].u_dec.syndrome_o;
+    assign decoded_data[6+half] =
+        u_dmem.u_dma.gen_ext_dec[half].u_dec.code_i[hii_pkg::WordWidth-1:0];
+    assign decoded_syndrome[6+half] = u_dmem.u_dma.gen_ext_dec[half].u_dec.syndrome_o;
   end
 
   assign decoded_data[8] = u_dmem.u_scrub.u_dec.code_i[hii_pkg::WordWidth-1:0];

@@ -6,5 +6,6 @@ tb_lint.vlt
 ../../../rtl/hii_dmem_port.sv
 ../../../rtl/hii_dmem_wb.sv
 ../../../rtl/hii_dmem_scrub.sv
+../../../rtl/hii_dmem_dma.sv
 ../../../rtl/hii_dmem.sv
 tb_dmem.sv
