@@ -29,7 +29,7 @@ space := $(empty) $(empty)
 # Names quoted for the job file, parted by commas
 eqcheck_list = $(subst $(space),$(comma)$(space),$(foreach name,$(1),'$(name)'))
 
-.PHONY: equiv
+.PHONY: equiv equiv-routed equiv-routed-gates
 
 # $(call eqcheck_unit,UNIT)
 define eqcheck_unit
@@ -87,3 +87,49 @@ $(foreach unit,$(sort $(SYNTH_UNITS) $(EQCHECK_UNITS)),$(eval $(call eqcheck_uni
 # Every unit is tried, and the target fails unless every job exits 0
 equiv:
 	@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(EQCHECK_UNITS))
+
+# ROUTED NETLIST
+# make equiv-routed proves the routed netlist of the last make pnr equal to the synthesized
+# netlist it was laid out from, register by register, and then proves that synthesized netlist
+# equal to the RTL with equiv-hii_dsp_top. Both steps must pass. The flow writes the routed
+# netlist without its fill and decap cells. The layout removes the registers that nothing reads
+# (eliminate_dead_logic at the floorplan), which the strict mode leaves unpaired on the
+# synthesized side.
+EQCHECK_ROUTED_DIR  := $(EQCHECK_DIR)/routed
+EQCHECK_ROUTED_WALL ?= 1800
+
+equiv-routed: equiv-routed-gates
+	@cmp -s $(PNR_RESULTS)/1_2_yosys.v $(SYNTH_DIR)/$(PNR_TOP)/$(PNR_TOP).v || \
+	  { echo "equiv-routed: $(SYNTH_DIR)/$(PNR_TOP) is not the netlist of the layout, run make pnr" >&2; \
+	    exit 1; }
+	@$(MAKE) --no-print-directory equiv-$(PNR_TOP) NETLIST_SYNTH=0
+	@echo "equiv-routed: equivalent to the RTL"
+
+equiv-routed-gates:
+	@for file in $(PNR_RESULTS)/1_2_yosys.v $(PNR_RESULTS)/6_final.v; do \
+	  test -f $$file || { echo "equiv-routed: missing $$file, run make pnr" >&2; exit 1; }; \
+	done
+	@rm -rf $(EQCHECK_ROUTED_DIR)
+	@mkdir -p $(EQCHECK_ROUTED_DIR)/in
+	@cp $(PNR_RESULTS)/1_2_yosys.v $(EQCHECK_ROUTED_DIR)/in/synth.v
+	@cp $(PNR_RESULTS)/6_final.v $(EQCHECK_ROUTED_DIR)/in/routed.v
+	@{ echo "input_paths: ['in/synth.v', 'in/routed.v']"; \
+	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	  echo "liberty_files: [$(call eqcheck_list,$(abspath $(SYNTH_STDCELL_LIB) $(SYNTH_SRAM_LIBS)))]"; \
+	  echo "registers: paired"; \
+	  echo "mode: strict"; \
+	  echo "clock: [$(call eqcheck_list,$(call eqcheck_clocks,$(PNR_TOP)))]"; \
+	  echo "control_rule: on"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; \
+	  echo "threads: $(EQCHECK_THREADS)"; \
+	  echo "budget_wall_s: $(EQCHECK_ROUTED_WALL)"; \
+	} >$(EQCHECK_ROUTED_DIR)/job.yaml
+	@echo "equiv-routed: routed against synthesized, log in $(EQCHECK_ROUTED_DIR)/eqcheck.log"
+	@cd $(EQCHECK_ROUTED_DIR) && code=0; \
+	  TMPDIR=/tmp $(EQCHECK) --config job.yaml >eqcheck.out 2>&1 || code=$$?; \
+	  tail -n 5 eqcheck.out; \
+	  echo "exit $$code" >status; \
+	  if [ $$code -ne 0 ]; then echo "equiv-routed: FAILED, exit $$code" >&2; exit 1; fi
+	@echo "equiv-routed: routed netlist equivalent to the synthesized one"
