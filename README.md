@@ -83,7 +83,8 @@ same properties as concurrent assertions in simulation; both are part of `make t
 `hii_dsp_top` with the stock OpenROAD flow and prints its slack, area and routing figures, and
 `make coverage` writes line, branch and covergroup figures of the CI runs to
 `build/coverage/report.txt`.
-The netlist of the top is checked outside CI by `make equiv` (equivalence with the RTL),
+The netlist of the top is checked outside CI by `make equiv` (equivalence with the RTL, and
+`make equiv-routed` for the routed netlist),
 `make gate-sim` (the top-level bench on the netlist) and `make x-start` (reset from unknown
 flops and SRAM words, on the RTL and the netlist), described in `syn/README.rst`.
 
@@ -131,6 +132,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 102 minutes on 8 cores shared with other runs: lint, elab and `make test` 73 minutes (52 of 52 passed), mutants 28 minutes (row 81 ran past its limit, since re-pointed); a second full run after that change was not finished when this release was committed, and one file of the top-level bench (its 12 MB root file, compiled with optimization) took more than 14 minutes of one core | `bash .ci/run` |
 | core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | the top meets by 0.02 ns; every unit meets but `hii_core` alone, which misses by 0.24 ns on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); see `syn/README.rst` | `make synth` |
 | core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns, release RTL | `make pnr` |
-| synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL (30 minutes on two threads), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof; a run on the routed netlist ended undecided after 90 minutes (known issue `weak-equiv-routed`) | `make equiv` |
+| synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL (30 minutes on two threads), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof | `make equiv` |
+| routed netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL, in two steps: the routed netlist against the synthesized one, register by register (95 seconds), then that netlist against the RTL as `make equiv` does (36 minutes on three threads), with the same limits | `make equiv-routed`, after `make pnr` |
 | synthesized and routed netlists under the top-level bench | passes as the RTL does | kernels bit-exact (FIR 1.939), interrupt, DMA, random and JTAG programs pass on both netlists, release RTL (upset injection and coverage left out) | `make gate-sim`, for the routed netlist with `NETLIST_SYNTH=0 GATE_NETLIST=...` |
 | reset from unknown flops and SRAM words, RTL and synthesized netlist | every control output known | both pass on the release RTL: ports, SRAM macro pins, clock gate enables and, in the netlist, every reset flop known | `make x-start` |
