@@ -77,7 +77,7 @@ Release review
 Before release we worked the finished design through the same kind of cases again, with the
 timing and layout runs, the netlist checks, new proofs and the test gaps that the known-issues
 list named. Each finding below was a fault of the design, not of a test. The state is that of
-the release run of ``make test``. R3-9 and R3-10 cost cycles, never results, and are open.
+the release run of ``make test``. R3-10 costs cycles, never results, and is open.
 
 ===== ============================================ ======== ==================================================== ===================================== ========
 Case  Failing case                                 Severity Fix                                                  Test or run                           State
@@ -110,9 +110,10 @@ R3-7  a packet dispatched in the cycle a ``ret``   high     the ret's reload of 
 R3-8  an MPU region with bad parity over a         high     supervisor checks pass over a region with bad        test-mpu, test-iss, register trials   passes
       handler denied the handler itself, so the             parity as if disabled; user checks still fault       of test-upset-reg
       core entered slot 10 without end                      with slot 10 (interface, MPU)
-R3-9  a ``ccall`` that falls through costs 5       low      none in this release; R restarts the pipeline to     ``ccall_loop`` in test-cycles         open,
-      cycles on every pass, where the instruction           drop the frame stores and sp step that the packet                                          listed
-      set gives a correctly predicted branch none           was dispatched with
+R3-9  a ``ccall`` that falls through costs 5       low      AD leaves the sp step of a ``ccall`` out of the      ``ccall_loop`` in test-cycles,        passes
+      cycles on every pass, where the instruction           speculative pointer file, R drops the frame stores   ``ccall_fall_irq`` and
+      set gives a correctly predicted branch none           of one that falls through in place, and a taken one  ``ccall_fall_fault`` in test-top
+                                                            replays the step through its mispredict
 R3-10 a taken ``bcc`` to the next packet loses     low      none in this release; D takes the BTB mark on a      ``bcc_next_taken`` in test-cycles     open,
       cycles on every pass once the BTB has                 packet that continues in sequence for a stale one                                          listed
       learned it                                            and refetches

@@ -685,7 +685,9 @@ leaves the loop, when a block-repeat level becomes active, or at a redirect the 
 hold.
 
 Fetch follows the BTB. D predicts a ``bcc`` that has no BTB entry as taken when it jumps
-backward and as not taken otherwise, and a ``ccall`` always as not taken. When a ``bcc`` or
+backward and as not taken otherwise, and a ``ccall`` always as not taken, so a ``ccall`` that
+falls through adds no cycle. Its frame stores and sp step are made only when the read stage
+finds it taken. When a ``bcc`` or
 ``ccall`` reaches the head of the queue, fetch reads the first three words of the path that is
 not predicted into one of two alternate buffers, one word per cycle, ahead of sequential fetch
 and after the words of an older fill. A mispredict restarts the queue from that buffer. A buffer

@@ -326,7 +326,8 @@ module hii_agu
           end
         end
       end
-    end else if (ad_advance_i) begin
+    end else if (ad_advance_i && ad_pkt_i.flow.kind != FlowCcall) begin
+      // A ccall's sp step waits for R: its mispredict replays the step when taken
       for (int unsigned slot = 0; slot < AdWrites; slot++) begin
         if (ad_writes[slot].valid) begin
           spec_d[ad_writes[slot].ptr] = ad_writes[slot].value;

@@ -372,13 +372,16 @@ module hii_core
 
   assign ad_advance = pkt_q[StAd].valid && !hold[StAd] && !flush[StAd];
 
-  // An interrupt take also keeps AC2 and a reading AC1, which a mispredict flushes
+  // An interrupt take also keeps AC2 and a reading AC1, which a mispredict flushes.
+  // The sp step of a ccall not yet resolved in R is left out, as it is in AD.
   always_comb begin
     replay[0] = pkt_q[StW].valid ? pkt_q[StW].ad_wr : '0;
     replay[1] = pkt_q[StX].valid ? pkt_q[StX].ad_wr : '0;
     replay[2] = pkt_q[StR].valid ? r_pkt_out.ad_wr : '0;
-    replay[3] = pkt_q[StAc2].valid && !flush[StAc2] ? pkt_q[StAc2].ad_wr : '0;
-    replay[4] = pkt_q[StAc1].valid && !flush[StAc1] ? pkt_q[StAc1].ad_wr : '0;
+    replay[3] = pkt_q[StAc2].valid && !flush[StAc2] && pkt_q[StAc2].flow.kind != FlowCcall ?
+        pkt_q[StAc2].ad_wr : '0;
+    replay[4] = pkt_q[StAc1].valid && !flush[StAc1] && pkt_q[StAc1].flow.kind != FlowCcall ?
+        pkt_q[StAc1].ad_wr : '0;
   end
 
   hii_agu #(

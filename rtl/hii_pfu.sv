@@ -226,7 +226,6 @@ module hii_pfu
   packet_t       r_pkt;
   side_t         r_side;
   // verilator lint_on UNUSEDSIGNAL
-  logic          r_ccall_skip;
   logic          r_mispredict;
   pc_t           r_target;
   logic          btb_mark_wrong;
@@ -246,7 +245,6 @@ module hii_pfu
       .r_par_bad_i (r_par_bad_i),
       .r_pkt_o     (r_pkt_o),
       .r_side_o    (r_side_o),
-      .ccall_skip_o(r_ccall_skip),
       .mispredict_o(r_mispredict),
       .target_o    (r_target),
       .mark_wrong_i(btb_mark_wrong),
@@ -513,7 +511,7 @@ module hii_pfu
       redirect_d.kind = RedirMispred;
       redirect_d.target = r_target;
       redirect_d.user = r_pkt.user;
-      redirect_d.use_alt = r_side.alt && !r_ccall_skip;
+      redirect_d.use_alt = r_side.alt;
       redirect_d.alt_tag = r_side.alt_tag;
       loop_load_d = 1'b1;
       // an interrupt waiting for injection is offered again after the branch
@@ -632,8 +630,7 @@ module hii_pfu
   // mispredict that takes its buffer frees it inside fetch.
   always_comb begin
     alt_release_o = fill_release;
-    if (r_pkt.valid && !hold_i[StR] && r_side.alt && !w_restart &&
-        (!r_mispredict || r_ccall_skip)) begin
+    if (r_pkt.valid && !hold_i[StR] && r_side.alt && !w_restart && !r_mispredict) begin
       alt_release_o[r_side.alt_tag] = 1'b1;
     end
     for (int unsigned stage = 1; stage <= 32'(StR); stage++) begin

@@ -13,7 +13,6 @@ module hii_pfu_resolve
     input  reg_mask_t         r_par_bad_i,   // those values failing parity
     output packet_t           r_pkt_o,       // packet leaving R, as it goes on
     output side_t             r_side_o,
-    output logic              ccall_skip_o,  // a ccall resolves as not taken
     output logic              mispredict_o,
     output pc_t               target_o,
     input  logic              mark_wrong_i,  // a BTB mark where no taken branch ends
@@ -29,7 +28,6 @@ module hii_pfu_resolve
   logic r_par_fault;
   logic r_resolve;
   logic r_taken;
-  logic r_ccall_skip;
   logic r_jump;
 
   assign r_cond = r_pkt_i.flow.kind == FlowBcc || r_pkt_i.flow.kind == FlowCcall;
@@ -40,24 +38,26 @@ module hii_pfu_resolve
   assign r_jump = r_pkt_i.valid && r_pkt_i.fault == FaultNone && !hold_r_i &&
                   (r_pkt_i.flow.kind == FlowB || r_pkt_i.flow.kind == FlowCall);
   assign r_taken = cond_true(r_pkt_i.flow.cond, acc_r_i, t_r_i, st0_r_i, r_pkt_i.ptr_rd);
-  assign r_ccall_skip = r_resolve && r_pkt_i.flow.kind == FlowCcall && !r_taken;
-  assign mispredict_o = r_resolve && (r_taken != r_pkt_i.flow.pred_taken || r_ccall_skip) &&
-                        !restart_i;
+  assign mispredict_o = r_resolve && r_taken != r_pkt_i.flow.pred_taken && !restart_i;
   assign target_o = r_taken ? r_pkt_i.flow.target : r_pkt_i.pc + pc_t'(r_pkt_i.len);
-  assign ccall_skip_o = r_ccall_skip;
 
   // ---------------------------------------------------------------------------
   // CCALL
   // ---------------------------------------------------------------------------
-  // ccall is dispatched as not taken. Taken, it makes the call's D-state
-  // changes here; not taken, its frame stores and sp step are dropped and the
-  // pointer file is rebuilt without them.
+  // ccall is dispatched as not taken, and AD leaves its sp step out of the
+  // speculative pointer file. Taken, it makes the call's D-state changes here
+  // and its mispredict replays the sp step. Not taken, its frame stores are
+  // dropped in place. The sp step leaves R only with a taken ccall, so that an
+  // interrupt take never replays the step of a ccall still unresolved.
   always_comb begin
     r_pkt_o  = r_pkt_i;
     r_side_o = r_side_i;
     if (r_par_fault) begin
       r_pkt_o.fault = FaultParity;
       r_side_o.par_reg = first_reg(r_pkt_i.regs.rd_r & r_par_bad_i);
+    end
+    if (r_pkt_i.flow.kind == FlowCcall && !(r_resolve && r_taken)) begin
+      r_pkt_o.ad_wr = '0;
     end
     if (r_resolve && r_pkt_i.flow.kind == FlowCcall) begin
       if (r_taken) begin
@@ -69,9 +69,8 @@ module hii_pfu_resolve
       end else begin
         r_pkt_o.wr_e.valid = 1'b0;
         r_pkt_o.wr_f.valid = 1'b0;
-        r_pkt_o.ad_wr = '0;
-        r_pkt_o.st_e.sel = StNone;
-        r_pkt_o.st_f.sel = StNone;
+        r_pkt_o.st_e.sel   = StNone;
+        r_pkt_o.st_f.sel   = StNone;
       end
     end
   end

@@ -55,10 +55,9 @@ The top meets 64 MHz at the IHP SG13G2 slow corner after layout, with no hold vi
 fast corner and no router DRC violation. Its synthesized netlist is checked against the RTL, run
 under the top-level bench and started from unknown values (see `syn/README.rst`).
 
-What is still open is listed in `dv/known_issues.txt`, a line and a reason each: two cycle
-cases that lose cycles where the instruction set gives none (a `ccall` that falls through and a
-taken branch to the next packet), the mutants that survive, and the limits of each test and
-proof. None of them is a known data
+What is still open is listed in `dv/known_issues.txt`, a line and a reason each: a cycle case
+that loses cycles where the instruction set gives none (a taken branch to the next packet), the
+mutants that survive, and the limits of each test and proof. None of them is a known data
 corruption or hang of the design.
 
 ## Documents
