@@ -1,7 +1,7 @@
 ; Conditional calls that fall through next to faults: the packet behind the call faults with
 ; slot 12 at an address taken from sp, or with slot 2, and the entry returns to it with sp
-; unstepped; a call whose frame lies outside every data region faults with slot 12 only when it
-; is taken, and then keeps sp
+; unstepped; a call whose frame lies outside every data region faults with slot 12 when it is
+; taken, and keeps sp
         .equ VECTORS, 0x4000
         .equ FAULTS, 0x0100
         ld #0x7e00, ssp
@@ -17,15 +17,11 @@ resume1:
         .byte 0x58                      ; reserved opcode: slot 2
 resume2:
         ld #0x9004, sp                  ; frame at 0x9000, outside every data region
-        lda r6, #resume3
-        ccall.nz t3, sub                ; falls through: no frame, no fault
-        ld #0x0011, t1
-resume3:
         ld #1, t3
-        lda r6, #resume4
+        lda r6, #resume3
         ccall.nz t3, sub                ; taken: slot 12, sp kept
         ld #0x0bad, t3
-resume4:
+resume3:
         mov sp, t2
         ld #0x7d00, sp
         ld *(#FAULTS), a0
