@@ -138,6 +138,7 @@ module hii_fetch
   // QUEUE AND BTB
   logic iq_hit;
   logic [QueueCountWidth-1:0] iq_free;
+  logic [QueueCountWidth-1:0] queue_in_flight;
   logic fill_valid;
   flight_t head_entry;
   logic [31:0] rsp_data;
@@ -195,6 +196,7 @@ module hii_fetch
       .window_o           (window_o),
       .consume_i          (consume_i),
       .consume_len_i      (consume_len_i),
+      .in_flight_i        (queue_in_flight),
       .free_o             (iq_free)
   );
 
@@ -205,7 +207,6 @@ module hii_fetch
   logic [FlightDepth-1:0] in_flight;
   logic fixed_busy;
   logic cache_busy;
-  logic [QueueCountWidth-1:0] queue_in_flight;
 
   always_comb begin
     flight_count = tail_q - head_q;

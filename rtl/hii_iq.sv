@@ -44,6 +44,7 @@ module hii_iq
     input  logic             consume_i,
     input  logic       [3:0] consume_len_i,
 
+    input  logic [CountWidth-1:0] in_flight_i,  // words requested for the queue, not yet here
     output logic [CountWidth-1:0] free_o
 );
 
@@ -74,6 +75,7 @@ module hii_iq
   ptr_t wr_q;
   ptr_t rd_q;
   ptr_t base_q;  // oldest byte kept
+  ptr_t hist_q;  // oldest passed word a predicted branch can find
   logic [1:0] offset_q;
   pc_t pc_q;
   logic pending_q;  // head is the first byte of the next word to arrive
@@ -89,12 +91,15 @@ module hii_iq
   ptr_t branch_ptr_q;  // its start
   pc_t branch_start_q;
   pc_t branch_pc_q;  // the packet that closes it
-  logic jump_q;  // the head has just followed a taken mark
+  logic jump_q;  // the head has just followed a taken mark or a predicted branch
   pc_t jump_pc_q;  // from this packet
+  logic jump_predict_q;  // a branch predicted in D, not a mark
+  logic branch_predict_q;  // the kept loop's branch is predicted in D
 
   ptr_t wr_d;
   ptr_t rd_d;
   ptr_t base_d;
+  ptr_t hist_d;
   logic [1:0] offset_d;
   pc_t pc_d;
   logic pending_d;
@@ -111,9 +116,13 @@ module hii_iq
   pc_t branch_start_d;
   pc_t branch_pc_d;
   logic jump_d;
+  pc_t jump_pc_d;
+  logic jump_predict_d;
+  logic branch_predict_d;
 
   ptr_t ahead;
   ptr_t live;
+  ptr_t hist_floor;
   entry_t fill_entry;
 
   assign ahead = wr_q - rd_q;
@@ -170,30 +179,37 @@ module hii_iq
   // REDIRECT SEARCH
   // The oldest kept word holding the target on a contiguous path, under the same mode and
   // without a fetch error. Corrections made in D and isync always refetch, so that a stale
-  // btb_taken mark is never found again.
+  // btb_taken mark is never found again. A branch predicted in D also finds the words the
+  // head has passed, from hist_q on.
   index_t base_rel;
   logic [Entries-1:0] match;
   logic kind_hits;
+  logic predict;
+  ptr_t search_base;
+  ptr_t search_live;
   logic hit;
   ptr_t hit_ptr;
   logic [1:0] target_offset;
 
   always_comb begin
     target_offset = redirect_i.target[1:0];
-    kind_hits = redirect_i.kind inside {RedirLoop, RedirMispred, RedirFlush};
+    kind_hits = redirect_i.kind inside {RedirLoop, RedirMispred, RedirFlush, RedirPredict};
+    predict = redirect_i.kind == RedirPredict;
+    search_base = predict ? hist_q : base_q;
+    search_live = wr_q - search_base;
     for (int i = 0; i < Entries; i++) begin
-      base_rel = index_t'(i) - index_t'(base_q);
-      match[i] = kind_hits && {1'b0, base_rel} < live &&
+      base_rel = index_t'(i) - index_t'(search_base);
+      match[i] = kind_hits && {1'b0, base_rel} < search_live &&
           entry_q[i].word == redirect_i.target[PcWidth-1:2] &&
           entry_q[i].first <= target_offset &&
           (!entry_q[i].taken || entry_q[i].taken_offset >= target_offset) &&
           entry_q[i].user == redirect_i.user && entry_q[i].err == FetchOk;
     end
 
-    hit_ptr = base_q;
+    hit_ptr = search_base;
     for (int j = Entries - 1; j >= 0; j--) begin
-      if (match[index_t'(base_q)+index_t'(j)]) begin
-        hit_ptr = base_q + ptr_t'(j);
+      if (match[index_t'(search_base)+index_t'(j)]) begin
+        hit_ptr = search_base + ptr_t'(j);
       end
     end
     hit = redirect_i.valid && |match;
@@ -242,7 +258,7 @@ module hii_iq
     end
     arm_level = !(level_short[0] && pc_q == loop_i[0].start);
     arm = !retain_q && level_short[arm_level] && pc_q == loop_i[arm_level].start &&
-        !pending_q && !overrun_q;
+        !pending_q && !overrun_q && !(hit && predict);
 
     held_active = loop_i[retain_level_q].active;
     held_start = loop_i[retain_level_q].start;
@@ -258,6 +274,7 @@ module hii_iq
   // the mark in the same cycle, so that a kept body loses no cycle to a redirect.
   logic [1:0] level_back;
   logic back_level;
+  logic level_ready;
   logic loop_back;
   ptr_t back_ptr;
   pc_t back_start;
@@ -269,20 +286,22 @@ module hii_iq
     back_level = level_back[1];
     back_ptr = mark_ptr_q[back_level];
     back_start = mark_start_q[back_level];
-    loop_back_o = |level_back && mark_q[back_level] &&
+    level_ready = |level_back && mark_q[back_level] &&
         back_start == loop_i[back_level].start && !pending_q && !overrun_q;
-    loop_back = loop_back_o && consume && !overrun_now;
+    loop_back = level_ready && consume && !overrun_now;
   end
 
   // BRANCH LOOP
   // A backward taken branch predicted by the BTB makes fetch follow the loop, so each pass
-  // arrives as a new copy of the body. In the cycle after the head has followed such a
-  // branch to a start at most RetainSpan bytes back, that copy is kept and marked, and from
-  // the next pass on the head returns to the mark as D consumes the branch, in the same
-  // cycle. The copies fetched meanwhile fill the queue, after which fetch waits. The
-  // retention ends when the head leaves the body, when a block-repeat level is active,
-  // or on the same full-queue condition as a block-repeat body.
+  // arrives as a new copy of the body. A branch predicted in D whose target the queue holds
+  // moves the head back instead. In the cycle after the head has followed such a branch to a
+  // start at most RetainSpan bytes back, the body is kept and marked, and from the next pass
+  // on the head returns to the mark as D consumes the branch, in the same cycle, and D makes
+  // no redirect for it. Fetch meanwhile fills the queue and then waits. The retention ends
+  // when the head leaves the body, when a block-repeat level is active, or on the same
+  // full-queue condition as a block-repeat body.
   logic branch_arm;
+  logic branch_ready;
   logic branch_back;
   logic branch_release;
 
@@ -290,11 +309,16 @@ module hii_iq
     branch_arm = jump_q && !retain_q && !branch_q && !(|level_active) && !pending_q &&
         !overrun_q && window_o.bytes[0].valid && window_o.bytes[0].err == FetchOk &&
         pc_q <= jump_pc_q && jump_pc_q - pc_q <= RetainSpan;
-    branch_back = branch_q && consume && jump && pc_q == branch_pc_q;
+    branch_ready = branch_q && branch_predict_q && !(|level_active) && pc_q == branch_pc_q &&
+        !pending_q && !overrun_q;
+    branch_back = branch_q && consume && pc_q == branch_pc_q &&
+        (jump || (branch_ready && !overrun_now));
     branch_release = branch_q && (|level_active ||
         (!pending_q && !overrun_q && (pc_q < branch_start_q || pc_q > branch_pc_q)) ||
         (live == ptr_t'(Entries) && window_count < 4'(DecideBytes) && !window_ends_taken));
   end
+
+  assign loop_back_o = level_ready || branch_ready;
 
   // NEXT HEAD
   entry_t next_word[HeadWords];
@@ -407,7 +431,12 @@ module hii_iq
     branch_ptr_d = branch_arm ? rd_q : branch_ptr_q;
     branch_start_d = branch_arm ? pc_q : branch_start_q;
     branch_pc_d = branch_arm ? jump_pc_q : branch_pc_q;
-    jump_d = consume && jump && !restart && !hit && !loop_back && !branch_back;
+    jump_d = (consume && jump && !restart && !hit && !loop_back && !branch_back) ||
+        (hit && predict);
+    // The predicted branch is consumed with its redirect or in the cycle before
+    jump_pc_d = hit && predict && !consume_i ? jump_pc_q : pc_q;
+    jump_predict_d = hit && predict;
+    branch_predict_d = branch_arm ? jump_predict_q : branch_predict_q;
 
     // A body is kept from the head that arms it
     if (!retain_d && !branch_d) begin
@@ -416,6 +445,18 @@ module hii_iq
       base_d = rd_q;
     end else begin
       base_d = base_q;
+    end
+
+    // Passed words stay searchable while a hit there cannot overflow the queue with the words
+    // in flight and one more request, and until a restart. They are not searched while a
+    // body is kept.
+    hist_floor = wr_d - ptr_t'(Entries - 2) + ptr_t'(in_flight_i);
+    hist_d = restart ? '0 : hist_q;
+    if (wr_d - hist_d > wr_d - hist_floor) begin
+      hist_d = hist_floor;
+    end
+    if (retain_d || branch_d || wr_d - hist_d < wr_d - base_d) begin
+      hist_d = base_d;
     end
 
     // A mark lasts while the kept bytes do
@@ -489,7 +530,19 @@ module hii_iq
       branch_start_q <= branch_start_d;
       branch_pc_q    <= branch_pc_d;
       jump_q         <= jump_d;
-      jump_pc_q      <= pc_q;
+      jump_pc_q      <= jump_pc_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_q <= '0;
+      jump_predict_q <= 1'b0;
+      branch_predict_q <= 1'b0;
+    end else begin
+      hist_q <= hist_d;
+      jump_predict_q <= jump_predict_d;
+      branch_predict_q <= branch_predict_d;
     end
   end
 
@@ -512,6 +565,11 @@ module hii_iq
   `HII_ASSERT(IqNoFillOnRestart, restart |-> !fill_valid_i, clk_i, rst_ni)
   `HII_ASSERT(IqReadInside, rd_q - base_q <= wr_q - base_q, clk_i, rst_ni)
   `HII_ASSERT(IqBaseFollowsRead, !retain_q && !branch_q |-> base_q == rd_q, clk_i, rst_ni)
+  `HII_ASSERT(IqHistBehindBase, base_q - hist_q <= wr_q - hist_q, clk_i, rst_ni)
+  `HII_ASSERT(IqHistRoom,
+              hist_q == base_q || 32'(ptr_t'(wr_q - hist_q)) + 32'(in_flight_i) < Entries, clk_i,
+              rst_ni)
+  `HII_COVER(IqPredictPassed, hit && predict && hit_ptr - hist_q < base_q - hist_q, clk_i, rst_ni)
   `HII_ASSERT(IqBranchOne, !(branch_q && retain_q), clk_i, rst_ni)
   `HII_ASSERT(IqBranchInside, branch_q |-> branch_ptr_q - base_q < wr_q - base_q, clk_i, rst_ni)
   `HII_COVER(IqBranchBack, branch_back, clk_i, rst_ni)

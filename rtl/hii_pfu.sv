@@ -549,7 +549,7 @@ module hii_pfu
       if (d_redirect.valid && (dispatch || !cand_valid)) begin
         redirect_d  = d_redirect;
         loop_load_d = 1'b1;
-        if (cand_valid && cand_redirect.kind == RedirLoop && loop_back_i) begin
+        if (cand_valid && cand_redirect.kind inside {RedirLoop, RedirPredict} && loop_back_i) begin
           redirect_d.valid = 1'b0;
         end
       end

@@ -40,6 +40,7 @@ module hii_pfu_dispatch
     logic        loop_check;
     logic        cond;
     logic        predicted;
+    logic        fixed_taken;  // predicted taken to the decoded target
     pc_t         vector;
     pkt = '0;
     side = '0;
@@ -54,6 +55,7 @@ module hii_pfu_dispatch
     next_pc = seq_pc;
     loop_check = 1'b0;
     predicted = 1'b0;
+    fixed_taken = 1'b0;
     vector = vector_of(vbr_i, entry_req_i.slot);
 
     side.frame = {spec_i.st1, spec_i.cfct, 8'h00, spec_i.reta};
@@ -236,9 +238,10 @@ module hii_pfu_dispatch
         end
 
         // Fetch follows a taken path only when the BTB marked this packet
+        fixed_taken = predicted && dec_pkt_i.flow.kind inside {FlowB, FlowBcc, FlowCall, FlowCcall};
         if (next_pc != seq_pc && !dec_btb_taken_i) begin
           redirect.valid  = 1'b1;
-          redirect.kind   = npc_loop ? RedirLoop : RedirDecode;
+          redirect.kind   = npc_loop ? RedirLoop : fixed_taken ? RedirPredict : RedirDecode;
           redirect.target = next_pc;
           redirect.user   = state.st1[St1Um];
         end else if (next_pc == seq_pc && dec_btb_taken_i) begin

@@ -362,11 +362,12 @@ package hii_pkg;
 
   typedef enum logic [2:0] {
     RedirNone    = 3'd0,
-    RedirDecode  = 3'd1,  // static prediction or BTB correction in D
+    RedirDecode  = 3'd1,  // ret predicted in D, or a correction of the BTB or queue in D
     RedirLoop    = 3'd2,  // block-repeat loop-back whose start bytes are not queued
     RedirMispred = 3'd3,  // branch resolved in R
     RedirFlush   = 3'd4,  // exception or interrupt entry at W, reti, serialization refetch
-    RedirSync    = 3'd5   // isync: discard queued and cached code
+    RedirSync    = 3'd5,  // isync: discard queued and cached code
+    RedirPredict = 3'd6   // taken b, bcc or call predicted in D without a BTB mark
   } redir_kind_e;
 
   typedef struct packed {

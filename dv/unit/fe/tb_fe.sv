@@ -487,6 +487,7 @@ module tb_fe;
   int corrections;
   int queue_hits;
   int queue_loop_backs;
+  int queue_branch_backs;
   int btb_taken_runs;
   int btb_marked_runs;
   int short_loop_backs;
@@ -812,8 +813,15 @@ module tb_fe;
         end
         if (b.pred) begin
           next = b.target;
-          if (!marked) begin
-            do_redirect(RedirDecode, next, d_user, 1'b0, 1'b0);
+          if (!marked && loop_back) begin
+            // the queue has returned its head to the kept loop with this consume
+            queue_branch_backs++;
+            expect_pc  = next;
+            after_mark = 1'b0;
+            load_next  = 1'b1;
+            redirected = 1'b1;
+          end else if (!marked) begin
+            do_redirect(RedirPredict, next, d_user, 1'b0, 1'b0);
             redirected = 1'b1;
           end
         end
@@ -1044,6 +1052,7 @@ module tb_fe;
     errors_short_loop = 0;
     dispatched = 0;
     foreach (redirects[i]) redirects[i] = 0;
+    queue_branch_backs = 0;
     mispredicts = 0;
     corrections = 0;
     queue_hits = 0;
@@ -1072,8 +1081,10 @@ module tb_fe;
     end
 
     $write("---- %s: %0d packets in %0d cycles, ", k.name, dispatched, k.cycles);
-    $write("redirects decode %0d loop %0d mispredict %0d flush %0d, ", redirects[RedirDecode],
-           redirects[RedirLoop], redirects[RedirMispred], redirects[RedirFlush]);
+    $write("redirects decode %0d predict %0d loop %0d mispredict %0d flush %0d, ",
+           redirects[RedirDecode], redirects[RedirPredict], redirects[RedirLoop],
+           redirects[RedirMispred], redirects[RedirFlush]);
+    $write("branch loop-backs %0d, ", queue_branch_backs);
     $display("queue hits %0d, corrections %0d, faults %0d, overruns %0d, resets %0d", queue_hits,
              corrections, faults_taken, overruns, resets_done);
     check(errors_bytes == 0, "window bytes match memory, error tags and mode");
