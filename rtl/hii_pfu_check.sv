@@ -108,7 +108,13 @@ module hii_pfu_check
   // ---------------------------------------------------------------------------
   // STALE BTB MARKS
   // ---------------------------------------------------------------------------
-  // BTB mark on a packet that does not leave the sequential path, or inside one
+  // BTB mark on a packet that does not leave the sequential path, or inside one.
+  // A b, bcc, call or ccall dispatched as taken to the next packet keeps its mark.
+  logic cand_fixed_taken;
+
+  assign cand_fixed_taken = cand_pkt_i.flow.pred_taken &&
+      cand_pkt_i.flow.kind inside {FlowB, FlowBcc, FlowCall, FlowCcall};
+
   always_comb begin
     btb_mark_len_o = '0;
     for (int index = WindowBytes - 1; index >= 0; index--) begin
@@ -118,6 +124,7 @@ module hii_pfu_check
     end
     btb_mark_wrong_o = win_match_i && open_i &&
                        (dec_btb_wrong_i || dispatch_i && !cand_entry_i && dec_btb_taken_i &&
+                        !cand_fixed_taken &&
                         cand_next_pc_i == window_i.pc + pc_t'(cand_pkt_i.len)) &&
                        btb_mark_len_o != '0;
   end

@@ -237,14 +237,15 @@ module hii_pfu_dispatch
           end
         end
 
-        // Fetch follows a taken path only when the BTB marked this packet
+        // Fetch follows a taken path only when the BTB marked this packet. A
+        // mark on a branch taken to the next packet is right.
         fixed_taken = predicted && dec_pkt_i.flow.kind inside {FlowB, FlowBcc, FlowCall, FlowCcall};
         if (next_pc != seq_pc && !dec_btb_taken_i) begin
           redirect.valid  = 1'b1;
           redirect.kind   = npc_loop ? RedirLoop : fixed_taken ? RedirPredict : RedirDecode;
           redirect.target = next_pc;
           redirect.user   = state.st1[St1Um];
-        end else if (next_pc == seq_pc && dec_btb_taken_i) begin
+        end else if (next_pc == seq_pc && dec_btb_taken_i && !fixed_taken) begin
           redirect.valid  = 1'b1;
           redirect.kind   = RedirDecode;
           redirect.target = seq_pc;
