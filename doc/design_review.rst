@@ -113,7 +113,8 @@ R3-8  an MPU region with bad parity over a         high     supervisor checks pa
 R3-9  a ``ccall`` that falls through costs 5       low      none in this release; R restarts the pipeline to     ``ccall_loop`` in test-cycles         open,
       cycles on every pass, where the instruction           drop the frame stores and sp step that the packet                                          listed
       set gives a correctly predicted branch none           was dispatched with
-R3-10 a taken ``bcc`` to the next packet loses     low      none in this release; D takes the BTB mark on a      ``bcc_next_taken`` in test-cycles     open,
-      cycles on every pass once the BTB has                 packet that continues in sequence for a stale one                                          listed
-      learned it                                            and refetches
+R3-10 a taken ``bcc`` to the next packet loses     low      D takes the BTB mark of a ``b``, ``bcc``, ``call``   ``bcc_next_taken`` in test-cycles     open,
+      cycles on every pass once the BTB has                 or ``ccall`` dispatched as taken to the next packet                                        listed
+      learned it                                            as correct; the passes still lose 3 to 5 cycles to
+                                                            the alternate fills of the loop's two branches
 ===== ============================================ ======== ==================================================== ===================================== ========

@@ -666,6 +666,9 @@ loop-back of a block-repeat level whose body the queue holds,    0
 and the exit from the loop
 taken branch predicted by the BTB, up to the second packet at    0
 its target
+``bcc`` without a BTB entry that D predicts taken, when the      1
+queue holds its target
+the same ``bcc`` when its target is fetched                      3, 6 or 8 (below)
 conditional branch mispredicted                                  at most 5
 conditional branch right after another conditional branch        1
 (alternate fill, below)
@@ -682,16 +685,29 @@ branch and the queue already holds the first word at its target, the queue keeps
 that word on. From the next pass on, the queue head returns to the loop's start in the cycle D
 dispatches the branch, and fetch stops once the queue is full. The retention ends when the head
 leaves the loop, when a block-repeat level becomes active, or at a redirect the queue does not
-hold.
+hold. A loop closed by a backward branch without a BTB entry is kept in the same way from the
+pass on which D finds the loop's start in the queue (below), so that its branch costs 1 cycle on
+that pass and none on the passes after it.
 
 Fetch follows the BTB. D predicts a ``bcc`` that has no BTB entry as taken when it jumps
-backward and as not taken otherwise, and a ``ccall`` always as not taken. When a ``bcc`` or
-``ccall`` reaches the head of the queue, fetch reads the first three words of the path that is
-not predicted into one of two alternate buffers, one word per cycle, ahead of sequential fetch
-and after the words of an older fill. A mispredict restarts the queue from that buffer. A buffer
-keeps its words after its branch has left, and a later fill of the same path, such as the exit
-of a loop, takes them and makes only its first request. ``isync`` and any slave or debug access
-to the ITCM drop the kept words.
+backward and as not taken otherwise, and a ``ccall`` always as not taken. A BTB mark on a taken
+branch whose target is the next packet is a correct prediction and costs nothing.
+
+A ``b``, ``call`` or ``bcc`` that D predicts taken without a BTB entry redirects fetch from D.
+The queue keeps the words that D has passed until fetch needs their room, and the redirect only
+moves the queue head when the word at the target is still there. This holds at least for the
+last ten words that fetch wrote to the queue since fetch last restarted, and while the queue
+keeps a loop, for the kept words only. Otherwise fetch restarts at the target, behind the first
+word of the branch's alternate fill and ahead of its other two. A ``bcc`` then costs 3 cycles
+when the target packet and the byte after it lie in the word at the target, 6 when they reach
+into the next word and 8 when they reach into the word after that.
+
+When a ``bcc`` or ``ccall`` reaches the head of the queue, fetch reads the first three words of
+the path that is not predicted into one of two alternate buffers, one word per cycle, ahead of
+sequential fetch and after the words of an older fill. A mispredict restarts the queue from that
+buffer. A buffer keeps its words after its branch has left, and a later fill of the same path,
+such as the exit of a loop, takes them and makes only its first request. ``isync`` and any slave
+or debug access to the ITCM drop the kept words.
 
 D holds a conditional branch while more than four words of its own fill and of an older fill are
 still to be read, so that the last word arrives by the time the branch resolves in R. The limit

@@ -26,6 +26,10 @@ PAIR_HOLD = {"adj": 1, "gap": 0, "jump": 1, "back": 2}
 DMA_PAIR_HOLD = 3
 # Passes on which bcc_next.s takes its branch to the next packet
 NEXT_TAKEN = 4
+# Cycles added by a conditional branch without a BTB entry that D predicts taken, when the queue
+# holds its target and when the target is fetched (Timing section)
+PREDICT_QUEUED = 1
+PREDICT_FETCHED = 6
 # Cases that check another case's program
 PROGRAM = {"bcc_next_taken": "bcc_next"}
 
@@ -145,6 +149,30 @@ def bcc_next_taken(run):
         f"trained taken passes lose {sorted(set(lost))} cycles each, expected 0")
 
 
+def first_taken(run):
+    """Cycles added by the first pass of the branch, which has no BTB entry yet."""
+    first = run.indices("branch")[0]
+    return run.retired[first + 1][0] - run.retired[first][0] - 1, run.retired[first + 1][1]
+
+
+def bcc_back_queued(run):
+    # From the second pass on, the queue keeps the loop and its head returns with the branch
+    added, after = first_taken(run)
+    branches = run.indices("branch")
+    lost = [run.retired[b][0] - run.retired[a][0] - (b - a)
+            for a, b in zip(branches[1:-1], branches[2:])]
+    ok = (added <= PREDICT_QUEUED and after == run.labels["loop"] and len(branches) == 4
+          and lost and not any(lost))
+    return ok, (f"first pass {added} cycles, limit {PREDICT_QUEUED}; later passes lose "
+                f"{sorted(set(lost))} cycles each, expected 0")
+
+
+def bcc_back_fetched(run):
+    added, after = first_taken(run)
+    ok = added <= PREDICT_FETCHED and after == run.labels["loop"]
+    return ok, f"first pass {added} cycles, limit {PREDICT_FETCHED}"
+
+
 def ccall_loop(run):
     # A ccall is dispatched as not taken, so each taken pass is a mispredict, and the first
     # two passes that fall through may still find the BTB entry of the taken ones
@@ -205,6 +233,8 @@ CASES = [
     ("bcc_loop", bcc_loop),
     ("bcc_next", bcc_next),
     ("bcc_next_taken", bcc_next_taken),
+    ("bcc_back_queued", bcc_back_queued),
+    ("bcc_back_fetched", bcc_back_fetched),
     ("ccall_loop", ccall_loop),
     ("bcc_pair", bcc_pair),
     ("bcc_dma", bcc_dma, "+itcm_dma"),
@@ -249,7 +279,7 @@ def main():
             verdict = "PASS" if ok else "FAIL"
             passed += ok
             failed += not ok
-        print(f"{name:14s} {verdict:5s}  {text}")
+        print(f"{name:16s} {verdict:5s}  {text}")
     if known:
         print(f"{known} known failing case(s) listed in dv/known_issues.txt, not counted")
     print(f"{passed} passed, {failed} failed")
