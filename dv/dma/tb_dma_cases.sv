@@ -1039,16 +1039,18 @@ module tb_dma_cases #(
   task automatic run(input string name);
     rng_state = 32'h1F12_3BB5 ^ (tb_top.seed * 32'h0101_0101);
     $display("DMA case %s", name);
+    // Each case runs in a process of its own, which Verilator compiles to a function of its
+    // own; inlined into one process, the cases made one C++ function too large to compile fast
     case (name)
-      "dma_race": race_case();
-      "dma_itcm": itcm_case();
-      "dma_reset": reset_case();
-      "dma_read": read_case();
-      "dma_regs": regs_case();
-      "dma_errors": errors_case();
-      "dma_ecc": ecc_case();
-      "dma_mpu": mpu_case();
-      "dma_tcm_ends": tcm_ends_case();
+      "dma_race": fork race_case(); join
+      "dma_itcm": fork itcm_case(); join
+      "dma_reset": fork reset_case(); join
+      "dma_read": fork read_case(); join
+      "dma_regs": fork regs_case(); join
+      "dma_errors": fork errors_case(); join
+      "dma_ecc": fork ecc_case(); join
+      "dma_mpu": fork mpu_case(); join
+      "dma_tcm_ends": fork tcm_ends_case(); join
       default: check(0, $sformatf("no DMA case %s", name));
     endcase
     if (failures != 0)

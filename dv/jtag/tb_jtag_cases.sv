@@ -2081,21 +2081,23 @@ module tb_jtag_cases #(
     tb_top.u_jtag.set_seed(tb_top.seed);
     tb_top.u_jtag.start();
     $display("JTAG case %s, TCK period %0d time units", name, tb_top.u_jtag.period);
+    // Each case runs in a process of its own, which Verilator compiles to a function of its
+    // own; inlined into one process, the cases made one C++ function too large to compile fast
     case (name)
-      "jtag_tap": tap_case();
-      "jtag_mem": mem_case();
-      "jtag_dma": dma_case();
-      "jtag_reset": reset_case();
-      "jtag_run": run_case();
-      "jtag_step": step_case();
-      "jtag_mpu": mpu_case();
-      "jtag_irq": irq_case();
-      "jtag_fault": fault_case();
-      "jtag_bp_path": bp_path_case();
-      "jtag_ecc": ecc_case();
-      "jtag_itcm": itcm_case();
-      "jtag_fetch_error": fetch_error_case();
-      "jtag_boot_nmi": boot_nmi_case();
+      "jtag_tap": fork tap_case(); join
+      "jtag_mem": fork mem_case(); join
+      "jtag_dma": fork dma_case(); join
+      "jtag_reset": fork reset_case(); join
+      "jtag_run": fork run_case(); join
+      "jtag_step": fork step_case(); join
+      "jtag_mpu": fork mpu_case(); join
+      "jtag_irq": fork irq_case(); join
+      "jtag_fault": fork fault_case(); join
+      "jtag_bp_path": fork bp_path_case(); join
+      "jtag_ecc": fork ecc_case(); join
+      "jtag_itcm": fork itcm_case(); join
+      "jtag_fetch_error": fork fetch_error_case(); join
+      "jtag_boot_nmi": fork boot_nmi_case(); join
       default: check(0, $sformatf("no JTAG case %s", name));
     endcase
     if (tb_top.u_jtag.errors_seen())

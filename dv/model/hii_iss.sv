@@ -6,10 +6,12 @@ package hii_iss_pkg;
   // REGISTER TABLE
   // ---------------------------------------------------------------------------
   function automatic bit reg_exists(logic [5:0] idx);
+    /*verilator no_inline_task*/
     return (idx <= 6'h2A) || (idx >= 6'h30 && idx <= 6'h38);
   endfunction
 
   function automatic int reg_width(logic [5:0] idx);
+    /*verilator no_inline_task*/
     if (idx <= 6'h03) return 40;
     if (idx == RegReta || (idx >= RegRsa0 && idx <= RegRea1) || idx == RegVbr) return 24;
     if (idx == RegRptc) return 8;
@@ -19,6 +21,7 @@ package hii_iss_pkg;
 
   // Bits that hold state
   function automatic logic [39:0] reg_mask(logic [5:0] idx);
+    /*verilator no_inline_task*/
     case (idx)
       RegSt0: return 40'(St0WriteMask);
       RegSt1: return 40'(St1WriteMask);
@@ -34,6 +37,7 @@ package hii_iss_pkg;
   endfunction
 
   function automatic string reg_name(logic [5:0] idx);
+    /*verilator no_inline_task*/
     case (idx) inside
       [6'h00 : 6'h03]: return $sformatf("a%0d", idx);
       [6'h04 : 6'h07]: return $sformatf("t%0d", idx - 6'h04);

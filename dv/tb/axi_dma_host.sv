@@ -147,6 +147,7 @@ module axi_dma_host #(
   // ---------------------------------------------------------------------------
   function automatic dma_xfer make_xfer(bit write, id_t id, logic [31:0] addr, logic [7:0] len,
                                         logic [2:0] size, logic [1:0] burst);
+    /*verilator no_inline_task*/
     dma_xfer xfer;
     xfer = new();
     xfer.write = write;

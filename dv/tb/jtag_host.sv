@@ -380,6 +380,7 @@ module jtag_host (
 
   // Debug status codes by name, for messages
   function automatic string status_name(logic [2:0] status);
+    /*verilator no_inline_task*/
     case (status)
       StatusDone: return "done";
       StatusBusy: return "busy";

@@ -93,6 +93,7 @@ module tb_reg_upset;
   // Width of a flow parity field: st1 modes, reta, cfct, rptc with its flag,
   // then brc, rsa and rea with its flag of each level
   function automatic int unsigned field_width(input int unsigned field);
+    /*verilator no_inline_task*/
     unique case (field)
       0: return $countones(St1Bits);
       1: return PcWidth;
@@ -105,6 +106,7 @@ module tb_reg_upset;
   endfunction
 
   function automatic int unsigned data_width(input group_e group, input int unsigned index);
+    /*verilator no_inline_task*/
     unique case (group)
       GroupDuAcc: return AccWidth;
       GroupDuSt0: return $countones(St0Bits);
