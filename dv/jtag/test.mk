@@ -23,28 +23,17 @@ test-jtag-top: tb-build
 	dv/test_result.sh record jtag-top $$code $(JTAG_TOP_DIR)/test.log $(JTAG_TOP_DIR)/status
 
 # The JTAG cases before the first packet after reset alone, for mutant runs; not in make test,
-# where test-jtag-top runs them with the others. Its bench is built without optimization, like
-# the benches of the parameter ends, because a mutant run builds it for a few seconds of use.
+# where test-jtag-top runs them with the others
 JTAG_BOOT_DIR := $(BUILD)/jtag-boot
-JTAG_BOOT_BENCH := $(JTAG_BOOT_DIR)/tb/obj/Vtb_top
-.PHONY: test-jtag-boot jtag-boot-build
+.PHONY: test-jtag-boot
 
-$(JTAG_BOOT_BENCH): $(RTL_SOURCES) $(TB_SOURCES)
-	@mkdir -p $(JTAG_BOOT_DIR)/tb
-	$(VERILATOR_SIM) $(SIM_SPLIT) $(QUICK_BUILD) -F dv/tb/files.f --top-module tb_top \
-	  -Mdir $(JTAG_BOOT_DIR)/tb/obj
-
-jtag-boot-build:
-	@mkdir -p $(JTAG_BOOT_DIR)/tb
-	@$(MAKE) --no-print-directory $(JTAG_BOOT_BENCH) >$(JTAG_BOOT_DIR)/tb/build.log 2>&1 || \
-	  { rm -f $(JTAG_BOOT_BENCH); echo "testbench build failed, log in $(JTAG_BOOT_DIR)/tb/build.log"; }
-
-test-jtag-boot: jtag-boot-build
+test-jtag-boot: tb-build
+	@mkdir -p $(JTAG_BOOT_DIR)
 	@rm -f $(JTAG_BOOT_DIR)/status
 	@echo "test-jtag-boot: running, log in $(JTAG_BOOT_DIR)/test.log"
 	@code=0; \
-	{ test -x $(JTAG_BOOT_BENCH) || { tail -n 30 $(JTAG_BOOT_DIR)/tb/build.log; echo "no testbench binary"; false; } && \
-	  CASES="jtag_boot_*" RANDOM_SEEDS=0 dv/jtag/run_jtag.sh $(JTAG_BOOT_BENCH) $(JTAG_BOOT_DIR) $(TEST_RUN_ARGS); \
+	{ test -x $(TB_BENCH) || { tail -n 30 $(TB_DIR)/build.log; echo "no testbench binary"; false; } && \
+	  CASES="jtag_boot_*" RANDOM_SEEDS=0 dv/jtag/run_jtag.sh $(TB_BENCH) $(JTAG_BOOT_DIR) $(TEST_RUN_ARGS); \
 	} >$(JTAG_BOOT_DIR)/test.log 2>&1 || code=$$?; \
 	grep -E '^jtag_[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(JTAG_BOOT_DIR)/test.log || true; \
 	dv/test_result.sh record jtag-boot $$code $(JTAG_BOOT_DIR)/test.log $(JTAG_BOOT_DIR)/status

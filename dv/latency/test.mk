@@ -1,18 +1,17 @@
 # Interrupt latency from an irq_i rise to the dispatch of the handler's first packet from D,
-# measured from the retirement trace on the bench of dv/cycles (the top-level bench with the
-# fetch monitor bound in)
+# measured from the retirement trace on the top-level bench
 LATENCY_DIR := $(BUILD)/latency
 TESTS += latency
 
 .PHONY: latency test-latency irq-random test-irq-random
 
-latency test-latency: cycles-build
+latency test-latency: tb-build
 	@mkdir -p $(LATENCY_DIR)
 	@rm -f $(LATENCY_DIR)/status
 	@echo "latency: running, log in $(LATENCY_DIR)/test.log"
 	@code=0; \
-	{ test -x $(CYCLES_BENCH) || { tail -n 30 $(CYCLES_DIR)/build.log; echo "no testbench binary"; false; } && \
-	  python3 dv/latency/latency.py $(CYCLES_BENCH) $(LATENCY_DIR)/runs $(TEST_RUN_ARGS); \
+	{ test -x $(TB_BENCH) || { tail -n 30 $(TB_DIR)/build.log; echo "no testbench binary"; false; } && \
+	  python3 dv/latency/latency.py $(TB_BENCH) $(LATENCY_DIR)/runs $(TEST_RUN_ARGS); \
 	} >$(LATENCY_DIR)/test.log 2>&1 || code=$$?; \
 	grep -E '^([a-z_]+ +(PASS|FAIL) |worst|    )' $(LATENCY_DIR)/test.log || true; \
 	dv/test_result.sh record latency $$code $(LATENCY_DIR)/test.log $(LATENCY_DIR)/status

@@ -19,3 +19,5 @@ tb_cache_reset.sv
 jtag_host.sv
 ../jtag/tb_jtag_cases.sv
 tb_top.sv
+../cycles/fetch_monitor.sv
+../cycles/itcm_dma.sv

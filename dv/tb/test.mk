@@ -4,7 +4,7 @@ TOP_RANDOM_PACKETS ?= 300
 TOP_RANDOM_EXT_SEEDS ?= 8
 TB_DIR := $(BUILD)/tb
 TB_BENCH := $(TB_DIR)/obj/Vtb_top
-TB_SOURCES := dv/model/hii_iss.sv $(wildcard dv/tb/*.sv dv/dma/*.sv dv/jtag/*.sv) \
+TB_SOURCES := dv/model/hii_iss.sv $(wildcard dv/tb/*.sv dv/dma/*.sv dv/jtag/*.sv dv/cycles/*.sv) \
   dv/tb/files.f dv/tb/lint.vlt
 COV_TB_DIR := $(COV_DIR)/tb
 COV_TB_BENCH := $(COV_TB_DIR)/obj/Vtb_top
@@ -18,6 +18,18 @@ $(TB_BENCH): $(RTL_SOURCES) $(TB_SOURCES)
 	@mkdir -p $(TB_DIR)
 	$(VERILATOR_SIM) $(SIM_SPLIT) -F dv/tb/files.f --top-module tb_top -Mdir $(TB_DIR)/obj
 
+# TOP-LEVEL BENCHES
+# tb_top is built once per parameter set and kind of build, and every program, seed and script
+# of that set runs on that one binary:
+#   build/tb            default parameters, optimized, with the fetch monitor and the ITCM DMA
+#                       traffic of dv/cycles bound in (both idle without +fetch_trace and
+#                       +itcm_dma); test-top, penalty, kernels, cycles, latency, jtag-top,
+#                       jtag-boot, adc, irq-random, the upset tests and the long runs
+#   build/tb-small      every parameter at its small end, and build/tb-large at its large end,
+#                       unoptimized (test-top-small, test-top-large, top-ends-long)
+#   build/coverage/tb   default parameters with line, branch and functional coverage points
+#                       (make coverage)
+# The netlist bench of make gate-sim (tools/gatesim.mk) is built outside CI.
 # The bench is built once for all tests that run it. A failed build leaves no binary, so
 # that no test runs a stale one, and each of those tests fails with the build log.
 tb-build:

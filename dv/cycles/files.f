@@ -1,3 +1,0 @@
--F ../tb/files.f
-fetch_monitor.sv
-itcm_dma.sv
