@@ -127,14 +127,20 @@ COV_DIR := $(BUILD)/coverage
 COV_DATA := $(COV_DIR)/data
 COV_FILE = +verilator+coverage+file+$(COV_DATA)/
 
-# Every Verilator build compiles through the object cache of dv/mutants/mutate.py, which
-# reuses an object whose sources are unchanged. Each generated file compiles on its own, so
-# that a mutant's copy of the tree recompiles only the files that its change touches. The
-# objects in the build folders are links into the cache, so compile into them only by make.
-OBJECT_CACHE ?= $(abspath $(BUILD))/objects
-export OBJECT_CACHE
-export OBJCACHE := python3 $(CURDIR)/dv/mutants/mutate.py cc
-SIM_SPLIT := --output-groups 0
+# Every Verilator build compiles through ccache, keyed by the compile command and the text of
+# the source and of every header it reads, with its cache in the build folder so that CI
+# needs no HOME. ccache copies
+# objects out of its cache and never links them, so no later compile can change a cached
+# object. The mutant copies of the tree share this cache (dv/mutants/mutate.py sets CCACHE_DIR).
+# Each generated file compiles on its own, and functions are split, so that a mutant's copy
+# recompiles only the files that its change touches and every core has a file to compile.
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_MAXSIZE ?= 20G
+CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+CCACHE_NOHASHDIR := 1
+export CCACHE_DIR CCACHE_MAXSIZE CCACHE_SLOPPINESS CCACHE_NOHASHDIR
+export OBJCACHE := ccache
+SIM_SPLIT := --output-groups 0 --output-split 20000 --output-split-cfuncs 4000
 
 # A bench whose run is short next to its build compiles its generated code without
 # optimization, when it registers with QUICK_BUILD among its Verilator options.
@@ -170,12 +176,10 @@ endef
 
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
 
-# The top-level bench is built first, because some tests build it from their recipes. Objects
-# that no build has used for two days leave the cache.
+# The top-level bench is built first, because some tests build it from their recipes
 test:
 	@rm -f $(foreach test,$(TESTS),$(BUILD)/$(test)/status)
 	@mkdir -p $(BUILD)
-	@if [[ -d $(OBJECT_CACHE) ]]; then find $(OBJECT_CACHE) -type f -mtime +2 -delete; fi
 	@echo "running $(words $(TESTS)) tests, $(TEST_JOBS) at a time, output in $(BUILD)/test.log"
 	@$(MAKE) --no-print-directory tb-build >$(BUILD)/test.log 2>&1
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target \

@@ -3,7 +3,6 @@
 import argparse
 import concurrent.futures
 import csv
-import hashlib
 import os
 import random
 import re
@@ -200,106 +199,6 @@ def known_mutants():
     return known
 
 
-# OBJECT CACHE
-# The Verilator builds of the tests compile through "mutate.py cc", given to Verilator's
-# makefile as OBJCACHE. An object is reused when the compiler, its arguments, its include
-# folders outside the model folder and the text of the source and of every header it includes
-# from the model folder are the same. So the runtime library compiles once for all benches,
-# and a mutant's copy recompiles only the files that its change touches.
-
-LOCAL_INCLUDE = re.compile(r'^\s*#\s*include\s+"([^"]+)"', re.M)
-VALUE_OPTIONS = {"-o", "-include", "-x", "-MF", "-MT", "-MQ"}
-
-
-def file_stamp(path):
-    status = os.stat(path)
-    return "%s %d %d\n" % (path, status.st_size, status.st_mtime_ns)
-
-
-def compile_key(command):
-    digest = hashlib.sha256()
-    digest.update(file_stamp(os.path.realpath(shutil.which(command[0]) or command[0])).encode())
-    sources = []
-    index = 1
-    while index < len(command):
-        arg = command[index]
-        digest.update(arg.encode() + b"\0")
-        if arg in VALUE_OPTIONS and index + 1 < len(command):
-            digest.update(command[index + 1].encode() + b"\0")
-            if arg == "-include":
-                # the precompiled header X.fast stands for the header X
-                sources += [command[index + 1], os.path.splitext(command[index + 1])[0]]
-            index += 2
-            continue
-        if arg.startswith("-I/") and os.path.isdir(arg[2:]):
-            for name in sorted(os.listdir(arg[2:])):
-                digest.update(file_stamp(os.path.join(arg[2:], name)).encode())
-        if not arg.startswith("-"):
-            sources.append(arg)
-        index += 1
-    seen = set()
-    while sources:
-        name = sources.pop()
-        if name in seen or not os.path.isfile(name):
-            continue
-        seen.add(name)
-        with open(name, "rb") as handle:
-            text = handle.read()
-        digest.update(name.encode() + b"\0" + text)
-        sources.extend(LOCAL_INCLUDE.findall(text.decode("utf-8", "replace")))
-    return digest.hexdigest()
-
-
-def compile_outputs(command):
-    """Object file and dependency file that the compile command writes."""
-    if "-o" in command:
-        output = command[command.index("-o") + 1]
-    else:
-        source = [arg for index, arg in enumerate(command[1:], 1)
-                  if not arg.startswith("-") and command[index - 1] not in VALUE_OPTIONS][-1]
-        output = os.path.splitext(os.path.basename(source))[0] + ".o"
-    return output, os.path.splitext(output)[0] + ".d"
-
-
-def place(source, target):
-    """Link a file between the cache and a build folder, or copy it across file systems."""
-    if os.path.exists(target):
-        os.remove(target)
-    try:
-        os.link(source, target)
-    except OSError:
-        shutil.copyfile(source, target)
-
-
-def cached_compile(command):
-    cache = os.environ.get("OBJECT_CACHE")
-    if not cache:
-        return subprocess.run(command).returncode
-    key = compile_key(command)
-    output, depend = compile_outputs(command)
-    stored = os.path.join(cache, key)
-    if os.path.exists(stored + ".o"):
-        os.utime(stored + ".o")
-        place(stored + ".o", output)
-        if os.path.exists(stored + ".d"):
-            os.utime(stored + ".d")
-            place(stored + ".d", depend)
-        return 0
-    # Outputs are links into the cache, so the compiler must write new files, never old ones
-    for path in (output, depend):
-        if os.path.exists(path):
-            os.remove(path)
-    code = subprocess.run(command).returncode
-    if code == 0:
-        os.makedirs(cache, exist_ok=True)
-        for path, suffix in ((depend, ".d"), (output, ".o")):
-            if os.path.exists(path):
-                temporary = "%s.%d%s" % (stored, os.getpid(), suffix)
-                place(path, temporary)
-                os.replace(temporary, stored + suffix)
-    return code
-
-
 # RUNS
 
 def run_one(row, files, timeout, jobs, objects):
@@ -321,7 +220,7 @@ def run_mutant(row, files, timeout, jobs, objects):
         result["result"] = "line gone"
         return result
     result["note"] = "" if number == int(row["line"]) else f"now at line {number}"
-    env = dict(os.environ, OBJECT_CACHE=objects, FAIL_FAST="1", RUN_JOBS="1")
+    env = dict(os.environ, CCACHE_DIR=objects, FAIL_FAST="1", RUN_JOBS="1")
     # the test runs in its own process group, so that a time-out stops all of it
     proc = subprocess.Popen(["make", "-s", row["test"], f"VERILATOR_JOBS={jobs}"], cwd=work,
                             stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True, env=env,
@@ -368,7 +267,7 @@ def stop(signum, frame):
 
 
 def run(ids, timeout, workers, jobs, objects):
-    """Run the mutants in parallel on the object cache of the test builds, which make test
+    """Run the mutants in parallel on the compiler cache of the test builds, which make test
     fills. With an empty cache every mutant compiles its whole bench."""
     rows = [r for r in read_table() if not ids or r["id"] in ids]
     rows.sort(key=lambda r: (r["test"] not in TOP_BENCH_TESTS, int(r["id"])))
@@ -403,8 +302,6 @@ def run(ids, timeout, workers, jobs, objects):
 
 def main():
     global OUT
-    if len(sys.argv) > 2 and sys.argv[1] == "cc":
-        return cached_compile(sys.argv[2:])
     cores = os.cpu_count() or 2
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default=OUT, help="folder for the tree copies and results")
@@ -416,17 +313,16 @@ def main():
                    help="draw only from these files of units.txt (a new unit's share)")
     r = sub.add_parser("run")
     r.add_argument("ids", nargs="*")
-    # A top-level bench compiles one very large function, which takes 10 to 15 minutes when
-    # eight mutants compile at once
+    # A mutant on a top-level bench verilates the whole bench and compiles its changed files
+    # before the test's runs
     r.add_argument("--timeout", type=int, default=1800)
     r.add_argument("--workers", type=int, default=cores, help="mutants run at a time")
     r.add_argument("--jobs", type=int, default=2, help="compile jobs of each mutant's build")
-    r.add_argument("--objects", default=os.environ.get("OBJECT_CACHE", ""),
-                   help="object cache shared with the test builds")
+    r.add_argument("--objects", default=os.environ.get("CCACHE_DIR", ""),
+                   help="ccache folder shared with the test builds")
     a = sub.add_parser("apply", help="write the mutated files of some rows into a folder")
     a.add_argument("ids", nargs="+")
     a.add_argument("--dir", required=True)
-    sub.add_parser("cc", help="compile through the object cache (OBJCACHE of the builds)")
     args = parser.parse_args()
     OUT = os.path.abspath(args.out)
     if args.cmd == "draw":
@@ -435,7 +331,7 @@ def main():
     if args.cmd == "apply":
         apply_file(args.ids, os.path.abspath(args.dir))
         return 0
-    objects = os.path.abspath(args.objects or os.path.join(OUT, "objects"))
+    objects = os.path.abspath(args.objects or os.path.join(OUT, "ccache"))
     return 0 if run(args.ids, args.timeout, args.workers, args.jobs, objects) else 1
 
 
