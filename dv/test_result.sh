@@ -11,9 +11,20 @@ known_reason() {
     $1 = ""; sub(/^ +/, ""); print; exit }' "$known_issues"
 }
 
+# Seconds since the recipe shell that ran the test started: the oldest ancestor of this
+# script below make. A recipe of several lines is timed from its last line.
+recipe_seconds() {
+  local pid=$$ parent
+  while parent=$(ps -o ppid= -p "$pid" 2>/dev/null) && parent=${parent// /} &&
+    [[ -n "$parent" && "$parent" != 1 ]] && [[ "$(ps -o comm= -p "$parent")" != make ]]; do
+    pid=$parent
+  done
+  ps -o etimes= -p "$pid" | tr -d ' '
+}
+
 record() {
   local name="$1" code="$2" log="$3" status_file="$4"
-  local line="" passed=0 failed=0 verdict detail reason
+  local line="" passed=0 failed=0 verdict detail reason seconds
 
   if [[ -f "$log" ]]; then
     line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1 || true)
@@ -34,6 +45,9 @@ record() {
     verdict=FAIL
     detail="exit code $code, $line"
   fi
+
+  seconds=$(recipe_seconds)
+  detail="$detail, ${seconds:-?} s"
 
   reason=$(known_reason "$name")
   if [[ -n "$reason" ]]; then
