@@ -195,26 +195,41 @@ clean:
 # build of the top-level bench the cycle programs, the CI seeds of random interrupt lines
 # and a small upset subset. The data of every run is merged, annotated and summed up in
 # $(COV_DIR)/report.txt.
-.PHONY: coverage coverage-runs coverage-cycles coverage-irq-random coverage-upset
+.PHONY: coverage coverage-runs coverage-report coverage-cycles coverage-irq-random coverage-upset
 COV_RUNS := top kernels cycles irq-random upset $(UNIT_TESTS)
 # TCM and register upsets. The cache trials are left out, because the cache unit tests and
 # programs already reach those lines.
 COV_UPSET := --single 20 --double 10 --register 20
 
-# The top-level programs run in the TEST_JOBS slots too
+# The top-level programs run in the TEST_JOBS slots too. The report fails below 90 % of the
+# line points or of the branches, on an uncovered item without its reason in
+# dv/coverage/unreached.txt, on a section without points and on a line it cannot read.
+COV_MIN_LINES := 90
+COV_MIN_BRANCHES := 90
 coverage: export RUN_JOBS ?= $(TEST_JOBS)
 coverage:
 	@rm -rf $(COV_DATA) $(COV_DIR)/annotated $(COV_DIR)/report.txt
-	@rm -f $(foreach run,$(COV_RUNS),$(COV_DIR)/$(run)/status)
+	@rm -f $(foreach run,$(COV_RUNS) report,$(COV_DIR)/$(run)/status)
 	@mkdir -p $(COV_DATA)
 	@echo "coverage runs: $(COV_RUNS), output in $(COV_DIR)/runs.log"
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target coverage-runs \
 	  >$(COV_DIR)/runs.log 2>&1 || true
-	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat
-	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat
-	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --status $(COV_DIR) \
-	  --annotated $(COV_DIR)/annotated --out $(COV_DIR)/report.txt $(COV_RUNS)
-	@dv/test_result.sh summary $(COV_DIR) $(COV_RUNS)
+	@$(MAKE) --no-print-directory coverage-report
+	@dv/test_result.sh summary $(COV_DIR) $(COV_RUNS) report
+
+# Merges the data of the runs made, annotates the sources and checks the figures
+coverage-report:
+	@mkdir -p $(COV_DIR)/report
+	@rm -f $(COV_DIR)/report/status
+	@code=0; \
+	{ $(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat && \
+	  $(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat && \
+	  python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --status $(COV_DIR) \
+	    --annotated $(COV_DIR)/annotated --out $(COV_DIR)/report.txt \
+	    --min-lines $(COV_MIN_LINES) --min-branches $(COV_MIN_BRANCHES) $(COV_RUNS); \
+	} >$(COV_DIR)/report/test.log 2>&1 || code=$$?; \
+	grep -E '^(coverage:|[A-Za-z].* (PASS|FAIL) )' $(COV_DIR)/report/test.log || true; \
+	dv/test_result.sh record report $$code $(COV_DIR)/report/test.log $(COV_DIR)/report/status
 
 coverage-runs: $(addprefix coverage-,$(COV_RUNS))
 
@@ -232,8 +247,7 @@ define cov_bench_run
 dv/test_result.sh record $(1) $$code $(COV_DIR)/$(1)/test.log $(COV_DIR)/$(1)/status
 endef
 
-# The programs of dv/cycles, each compared with the model. Their cycle checks need the fetch
-# monitor of the cycle bench and run in test-cycles only.
+# The programs of dv/cycles, each compared with the model; test-cycles checks their cycle counts
 coverage-cycles: coverage-tb-build
 	$(call cov_bench_run,cycles,dv/coverage/run_programs.sh dv/coverage/cover_bench.sh \
 	  $(COV_DIR)/cycles dv/tests/cases/cycles/*.s -- $(TEST_RUN_ARGS))

@@ -36,13 +36,20 @@ still count as uncovered, and the last line of the report counts those without o
 
 # DATA
 
+class ReportError(Exception):
+    """Data that cannot be read in full, which fails the report rather than shrinking it."""
+
+
 def read_points(path):
     points = []
     with open(path, encoding="utf-8", errors="replace") as handle:
-        for line in handle:
-            match = POINT.match(line.rstrip("\n"))
-            if not match:
+        for number, line in enumerate(handle, 1):
+            text = line.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
                 continue
+            match = POINT.match(text)
+            if not match:
+                raise ReportError("line %d of %s does not parse: %s" % (number, path, text[:80]))
             fields = {}
             for item in match.group(1).split("\x01")[1:]:
                 key, _, value = item.partition("\x02")
@@ -82,13 +89,16 @@ def read_reasons(path):
     """Lines FILE PATTERN REASON; PATTERN is a regular expression on the source line, or *."""
     reasons = []
     if not os.path.exists(path):
-        return reasons
+        raise ReportError("no reasons file %s" % path)
     with open(path, encoding="utf-8") as handle:
         for text in handle:
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            name, pattern, reason = text.split(None, 2)
+            fields = text.split(None, 2)
+            if len(fields) != 3:
+                raise ReportError("line of %s does not parse: %s" % (path, text[:80]))
+            name, pattern, reason = fields
             reasons.append((name, None if pattern == "*" else re.compile(pattern), reason))
     return reasons
 
@@ -257,6 +267,11 @@ def cover_section(points, reasons):
     return lines
 
 
+def check(results, name, ok, text):
+    results.append(ok)
+    return "%-44s %s" % (name, ("PASS " if ok else "FAIL ") + text)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", required=True, help="merged coverage data")
@@ -264,32 +279,63 @@ def main():
     parser.add_argument("--annotated", required=True, help="annotated source folder")
     parser.add_argument("--reasons", default=os.path.join(ROOT, "dv", "coverage", "unreached.txt"))
     parser.add_argument("--out", required=True)
+    parser.add_argument("--min-lines", type=float, default=90.0, help="percent of line points")
+    parser.add_argument("--min-branches", type=float, default=90.0, help="percent of branches")
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
 
-    points = read_points(args.data)
-    merged = merge_rtl(points)
-    if not merged:
-        print("error: no RTL line points in %s" % args.data, file=sys.stderr)
+    try:
+        points = read_points(args.data)
+        reasons = read_reasons(args.reasons)
+    except (OSError, ReportError) as error:
+        print("error: %s" % error, file=sys.stderr)
+        print("0 passed, 1 failed")
         return 1
-    reasons = read_reasons(args.reasons)
+    merged = merge_rtl(points)
     lines_text, totals = line_section(merged, reasons, args.annotated)
+    cover_text = cover_section(points, reasons)
     text = ["Coverage of the RTL and of the top-level functional points", ""]
     text += run_section(args.status, args.runs) + [""]
     text += COUNTING.splitlines() + [""]
     text += lines_text + [""]
-    text += cover_section(points, reasons)
+    text += cover_text
     missing = ", ".join("%d %s" % (count, kind) for kind, count in UNEXPLAINED.items() if count)
     text += ["", "Uncovered items without a reason in %s: %s" % (
         os.path.relpath(args.reasons, ROOT), missing or "none")]
+
+    # A section without points is a failed check, never an empty pass
+    results = []
+    pages = collections.Counter(fields["page"] for fields, _ in points)
+    rtl_pages = collections.Counter(page for (_, page, _, _, _) in merged)
+    checks = [
+        check(results, "RTL line points present", rtl_pages["v_line"] > 0,
+              "%d points" % rtl_pages["v_line"]),
+        check(results, "RTL branch points present", rtl_pages["v_branch"] > 0,
+              "%d points" % rtl_pages["v_branch"]),
+        check(results, "functional bins present", BIN_TOTALS[1] > 0, "%d bins" % BIN_TOTALS[1]),
+        check(results, "cover properties present", pages["v_user"] > 0,
+              "%d points" % pages["v_user"]),
+        check(results, "lines at least %g %%" % args.min_lines,
+              totals[1] > 0 and 100.0 * totals[0] / totals[1] >= args.min_lines,
+              "%d of %d, %s" % (totals[0], totals[1], percent(totals[0], totals[1]).strip())),
+        check(results, "branches at least %g %%" % args.min_branches,
+              totals[3] > 0 and 100.0 * totals[2] / totals[3] >= args.min_branches,
+              "%d of %d, %s" % (totals[2], totals[3], percent(totals[2], totals[3]).strip())),
+        check(results, "every uncovered item has a reason", not missing, missing or "none left"),
+    ]
+    text += ["", "Checks", "------"] + checks
+    passed = sum(results)
+    text += ["%d passed, %d failed" % (passed, len(results) - passed)]
     with open(args.out, "w", encoding="utf-8") as handle:
         handle.write("\n".join(text) + "\n")
     print("coverage: lines %d/%d (%s), branches %d/%d (%s), bins %d/%d (%s), report in %s" % (
         totals[0], totals[1], percent(totals[0], totals[1]).strip(),
         totals[2], totals[3], percent(totals[2], totals[3]).strip(),
         BIN_TOTALS[0], BIN_TOTALS[1], percent(*BIN_TOTALS).strip(), args.out))
-    print(text[-1])
-    return 0
+    for line in checks:
+        print(line)
+    print("%d passed, %d failed" % (passed, len(results) - passed))
+    return 0 if all(results) else 1
 
 
 if __name__ == "__main__":
