@@ -186,6 +186,33 @@ test:
 	  $(addprefix test-,$(TESTS)) >>$(BUILD)/test.log 2>&1 || true
 	@dv/test_result.sh summary $(BUILD) $(TESTS)
 
+# CI
+# make ci runs the tests of make test and the runs of make coverage in one schedule of
+# TEST_JOBS slots, then the coverage report, and sums up both. The jobs start longest first:
+# the builds of the default and coverage benches, the proofs and the top-level tests that
+# follow the build, then the unit tests and the coverage runs. The proofs run four at a time
+# in their one slot, so that they end with the simulations rather than after them.
+CI_FIRST := tb-build coverage-tb-build test-formal test-iss test-top-small test-top-large
+CI_TOP := test-top coverage-top test-upset test-kernels coverage-kernels test-jtag-top \
+  test-upset-reg test-upset-cache test-upset-double coverage-upset test-irq-random \
+  coverage-irq-random test-adc test-penalty test-cycles coverage-cycles test-latency
+CI_JOBS = $(CI_FIRST) $(filter $(addprefix test-,$(TESTS)) $(addprefix coverage-,$(COV_RUNS)),$(CI_TOP)) \
+  $(filter-out $(CI_FIRST) $(CI_TOP),$(addprefix test-,$(TESTS))) \
+  $(filter-out $(CI_TOP),$(addprefix coverage-,$(COV_RUNS)))
+.PHONY: ci
+CI_FORMAL_JOBS ?= 4
+ci: export FORMAL_JOBS = $(CI_FORMAL_JOBS)
+ci:
+	@rm -f $(foreach test,$(TESTS),$(BUILD)/$(test)/status)
+	@rm -rf $(COV_DATA) $(COV_DIR)/annotated $(COV_DIR)/report.txt
+	@rm -f $(foreach run,$(COV_RUNS) report,$(COV_DIR)/$(run)/status)
+	@mkdir -p $(BUILD) $(COV_DATA)
+	@echo "running $(words $(TESTS)) tests and $(words $(COV_RUNS)) coverage runs, $(TEST_JOBS) at a time, output in $(BUILD)/test.log"
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target $(CI_JOBS) \
+	  >$(BUILD)/test.log 2>&1 || true
+	@$(MAKE) --no-print-directory coverage-report
+	@dv/test_result.sh summary $(BUILD) $(TESTS) $(addprefix coverage/,$(COV_RUNS) report)
+
 clean:
 	rm -rf $(BUILD)
 

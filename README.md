@@ -77,12 +77,14 @@ corruption or hang of the design.
 `N passed, N failed` line. `make lint` runs Verible, Verilator `-Wall`, slang and the chip-rule
 lint. `make elab` elaborates the top at its parameter ends. `make mutants` runs the deliberate
 test bugs of `dv/mutants`. `make formal` runs the proofs of `dv/formal` and `make formal-sva` the
-same properties as concurrent assertions in simulation; both are part of `make test`. CI runs
-`bash .ci/run`, which calls `make lint elab test mutants`.
-`make synth` synthesizes each unit at the IHP SG13G2 slow corner, `make pnr` lays out
-`hii_dsp_top` with the stock OpenROAD flow and prints its slack, area and routing figures, and
+same properties as concurrent assertions in simulation; both are part of `make test`.
 `make coverage` writes line, branch and covergroup figures of the CI runs to
-`build/coverage/report.txt`.
+`build/coverage/report.txt` and fails below 90 % of the lines or branches, or on an uncovered
+item without its reason in `dv/coverage/unreached.txt`. CI runs `bash .ci/run`, which runs
+`make lint elab` beside `make ci` (the tests of `make test` and the runs of `make coverage` in
+one schedule, then the coverage report), and then `make mutants`.
+`make synth` synthesizes each unit at the IHP SG13G2 slow corner, and `make pnr` lays out
+`hii_dsp_top` with the stock OpenROAD flow and prints its slack, area and routing figures.
 The netlist of the top is checked outside CI by `make equiv` (equivalence with the RTL),
 `make gate-sim` (the top-level bench on the netlist) and `make x-start` (reset from unknown
 flops and SRAM words, on the RTL and the netlist), described in `syn/README.rst`.
@@ -91,7 +93,7 @@ CI leaves out the longer runs, each a make target of its own: `make top-long` (2
 programs of 800 packets), `make adc-long` (8 seeds of 64 ADC blocks), `make irq-random` (100
 random programs with random interrupt lines), `make upset` (the full upset campaign of 14,600
 trials, 86 minutes with 6 processes on a shared machine), `make top-ends-long` (the top-level bench built with every parameter at its
-small and at its large end), `make coverage` and `make pnr` (23 minutes on 4 cores). CI runs
+small and at its large end) and `make pnr` (23 minutes on 4 cores). CI runs
 their fixed-seed subsets: 20 random programs from the ITCM and 8 from external memory in
 `test-top`, 8 in `test-irq-random`, `test-adc`, `test-upset`, `test-upset-double`,
 `test-upset-reg` and `test-upset-cache`, and `test-top-small` and `test-top-large` at the
