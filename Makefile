@@ -176,40 +176,49 @@ endef
 
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
 
-# The top-level bench is built first, because some tests build it from their recipes
+# The benches that several tests wait for are built first and not remade after (-o), because
+# make starts a goal that waits for a running prerequisite only after every later goal
+TEST_BUILDS := tb-build tb-small-build tb-large-build test-iss
 test:
 	@rm -f $(foreach test,$(TESTS),$(BUILD)/$(test)/status)
 	@mkdir -p $(BUILD)
 	@echo "running $(words $(TESTS)) tests, $(TEST_JOBS) at a time, output in $(BUILD)/test.log"
-	@$(MAKE) --no-print-directory tb-build >$(BUILD)/test.log 2>&1
+	@$(MAKE) --no-print-directory -k -j 4 $(TEST_BUILDS) >$(BUILD)/test.log 2>&1 || true
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target \
-	  $(addprefix test-,$(TESTS)) >>$(BUILD)/test.log 2>&1 || true
+	  $(addprefix -o ,$(TEST_BUILDS)) $(addprefix test-,$(TESTS)) >>$(BUILD)/test.log 2>&1 || true
 	@dv/test_result.sh summary $(BUILD) $(TESTS)
 
 # CI
 # make ci runs the tests of make test and the runs of make coverage in one schedule of
-# TEST_JOBS slots, then the coverage report, and sums up both. The jobs start longest first:
-# the builds of the default and coverage benches, the proofs and the top-level tests that
-# follow the build, then the unit tests and the coverage runs. The proofs run four at a time
-# in their one slot, so that they end with the simulations rather than after them.
-CI_FIRST := tb-build coverage-tb-build test-formal test-iss test-top-small test-top-large
-CI_TOP := test-top coverage-top test-upset test-kernels coverage-kernels test-jtag-top \
+# TEST_JOBS slots, then the coverage report, and sums up both. make starts a goal that waits
+# for a prerequisite only after it has started every later goal, so the four top-level benches
+# and the reference model are built first and are not remade after (-o). The proofs start
+# beside the builds in a make of their own, four at a time (CI_FORMAL_JOBS), so that they end
+# with the simulations rather than after them. The rest starts longest first: the parameter
+# ends and the top-level tests and coverage runs, then the unit tests and their coverage runs.
+CI_BUILDS := $(TEST_BUILDS) coverage-tb-build
+CI_FIRST := test-top-small test-top-large
+CI_TOP := test-top coverage-top test-upset test-jtag-top test-kernels coverage-kernels \
   test-upset-reg test-upset-cache test-upset-double coverage-upset test-irq-random \
   coverage-irq-random test-adc test-penalty test-cycles coverage-cycles test-latency
 CI_JOBS = $(CI_FIRST) $(filter $(addprefix test-,$(TESTS)) $(addprefix coverage-,$(COV_RUNS)),$(CI_TOP)) \
-  $(filter-out $(CI_FIRST) $(CI_TOP),$(addprefix test-,$(TESTS))) \
+  $(filter-out $(CI_FIRST) $(CI_TOP) test-formal test-iss,$(addprefix test-,$(TESTS))) \
   $(filter-out $(CI_TOP),$(addprefix coverage-,$(COV_RUNS)))
-.PHONY: ci
 CI_FORMAL_JOBS ?= 4
-ci: export FORMAL_JOBS = $(CI_FORMAL_JOBS)
+.PHONY: ci
 ci:
 	@rm -f $(foreach test,$(TESTS),$(BUILD)/$(test)/status)
 	@rm -rf $(COV_DATA) $(COV_DIR)/annotated $(COV_DIR)/report.txt
 	@rm -f $(foreach run,$(COV_RUNS) report,$(COV_DIR)/$(run)/status)
 	@mkdir -p $(BUILD) $(COV_DATA)
 	@echo "running $(words $(TESTS)) tests and $(words $(COV_RUNS)) coverage runs, $(TEST_JOBS) at a time, output in $(BUILD)/test.log"
-	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target $(CI_JOBS) \
-	  >$(BUILD)/test.log 2>&1 || true
+	@$(MAKE) --no-print-directory FORMAL_JOBS=$(CI_FORMAL_JOBS) test-formal \
+	  >$(BUILD)/formal.log 2>&1 & \
+	$(MAKE) --no-print-directory -k -j 5 $(CI_BUILDS) >$(BUILD)/test.log 2>&1; \
+	$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target \
+	  $(addprefix -o ,$(CI_BUILDS)) $(CI_JOBS) >>$(BUILD)/test.log 2>&1 || true; \
+	wait; \
+	cat $(BUILD)/formal.log >>$(BUILD)/test.log
 	@$(MAKE) --no-print-directory coverage-report
 	@dv/test_result.sh summary $(BUILD) $(TESTS) $(addprefix coverage/,$(COV_RUNS) report)
 
@@ -239,8 +248,9 @@ coverage:
 	@rm -f $(foreach run,$(COV_RUNS) report,$(COV_DIR)/$(run)/status)
 	@mkdir -p $(COV_DATA)
 	@echo "coverage runs: $(COV_RUNS), output in $(COV_DIR)/runs.log"
-	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target coverage-runs \
-	  >$(COV_DIR)/runs.log 2>&1 || true
+	@$(MAKE) --no-print-directory -k -j 2 coverage-tb-build test-iss >$(COV_DIR)/runs.log 2>&1 || true
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target \
+	  -o coverage-tb-build -o test-iss coverage-runs >>$(COV_DIR)/runs.log 2>&1 || true
 	@$(MAKE) --no-print-directory coverage-report
 	@dv/test_result.sh summary $(COV_DIR) $(COV_RUNS) report
 
