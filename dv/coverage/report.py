@@ -305,7 +305,8 @@ def main():
 
     # A section without points is a failed check, never an empty pass
     results = []
-    pages = collections.Counter(fields["page"] for fields, _ in points)
+    rtl_properties = sum(1 for fields, _ in points
+                         if fields["page"] == "v_user" and fields["f"].startswith("rtl/"))
     rtl_pages = collections.Counter(page for (_, page, _, _, _) in merged)
     checks = [
         check(results, "RTL line points present", rtl_pages["v_line"] > 0,
@@ -313,8 +314,8 @@ def main():
         check(results, "RTL branch points present", rtl_pages["v_branch"] > 0,
               "%d points" % rtl_pages["v_branch"]),
         check(results, "functional bins present", BIN_TOTALS[1] > 0, "%d bins" % BIN_TOTALS[1]),
-        check(results, "cover properties present", pages["v_user"] > 0,
-              "%d points" % pages["v_user"]),
+        check(results, "RTL cover properties present", rtl_properties > 0,
+              "%d points" % rtl_properties),
         check(results, "lines at least %g %%" % args.min_lines,
               totals[1] > 0 and 100.0 * totals[0] / totals[1] >= args.min_lines,
               "%d of %d, %s" % (totals[0], totals[1], percent(totals[0], totals[1]).strip())),
