@@ -44,8 +44,9 @@ def placed_source(kernel):
 def bench_sizes(bench):
     """The parameters that the testbench reports with +params, as a dictionary."""
     try:
-        done = subprocess.run([bench, "+params"], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=60, check=False)
+        done = subprocess.run([bench, "+params", "+verilator+coverage+file+/dev/null"],
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              timeout=60, check=False)
     except (OSError, subprocess.TimeoutExpired) as exc:
         raise CheckError("cannot ask %s for its parameters: %s" % (bench, exc))
     for line in done.stdout.splitlines():

@@ -36,7 +36,7 @@ mkdir -p "$out"
 rm -f "$out"/*.result "$out"/*.img "$out"/*.skip
 
 # SIZES OF THE BENCH
-params=$(timeout 60 "$bench" +params 2>&1 | grep -m1 '^PARAMS ')
+params=$(timeout 60 "$bench" +params +verilator+coverage+file+/dev/null 2>&1 | grep -m1 '^PARAMS ')
 if [[ -z "$params" ]]; then
   echo "the testbench $bench reports no parameters (+params)"
   echo "0 passed, 1 failed"
