@@ -127,14 +127,20 @@ COV_DIR := $(BUILD)/coverage
 COV_DATA := $(COV_DIR)/data
 COV_FILE = +verilator+coverage+file+$(COV_DATA)/
 
-# Every Verilator build compiles through the object cache of dv/mutants/mutate.py, which
-# reuses an object whose sources are unchanged. Each generated file compiles on its own, so
-# that a mutant's copy of the tree recompiles only the files that its change touches. The
-# objects in the build folders are links into the cache, so compile into them only by make.
-OBJECT_CACHE ?= $(abspath $(BUILD))/objects
-export OBJECT_CACHE
-export OBJCACHE := python3 $(CURDIR)/dv/mutants/mutate.py cc
-SIM_SPLIT := --output-groups 0
+# Every Verilator build compiles through ccache, keyed by the compile command and the text of
+# the source and of every header it reads, with its cache in the build folder so that CI
+# needs no HOME. ccache copies
+# objects out of its cache and never links them, so no later compile can change a cached
+# object. The mutant copies of the tree share this cache (dv/mutants/mutate.py sets CCACHE_DIR).
+# Each generated file compiles on its own, and functions are split, so that a mutant's copy
+# recompiles only the files that its change touches and every core has a file to compile.
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_MAXSIZE ?= 20G
+CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+CCACHE_NOHASHDIR := 1
+export CCACHE_DIR CCACHE_MAXSIZE CCACHE_SLOPPINESS CCACHE_NOHASHDIR
+export OBJCACHE := ccache
+SIM_SPLIT := --output-groups 0 --output-split 20000 --output-split-cfuncs 4000
 
 # A bench whose run is short next to its build compiles its generated code without
 # optimization, when it registers with QUICK_BUILD among its Verilator options.
@@ -170,17 +176,51 @@ endef
 
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
 
-# The top-level bench is built first, because some tests build it from their recipes. Objects
-# that no build has used for two days leave the cache.
+# The benches that several tests wait for are built first and not remade after (-o), because
+# make starts a goal that waits for a running prerequisite only after every later goal
+TEST_BUILDS := tb-build tb-small-build tb-large-build test-iss
 test:
 	@rm -f $(foreach test,$(TESTS),$(BUILD)/$(test)/status)
 	@mkdir -p $(BUILD)
-	@if [[ -d $(OBJECT_CACHE) ]]; then find $(OBJECT_CACHE) -type f -mtime +2 -delete; fi
 	@echo "running $(words $(TESTS)) tests, $(TEST_JOBS) at a time, output in $(BUILD)/test.log"
-	@$(MAKE) --no-print-directory tb-build >$(BUILD)/test.log 2>&1
+	@$(MAKE) --no-print-directory -k -j 4 $(TEST_BUILDS) >$(BUILD)/test.log 2>&1 || true
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target \
-	  $(addprefix test-,$(TESTS)) >>$(BUILD)/test.log 2>&1 || true
+	  $(addprefix -o ,$(TEST_BUILDS)) $(addprefix test-,$(TESTS)) >>$(BUILD)/test.log 2>&1 || true
 	@dv/test_result.sh summary $(BUILD) $(TESTS)
+
+# CI
+# make ci runs the tests of make test and the runs of make coverage in one schedule of
+# TEST_JOBS slots, then the coverage report, and sums up both. make starts a goal that waits
+# for a prerequisite only after it has started every later goal, so the four top-level benches
+# and the reference model are built first and are not remade after (-o). The proofs start
+# beside the builds in a make of their own, four at a time (CI_FORMAL_JOBS), so that they end
+# with the simulations rather than after them. The rest starts longest first: the parameter
+# ends and the top-level tests and coverage runs, then the unit tests and their coverage runs.
+CI_BUILDS := $(TEST_BUILDS) coverage-tb-build
+CI_FIRST := test-top-small test-top-large
+CI_TOP := test-top coverage-top test-upset test-jtag-top test-kernels coverage-kernels \
+  test-upset-reg test-upset-cache test-upset-double coverage-upset test-irq-random \
+  coverage-irq-random test-adc test-penalty test-cycles coverage-cycles test-latency
+CI_JOBS = $(CI_FIRST) $(filter $(addprefix test-,$(TESTS)) $(addprefix coverage-,$(COV_RUNS)),$(CI_TOP)) \
+  $(filter-out $(CI_FIRST) $(CI_TOP) test-formal test-iss,$(addprefix test-,$(TESTS))) \
+  $(filter-out $(CI_TOP),$(addprefix coverage-,$(COV_RUNS)))
+CI_FORMAL_JOBS ?= 4
+.PHONY: ci
+ci:
+	@rm -f $(foreach test,$(TESTS),$(BUILD)/$(test)/status)
+	@rm -rf $(COV_DATA) $(COV_DIR)/annotated $(COV_DIR)/report.txt
+	@rm -f $(foreach run,$(COV_RUNS) report,$(COV_DIR)/$(run)/status)
+	@mkdir -p $(BUILD) $(COV_DATA)
+	@echo "running $(words $(TESTS)) tests and $(words $(COV_RUNS)) coverage runs, $(TEST_JOBS) at a time, output in $(BUILD)/test.log"
+	@$(MAKE) --no-print-directory FORMAL_JOBS=$(CI_FORMAL_JOBS) test-formal \
+	  >$(BUILD)/formal.log 2>&1 & \
+	$(MAKE) --no-print-directory -k -j 5 $(CI_BUILDS) >$(BUILD)/test.log 2>&1; \
+	$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target \
+	  $(addprefix -o ,$(CI_BUILDS)) $(CI_JOBS) >>$(BUILD)/test.log 2>&1 || true; \
+	wait; \
+	cat $(BUILD)/formal.log >>$(BUILD)/test.log
+	@$(MAKE) --no-print-directory coverage-report
+	@dv/test_result.sh summary $(BUILD) $(TESTS) $(addprefix coverage/,$(COV_RUNS) report)
 
 clean:
 	rm -rf $(BUILD)
@@ -191,26 +231,42 @@ clean:
 # build of the top-level bench the cycle programs, the CI seeds of random interrupt lines
 # and a small upset subset. The data of every run is merged, annotated and summed up in
 # $(COV_DIR)/report.txt.
-.PHONY: coverage coverage-runs coverage-cycles coverage-irq-random coverage-upset
+.PHONY: coverage coverage-runs coverage-report coverage-cycles coverage-irq-random coverage-upset
 COV_RUNS := top kernels cycles irq-random upset $(UNIT_TESTS)
 # TCM and register upsets. The cache trials are left out, because the cache unit tests and
 # programs already reach those lines.
 COV_UPSET := --single 20 --double 10 --register 20
 
-# The top-level programs run in the TEST_JOBS slots too
+# The top-level programs run in the TEST_JOBS slots too. The report fails below 90 % of the
+# line points or of the branches, on an uncovered item without its reason in
+# dv/coverage/unreached.txt, on a section without points and on a line it cannot read.
+COV_MIN_LINES := 90
+COV_MIN_BRANCHES := 90
 coverage: export RUN_JOBS ?= $(TEST_JOBS)
 coverage:
 	@rm -rf $(COV_DATA) $(COV_DIR)/annotated $(COV_DIR)/report.txt
-	@rm -f $(foreach run,$(COV_RUNS),$(COV_DIR)/$(run)/status)
+	@rm -f $(foreach run,$(COV_RUNS) report,$(COV_DIR)/$(run)/status)
 	@mkdir -p $(COV_DATA)
 	@echo "coverage runs: $(COV_RUNS), output in $(COV_DIR)/runs.log"
-	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target coverage-runs \
-	  >$(COV_DIR)/runs.log 2>&1 || true
-	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat
-	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat
-	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --status $(COV_DIR) \
-	  --annotated $(COV_DIR)/annotated --out $(COV_DIR)/report.txt $(COV_RUNS)
-	@dv/test_result.sh summary $(COV_DIR) $(COV_RUNS)
+	@$(MAKE) --no-print-directory -k -j 2 coverage-tb-build test-iss >$(COV_DIR)/runs.log 2>&1 || true
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target \
+	  -o coverage-tb-build -o test-iss coverage-runs >>$(COV_DIR)/runs.log 2>&1 || true
+	@$(MAKE) --no-print-directory coverage-report
+	@dv/test_result.sh summary $(COV_DIR) $(COV_RUNS) report
+
+# Merges the data of the runs made, annotates the sources and checks the figures
+coverage-report:
+	@mkdir -p $(COV_DIR)/report
+	@rm -f $(COV_DIR)/report/status
+	@code=0; \
+	{ $(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat && \
+	  $(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat && \
+	  python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --status $(COV_DIR) \
+	    --annotated $(COV_DIR)/annotated --out $(COV_DIR)/report.txt \
+	    --min-lines $(COV_MIN_LINES) --min-branches $(COV_MIN_BRANCHES) $(COV_RUNS); \
+	} >$(COV_DIR)/report/test.log 2>&1 || code=$$?; \
+	grep -E '^(coverage:|[A-Za-z].* (PASS|FAIL) )' $(COV_DIR)/report/test.log || true; \
+	dv/test_result.sh record report $$code $(COV_DIR)/report/test.log $(COV_DIR)/report/status
 
 coverage-runs: $(addprefix coverage-,$(COV_RUNS))
 
@@ -228,8 +284,7 @@ define cov_bench_run
 dv/test_result.sh record $(1) $$code $(COV_DIR)/$(1)/test.log $(COV_DIR)/$(1)/status
 endef
 
-# The programs of dv/cycles, each compared with the model. Their cycle checks need the fetch
-# monitor of the cycle bench and run in test-cycles only.
+# The programs of dv/cycles, each compared with the model; test-cycles checks their cycle counts
 coverage-cycles: coverage-tb-build
 	$(call cov_bench_run,cycles,dv/coverage/run_programs.sh dv/coverage/cover_bench.sh \
 	  $(COV_DIR)/cycles dv/tests/cases/cycles/*.s -- $(TEST_RUN_ARGS))
