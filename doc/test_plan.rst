@@ -345,22 +345,53 @@ Proof                   States                                          Depth   
 ``repeat_dispatch``     the same on the D-stage logic alone             10           runs
 ``repeat_unbounded``    the same on the D-stage logic, 8-bit counts,    unbounded    runs
                         properly nested bodies
-``restore_flush``       after a fault at W or an interrupt taken at a   16           runs
+``restore_flush_0_13``  after a fault at W or an interrupt taken at a   cycles 0-13  runs
                         waiting packet, rpt, rptc and the active levels
                         with their brc, rsa and rea equal the committed
                         state of the reference, the committed copy
                         equals it in every cycle, and the flags saved
                         in cfct equal the reference whenever no ret or
                         reti is in flight
+``restore_flush_14``    the same in cycle 14                            cycle 14     runs
+``restore_flush_15``    the same in cycle 15                            cycle 15     runs
 ``restore_mispredict``  the same after a mispredict, with the state     13           runs
                         after the branch
-``restore_entry``       the same after an interrupt take, with the      13           runs
+``restore_entry_0_10``  the same after an interrupt take, with the      cycles 0-10  runs
                         state after the youngest packet left in place,
                         and the entry saves the flags and rptc in cfct
                         and ends every level
-``restore_return``      the same with ret and reti, which restore the   13           runs
+``restore_entry_11``    the same in cycle 11                            cycle 11     runs
+``restore_entry_12``    the same in cycle 12                            cycle 12     runs
+``restore_return_0_10`` the same with ret and reti, which restore the   cycles 0-10  runs
                         flags and rptc from cfct
+``restore_return_11``   the same in cycle 11                            cycle 11     runs
+``restore_return_12``   the same in cycle 12                            cycle 12     runs
 ======================= =============================================== ============ =====
+
+The restore proofs on faults, interrupt takes and returns are split by the cycle of their
+checks, so that no part runs long. Cycles count from reset (cycle 0). The first part checks
+every cycle up to its last, and each later part unrolls the same model to its own cycle and
+checks that cycle alone (the ``skip`` option of SymbiYosys), so the parts of a proof together
+check every cycle to its depth: 16 for ``restore_flush`` and 13 for ``restore_entry`` and
+``restore_return``. A later part does not assume the checks of earlier cycles.
+
+``make formal-planted`` shows that the split parts still find a fault. It puts one fault into a
+copy of ``hii_pfu`` for each split proof and runs that proof's parts on the copy:
+
+======================= ================================================ ======================
+Proof                   Fault                                            Parts that fail
+======================= ================================================ ======================
+``restore_flush``       a restart at W or at a waiting packet keeps the  all three, in cycles
+                        speculative state instead of the committed copy  11, 14 and 15
+``restore_entry``       an interrupt take restores the committed copy    all three, in cycles
+                        without the packets it leaves in place           7, 11 and 12
+``restore_return``      a packet dispatched in the cycle a ret commits   ``restore_return_12``
+                        keeps the old cfct (Design review, R3-7)         alone, in cycle 12
+======================= ================================================ ======================
+
+The ret fault is found only in cycle 12, so that part is needed for it. Each fault failed on the
+reference's checks of the repeat state or on the check of the saved flags, never on a time-out.
+``make formal-planted FORMAL_JOBS=2`` took 8 minutes at a load average of 22 to 32.
 
 We state these assumptions:
 

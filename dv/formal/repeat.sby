@@ -3,10 +3,16 @@ pfu
 dispatch
 covers
 inductive
-restore_flush
+restore_flush_0_13 restore_flush
+restore_flush_14 restore_flush
+restore_flush_15 restore_flush
 restore_mispredict
-restore_entry
-restore_return
+restore_entry_0_10 restore_entry
+restore_entry_11 restore_entry
+restore_entry_12 restore_entry
+restore_return_0_10 restore_return
+restore_return_11 restore_return
+restore_return_12 restore_return
 restore_covers
 
 [options]
@@ -19,13 +25,27 @@ covers: depth 14
 inductive: mode prove
 inductive: depth 6
 restore_flush: mode bmc
-restore_flush: depth 16
+restore_flush_0_13: depth 14
+restore_flush_14: depth 15
+restore_flush_14: skip 14
+restore_flush_15: depth 16
+restore_flush_15: skip 15
+restore_flush: vcd off
 restore_mispredict: mode bmc
 restore_mispredict: depth 13
 restore_entry: mode bmc
-restore_entry: depth 13
+restore_entry_0_10: depth 11
+restore_entry_11: depth 12
+restore_entry_11: skip 11
+restore_entry_12: depth 13
+restore_entry_12: skip 12
+restore_entry: vcd off
 restore_return: mode bmc
-restore_return: depth 13
+restore_return_0_10: depth 11
+restore_return_11: depth 12
+restore_return_11: skip 11
+restore_return_12: depth 13
+restore_return_12: skip 12
 restore_return: vcd off
 restore_covers: mode cover
 restore_covers: depth 16

@@ -16,14 +16,23 @@ export SBY="${SBY:-sby}"
 export PROOF_TIMEOUT="${PROOF_TIMEOUT:-600}"
 jobs="${PROOF_JOBS:-2}"
 
-# NAME SBY_FILE TASK DEPTH, slowest first
+# NAME SBY_FILE TASK DEPTH, slowest first. A bounded proof split by the cycle of its checks
+# gives its range of cycles (bounded:FIRST-LAST); its parts together check every cycle up to
+# the depth of the unsplit proof.
 proofs=(
+  "restore_flush_15 repeat.sby restore_flush_15 bounded:15-15"
+  "dmem_progress_ecc dmem.sby progress_ecc bounded:40"
+  "restore_flush_14 repeat.sby restore_flush_14 bounded:14-14"
+  "restore_return_12 repeat.sby restore_return_12 bounded:12-12"
+  "restore_return_0_10 repeat.sby restore_return_0_10 bounded:0-10"
+  "restore_entry_11 repeat.sby restore_entry_11 bounded:11-11"
+  "restore_entry_0_10 repeat.sby restore_entry_0_10 bounded:0-10"
+  "restore_flush_0_13 repeat.sby restore_flush_0_13 bounded:0-13"
+  "restore_entry_12 repeat.sby restore_entry_12 bounded:12-12"
+  "restore_return_11 repeat.sby restore_return_11 bounded:11-11"
   "repeat_dispatch repeat.sby dispatch bounded:10"
   "repeat_pfu repeat.sby pfu bounded:12"
-  "restore_flush repeat.sby restore_flush bounded:16"
   "restore_mispredict repeat.sby restore_mispredict bounded:13"
-  "restore_entry repeat.sby restore_entry bounded:13"
-  "restore_return repeat.sby restore_return bounded:13"
   "restore_covers repeat.sby restore_covers cover:16"
   "arb_banks16 arb.sby banks16 unbounded"
   "arb_banks8 arb.sby banks8 unbounded"
@@ -33,7 +42,6 @@ proofs=(
   "hazard_covers hazard.sby covers cover:16"
   "dmem_progress dmem.sby progress bounded:24"
   "dmem_progress_reads dmem.sby progress_reads unbounded"
-  "dmem_progress_ecc dmem.sby progress_ecc bounded:40"
   "dmem_store_order dmem.sby store_order bounded:24"
   "dmem_responses dmem.sby responses unbounded"
   "dmem_split dmem.sby split unbounded"
@@ -59,6 +67,10 @@ run_one() {
   [[ -f "$out/$name/status" ]] && read -r status _ <"$out/$name/status"
   case "$depth" in
     unbounded) what="unbounded" ;;
+    bounded:*-*)
+      what="${depth#bounded:}"
+      what="bounded, cycles ${what%-*} to ${what#*-}"
+      ;;
     bounded:*) what="bounded, depth ${depth#bounded:}" ;;
     cover:*) what="covers within ${depth#cover:} cycles" ;;
   esac

@@ -42,3 +42,30 @@ formal-sva test-formal-sva:
 	  >$(FORMAL_SVA_DIR)/test.log 2>&1 || code=$$?; \
 	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(FORMAL_SVA_DIR)/test.log || true; \
 	dv/test_result.sh record formal-sva $$code $(FORMAL_SVA_DIR)/test.log $(FORMAL_SVA_DIR)/status
+
+# Planted faults, each put into a copy of the RTL under $(FORMAL_PLANTED_DIR): a restart that
+# keeps the speculative state, an interrupt take that drops the packets it leaves in place, and
+# a packet dispatched beside a committing ret that keeps the old cfct. Each must make at least
+# one part of its split proof fail on an assertion.
+FORMAL_PLANTED_DIR := $(BUILD)/formal-planted
+
+# $(call formal_planted,NAME,SED,PROOFS)
+define formal_planted
+tree=$(FORMAL_PLANTED_DIR)/$(1); rm -rf $$tree; mkdir -p $$tree/dv; \
+cp -r rtl $$tree/; cp -r dv/formal $$tree/dv/; \
+sed -i -e '$(2)' $$tree/rtl/hii_pfu.sv; \
+if cmp -s rtl/hii_pfu.sv $$tree/rtl/hii_pfu.sv; then echo "$(1): fault not planted"; code=1; fi; \
+SBY=$(SBY) PROOF_JOBS=$(FORMAL_JOBS) PROOF_TIMEOUT=$(FORMAL_TIMEOUT) \
+  $$tree/dv/formal/run_proofs.sh $$tree/out $(3) >$$tree.log 2>&1 || true; \
+grep -E '^[a-z0-9_]+ +(PASS|FAIL) ' $$tree.log | sed 's/^/$(1): /' || true; \
+grep -q -E '^[a-z0-9_]+ +FAIL .*failed assertion' $$tree.log || { echo "$(1): not caught"; code=1; }
+endef
+
+.PHONY: formal-planted
+
+formal-planted:
+	@code=0; \
+	$(call formal_planted,flush,s/spec_d = com_d;/spec_d = spec;/,restore_flush_0_13 restore_flush_14 restore_flush_15); \
+	$(call formal_planted,entry,s/spec_d = merge(com_d.*keep_changed_held);/spec_d = com_d;/,restore_entry_0_10 restore_entry_11 restore_entry_12); \
+	$(call formal_planted,return,s/(com_d.cfct & ~cand_side.changed.cfct)/(spec_d.cfct \& ~cand_side.changed.cfct)/,restore_return_0_10 restore_return_11 restore_return_12); \
+	exit $$code
