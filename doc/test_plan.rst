@@ -391,7 +391,7 @@ Proof                   Fault                                            Parts t
 
 The ret fault is found only in cycle 12, so that part is needed for it. Each fault failed on the
 reference's checks of the repeat state or on the check of the saved flags, never on a time-out.
-``make formal-planted FORMAL_JOBS=2`` took 8 minutes at a load average of 22 to 32.
+``make formal-planted FORMAL_JOBS=2`` took 8 minutes at a load average of 21 to 34.
 
 We state these assumptions:
 
