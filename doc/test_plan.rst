@@ -373,7 +373,9 @@ checks, so that no part runs long. Cycles count from reset (cycle 0). The first 
 every cycle up to its last, and each later part unrolls the same model to its own cycle and
 checks that cycle alone (the ``skip`` option of SymbiYosys), so the parts of a proof together
 check every cycle to its depth: 16 for ``restore_flush`` and 13 for ``restore_entry`` and
-``restore_return``. A later part does not assume the checks of earlier cycles.
+``restore_return``. A later part does not assume the checks of earlier cycles. In ``make formal``
+at ``FORMAL_JOBS=3`` and a load average of 8 to 15 the slowest part, ``restore_flush_15``, took
+157 s, where the unsplit proofs had taken up to 1,026 s in the release CI rehearsal.
 
 ``make formal-planted`` shows that the split parts still find a fault. It puts one fault into a
 copy of ``hii_pfu`` for each split proof and runs that proof's parts on the copy:

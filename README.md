@@ -127,7 +127,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | register and configuration register upsets detected | all | 1,000 of 1,000, release RTL, with the MPU regions, ICFG, XPAGE, ICCTRL, watchdog, scrub and debug setup among the flipped bits (180 of them reported as configuration events) | `make upset`, `make test-upset-reg` |
 | single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 2,000 of 2,000 single-bit and 500 of 500 double-bit, release RTL; 65 data upsets read in programs where the bench cannot tell a hit are not checked for their event | `make upset`, `make test-upset-cache` |
 | RTL line and branch coverage of the CI runs | 90 % | lines 95.9 % (1,227 of 1,280), branches 96.9 % (1,923 of 1,985), functional bins 90.9 % (298 of 328), release RTL; every uncovered item has its reason in `dv/coverage/unreached.txt` | `make coverage` |
-| interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; at `FORMAL_JOBS=3` and a load average of 14 to 21 the longest proofs took 395 s (`restore_flush_15`) and 374 s (`dmem_progress_ecc`), with 133 s and 253 s of processor time (known issues `weak-formal-restore-time`, `weak-formal-dmem-ecc-time`) | `make formal` |
+| interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; at `FORMAL_JOBS=3` and a load average of 8 to 15 the run took 10 minutes, `dmem_progress_ecc` 324 s (known issue `weak-formal-dmem-ecc-time`) and every other proof at most 157 s (`restore_flush_15`) | `make formal` |
 | deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 107 rows: 100 killed in the release CI rehearsal; 60, 72, 80 and 91 proven equal (SymbiYosys, yosys, eqy), 50 and 82 waived as not visible in simulation; row 81 ran past the 1,800 s limit on `test-kernels` and now names `test-top-small`, which kills it | `make mutants` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 102 minutes on 8 cores shared with other runs: lint, elab and `make test` 73 minutes (52 of 52 passed), mutants 28 minutes (row 81 ran past its limit, since re-pointed); a second full run after that change was not finished when this release was committed, and one file of the top-level bench (its 12 MB root file, compiled with optimization) took more than 14 minutes of one core | `bash .ci/run` |
 | core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | the top meets by 0.02 ns; every unit meets but `hii_core` alone, which misses by 0.24 ns on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); see `syn/README.rst` | `make synth` |
