@@ -729,6 +729,7 @@ module hii_core
       .mmr_error_o(mmr_error),
       .mmr_req_o(mmr_req_o),
       .mmr_rsp_i(mmr_rsp_i),
+      .r_pkt_i(pkt_q[StR]),
       .w_pkt_i(pkt_q[StW]),
       .w_side_i(side_q[StW]),
       .w_leave_i(w_leave && !w_watch),
