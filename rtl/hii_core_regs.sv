@@ -38,8 +38,10 @@ module hii_core_regs
     output logic mmr_error_o,
     output mmr_req_t mmr_req_o,
     input mmr_rsp_t mmr_rsp_i,
-    // R: read for the second core window store of a packet
+    // R: reads for the second core window access of a packet
     input packet_t r_pkt_i,
+    output logic r_read_d_o,  // rd_d takes r_window_d_o
+    output logic [31:0] r_window_d_o,
     // W
     input packet_t w_pkt_i,
     input side_t w_side_i,
@@ -170,6 +172,13 @@ module hii_core_regs
   reg_idx_e x_idx_f;
   reg_idx_e w_idx_f;
 
+  // Likewise a core register on D behind a window read on C (ret, reti, two
+  // loads) is read in R, since AC1 reads only C.
+  logic     r_read_d;
+  logic     x_read_d;
+  reg_idx_e r_idx_d;
+  reg_idx_e x_idx_d;
+
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic core_store(input memop_t op);
     return op.valid && in_core_window(op.addr);
@@ -230,6 +239,13 @@ module hii_core_regs
 
     r_second = r_pkt_i.valid && core_store(r_pkt_i.wr_e) && core_store(r_pkt_i.wr_f);
     r_idx_f = reg_idx_e'(r_pkt_i.wr_f.addr[6:1]);
+
+    r_read_d = r_pkt_i.valid && core_store(r_pkt_i.rd_d) && r_pkt_i.rd_c.valid &&
+        in_mmr(r_pkt_i.rd_c.addr);
+    r_idx_d = reg_idx_e'(r_pkt_i.rd_d.addr[6:1]);
+    x_read_d = x_pkt_i.valid && core_store(x_pkt_i.rd_d) && x_pkt_i.rd_c.valid &&
+        in_mmr(x_pkt_i.rd_c.addr);
+    x_idx_d = reg_idx_e'(x_pkt_i.rd_d.addr[6:1]);
   end
 
   // Copy of the committed circular registers and st2 for X-stage sources, with
@@ -302,9 +318,10 @@ module hii_core_regs
 
   reg_idx_e rd_idx;
 
-  assign rd_idx       = dbg_sel_i ? dbg_idx_i : x_window ? x_idx : r_second ? r_idx_f : ac1_idx;
+  assign rd_idx = dbg_sel_i ? dbg_idx_i : x_window ? x_idx : r_second ? r_idx_f :
+      r_read_d ? r_idx_d : ac1_idx;
   assign agu_rd_idx_o = rd_idx;
-  assign du_rd_idx_o  = rd_idx;
+  assign du_rd_idx_o = rd_idx;
 
   function automatic acc_t window_value(input reg_idx_e idx, input acc_t du_value,
                                         input acc_t agu_value, input flow_state_t state,
@@ -468,6 +485,36 @@ module hii_core_regs
     end
   end
 
+  // D behind a window read on C, read in R and checked in X
+  // verilator lint_off UNUSEDSIGNAL
+  acc_t r_d_value;
+  // verilator lint_on UNUSEDSIGNAL
+  logic r_read_fail;
+  logic read_d_fail_q;
+
+  always_comb begin
+    r_d_value = window_value(r_idx_d, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i);
+    r_window_d_o = r_pkt_i.rd_d.wide ? r_d_value[31:0] :
+        {16'h0000, r_pkt_i.rd_d.addr[0] ? r_d_value[31:16] : r_d_value[15:0]};
+    if (is_du_reg(r_idx_d)) begin
+      r_read_fail = du_rd_par_bad_i;
+    end else if (is_agu_reg(r_idx_d)) begin
+      r_read_fail = agu_rd_par_bad_i;
+    end else begin
+      r_read_fail = |(flow_field(r_idx_d) & com_par_bad_i) || r_idx_d == RegVbr && vbr_par_bad_i;
+    end
+  end
+
+  assign r_read_d_o = r_read_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_d_fail_q <= 1'b0;
+    end else if (r_read_d) begin
+      read_d_fail_q <= r_read_fail && reg_exists(r_idx_d);
+    end
+  end
+
   // F of two core window stores, read in R and checked in X
   logic r_merge_read;
   logic r_merge_fail;
@@ -518,6 +565,7 @@ module hii_core_regs
     end
     x_fail[x_idx] |= x_merge_fail;
     x_fail[x_idx_f] |= x_second && merge_f_fail_q;
+    x_fail[x_idx_d] |= x_read_d && read_d_fail_q;
 
     if (is_du_reg(ac1_idx)) begin
       ac1_fail = du_rd_par_bad_i;
@@ -764,6 +812,9 @@ module hii_core_regs
   `HII_ASSERT(MergeReadAlone_A, !(x_window && (ac1_window || w_window)), clk_i, rst_ni)
   `HII_ASSERT(SecondReadAlone_A, !(r_second && (ac1_window || x_pkt_i.valid || w_pkt_i.valid)),
               clk_i, rst_ni)
+  `HII_ASSERT(SecondReadsApart_A, !(r_read_d && r_second), clk_i, rst_ni)
+  `HII_ASSERT(ReadDAlone_A, !(r_read_d && (ac1_window || x_pkt_i.valid || w_pkt_i.valid)), clk_i,
+              rst_ni)
   `HII_ASSERT(SecondEntryFree_A, !(w_commit_i && w_second && du_writes_i[5].valid), clk_i, rst_ni)
   `HII_ASSERT(NoWriteUnlessCommit_A, w_commit_i || dbg_write_i.valid || !(|w_bus_o), clk_i, rst_ni)
   `HII_ASSERT(DebugWriteAlone_A, !(dbg_write_i.valid && (w_pkt_i.valid || ac1_pkt_i.valid)), clk_i,
