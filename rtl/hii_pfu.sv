@@ -270,6 +270,7 @@ module hii_pfu
   logic       cand_valid;
   logic       repeat_again;
   logic       alt_tag;
+  logic       bcc_next;  // the head is a bcc to the next packet
   redirect_t  d_redirect;
   redirect_t  cand_redirect;
   logic       d_loop_load;
@@ -334,6 +335,7 @@ module hii_pfu
       .entry_req_i    (cand_req),
       .window_ready_i (win_ready),
       .alt_tag_i      (alt_tag),
+      .bcc_next_i     (bcc_next),
       .valid_o        (cand_valid),
       .pkt_o          (cand_pkt),
       .side_o         (cand_side),
@@ -420,7 +422,8 @@ module hii_pfu
       .own_o       (fill_own),
       .own_tag_o   (fill_tag),
       .block_o     (d_alt_block_o),
-      .release_o   (fill_release)
+      .release_o   (fill_release),
+      .bcc_next_o  (bcc_next)
   );
 
   always_comb begin

@@ -25,7 +25,8 @@ module hii_pfu_alt
     output logic                  own_o,         // the head's fill is under way
     output logic                  own_tag_o,
     output logic                  block_o,
-    output logic       [1:0]      release_o      // fill left behind by the head
+    output logic       [1:0]      release_o,     // fill left behind by the head
+    output logic                  bcc_next_o     // the head is a bcc to the next packet
 );
 
   // Requests made from the dispatch cycle on return by the cycle the branch
@@ -42,19 +43,22 @@ module hii_pfu_alt
   // interlocks decide its dispatch, which keeps them off the path to the fetch
   // port. The buffer stays with the head while it waits and is released if
   // the head changes. bcc and ccall are recognized from the window bytes
-  // alone: four bytes, condition then k16, never the second of a pair.
+  // alone: four bytes, condition then k16, never the second of a pair. A bcc
+  // to the next packet continues there on both paths, so it takes no buffer.
   logic  [6:0] head_opcode;
   word_t       head_offset;
   logic        head_backward;
   pc_t         head_target;
+  logic        head_next;
   logic        head_branch;
 
   assign head_opcode = window_i.bytes[0].data[6:0];
   assign head_offset = {window_i.bytes[3].data, window_i.bytes[2].data};
   assign head_backward = head_offset[WordWidth-1] && head_opcode == OpBcc;
   assign head_target = window_i.pc + pc_t'(signed'(head_offset));
+  assign head_next = head_opcode == OpBcc && head_offset == word_t'(4);
   assign head_branch = head_ok_i && window_i.bytes[3].valid && !window_i.bytes[0].data[7] &&
-                       (head_opcode == OpBcc || head_opcode == OpCcall);
+                       (head_opcode == OpBcc && !head_next || head_opcode == OpCcall);
 
   // ---------------------------------------------------------------------------
   // FILL
@@ -172,6 +176,7 @@ module hii_pfu_alt
   assign alt_tag_o = alt_tag;
   assign own_o = fill_own;
   assign own_tag_o = fill_tag_q;
+  assign bcc_next_o = head_next && !window_i.bytes[0].data[7];
 
   always_comb begin
     release_o = '0;

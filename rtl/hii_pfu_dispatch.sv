@@ -16,6 +16,7 @@ module hii_pfu_dispatch
     // verilator lint_on UNUSEDSIGNAL
     input  logic        window_ready_i,   // the window holds the expected packet
     input  logic        alt_tag_i,        // free alternate buffer
+    input  logic        bcc_next_i,       // the head is a bcc to the next packet
     output logic        valid_o,
     output packet_t     pkt_o,
     output side_t       side_o,
@@ -174,9 +175,16 @@ module hii_pfu_dispatch
             predicted = 1'b1;
             next_pc   = dec_pkt_i.flow.target;
           end
+          // A bcc to the next packet goes on there either way. It takes the
+          // never-true condition, so it cannot mispredict, and the BTB learns it
+          // as not taken, so fetch spends no request on following it.
           FlowBcc: begin
-            cond = 1'b1;
+            cond = !bcc_next_i;
             predicted = dec_pkt_i.flow.pred_taken;
+            if (bcc_next_i) begin
+              pkt.flow.cond = {CondFlags, 3'd7};
+              pkt.flow.pred_taken = 1'b0;
+            end
             if (predicted) begin
               next_pc = dec_pkt_i.flow.target;
             end

@@ -85,6 +85,7 @@ module formal_dispatch
       .entry_req_i    ('0),
       .window_ready_i (dispatch_i),
       .alt_tag_i      (1'b0),
+      .bcc_next_i     (1'b0),
       .valid_o        (valid),
       .pkt_o          (pkt),
       .side_o         (side),

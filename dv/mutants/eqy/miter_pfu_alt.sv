@@ -25,6 +25,7 @@ module miter_pfu_alt
   logic [1:0] own_tag;
   logic [1:0] block;
   logic [1:0][1:0] release_tag;
+  logic [1:0] bcc_next;
 
   hii_pfu_alt gold (
       .clk_i       (clk_i),
@@ -48,7 +49,8 @@ module miter_pfu_alt
       .own_o       (own[0]),
       .own_tag_o   (own_tag[0]),
       .block_o     (block[0]),
-      .release_o   (release_tag[0])
+      .release_o   (release_tag[0]),
+      .bcc_next_o  (bcc_next[0])
   );
 
   hii_pfu_alt mutant (
@@ -73,7 +75,8 @@ module miter_pfu_alt
       .own_o       (own[1]),
       .own_tag_o   (own_tag[1]),
       .block_o     (block[1]),
-      .release_o   (release_tag[1])
+      .release_o   (release_tag[1]),
+      .bcc_next_o  (bcc_next[1])
   );
 
   // RESET AND CANDIDATE
@@ -104,6 +107,7 @@ module miter_pfu_alt
     assert (own_tag[0] == own_tag[1]);
     assert (block[0] == block[1]);
     assert (release_tag[0] == release_tag[1]);
+    assert (bcc_next[0] == bcc_next[1]);
   end
 
 endmodule
