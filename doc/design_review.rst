@@ -77,7 +77,8 @@ Release review
 Before release we worked the finished design through the same kind of cases again, with the
 timing and layout runs, the netlist checks, new proofs and the test gaps that the known-issues
 list named. Each finding below was a fault of the design, not of a test. The state is that of
-the release run of ``make test``. R3-10 costs cycles, never results, and is open.
+the release run of ``make test``, except R3-10, which was fixed later and whose state is that of
+``make test-cycles``. R3-10 cost cycles, never results.
 
 ===== ============================================ ======== ==================================================== ===================================== ========
 Case  Failing case                                 Severity Fix                                                  Test or run                           State
@@ -114,8 +115,9 @@ R3-9  a ``ccall`` that falls through costs 5       low      AD leaves the sp ste
       cycles on every pass, where the instruction           speculative pointer file, R drops the frame stores   ``ccall_fall_irq`` and
       set gives a correctly predicted branch none           of one that falls through in place, and a taken one  ``ccall_fall_fault`` in test-top
                                                             replays the step through its mispredict
-R3-10 a taken ``bcc`` to the next packet loses     low      D takes the BTB mark of a ``b``, ``bcc``, ``call``   ``bcc_next_taken`` in test-cycles     open,
-      cycles on every pass once the BTB has                 or ``ccall`` dispatched as taken to the next packet                                        listed
-      learned it                                            as correct; the passes still lose 3 to 5 cycles to
-                                                            the alternate fills of the loop's two branches
+R3-10 a taken ``bcc`` to the next packet loses     low      D takes the BTB mark of a ``b``, ``bcc``, ``call``   ``bcc_next_taken`` and ``bcc_next``   passes
+      cycles on every pass once the BTB has                 or ``ccall`` dispatched as taken to the next packet  in test-cycles
+      learned it                                            as correct, and a ``bcc`` to the next packet takes
+                                                            no alternate fill and the never-true condition, so
+                                                            it never mispredicts and the BTB does not learn it
 ===== ============================================ ======== ==================================================== ===================================== ========

@@ -666,6 +666,7 @@ loop-back of a block-repeat level whose body the queue holds,    0
 and the exit from the loop
 taken branch predicted by the BTB, up to the second packet at    0
 its target
+``bcc`` whose target is the next packet, taken or not            0
 ``bcc`` without a BTB entry that D predicts taken, when the      1
 queue holds its target
 the same ``bcc`` when its target is fetched                      3, 6 or 8 (below)
@@ -693,7 +694,8 @@ Fetch follows the BTB. D predicts a ``bcc`` that has no BTB entry as taken when 
 backward and as not taken otherwise, and a ``ccall`` always as not taken, so a ``ccall`` that
 falls through adds no cycle. Its frame stores and sp step are made only when the read stage
 finds it taken. A BTB mark on a taken branch whose target is the next packet is a correct
-prediction and costs nothing.
+prediction and costs nothing. A ``bcc`` whose target is the next packet goes on there on both
+paths, so it is never mispredicted and takes no alternate fill.
 
 A ``b``, ``call`` or ``bcc`` that D predicts taken without a BTB entry redirects fetch from D.
 The queue keeps the words that D has passed until fetch needs their room, and the redirect only
@@ -704,12 +706,12 @@ word of the branch's alternate fill and ahead of its other two. A ``bcc`` then c
 when the target packet and the byte after it lie in the word at the target, 6 when they reach
 into the next word and 8 when they reach into the word after that.
 
-When a ``bcc`` or ``ccall`` reaches the head of the queue, fetch reads the first three words of
-the path that is not predicted into one of two alternate buffers, one word per cycle, ahead of
-sequential fetch and after the words of an older fill. A mispredict restarts the queue from that
-buffer. A buffer keeps its words after its branch has left, and a later fill of the same path,
-such as the exit of a loop, takes them and makes only its first request. ``isync`` and any slave
-or debug access to the ITCM drop the kept words.
+When a ``bcc`` to another address or a ``ccall`` reaches the head of the queue, fetch reads the
+first three words of the path that is not predicted into one of two alternate buffers, one word
+per cycle, ahead of sequential fetch and after the words of an older fill. A mispredict restarts
+the queue from that buffer. A buffer keeps its words after its branch has left, and a later fill
+of the same path, such as the exit of a loop, takes them and makes only its first request.
+``isync`` and any slave or debug access to the ITCM drop the kept words.
 
 D holds a conditional branch while more than four words of its own fill and of an older fill are
 still to be read, so that the last word arrives by the time the branch resolves in R. The limit

@@ -238,15 +238,16 @@ access through r4, back-to-back MACs into one accumulator, two stores of one pac
 and a ``bcc.nz`` loop once the BTB predicts it. ``bcc_pair`` and ``bcc_dma`` delay a conditional
 branch's alternate fill (a second branch right behind the first, one packet behind it, behind a
 jump and backward, and DMA writes on the ITCM port) and check both the D hold that the timing
-rules give and a mispredict of at most 5 cycles.
-``bcc_next`` and ``ccall_loop`` take a branch to the next packet and a ``ccall`` on their first
-four passes and fall through on the other twelve. From the third pass that falls through, once
-the BTB has had two passes to forget the taken ones, no cycle may be lost, and
-``bcc_next_taken`` requires the same of the trained taken passes. ``bcc_back_queued`` and
+rules give and a mispredict of at most 5 cycles. ``bcc_next`` and ``ccall_loop`` take a branch
+to the next packet and a ``ccall`` on their first four passes and fall through on the other
+twelve. In ``bcc_next`` the branch to the next packet may cost no cycle on any pass, and no pass
+after the loop's first may lose one. ``bcc_next_taken`` checks the taken passes of the same run
+on their own. In ``ccall_loop``, from the third pass that falls through, once the BTB has had
+two passes to forget the taken ones, no cycle may be lost. ``bcc_back_queued`` and
 ``bcc_back_fetched`` close a loop with a backward ``bcc`` that has no BTB entry on its first
 pass. The short loop finds its start in the queue, which may cost 1 cycle on that pass and none
-on the later ones, and the 84-byte loop refetches its start, which may cost 6 cycles, because its
-first packet and the byte after it reach into a second word.
+on the later ones, and the 84-byte loop refetches its start, which may cost 6 cycles, because
+its first packet and the byte after it reach into a second word.
 
 ``make test-adc`` streams echo blocks from an ADC model through the slave into a DTCM ring with
 a flag and an acknowledge per block. The firmware runs the correlation kernel on each block,

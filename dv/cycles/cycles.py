@@ -123,25 +123,25 @@ def bcc_loop(run):
 
 
 def bcc_next(run):
-    # The BTB learns the branch to the next packet on its taken passes, and the first two
-    # passes that fall through retrain it; from then on no pass loses a cycle
+    # A bcc to the next packet costs nothing taken or not, and once the loop branch has its
+    # first pass behind it no pass loses a cycle
     branches = run.indices("branch")
     skips = run.indices("skip")
     lost = [run.retired[b][0] - run.retired[a][0] - (b - a)
-            for a, b in zip(branches[NEXT_TAKEN + 1:-1], branches[NEXT_TAKEN + 2:])]
-    first = run.retired[skips[0] + 1][0] - run.retired[skips[0]][0] - 1
+            for a, b in zip(branches[1:-1], branches[2:])]
+    skip_cost = [run.retired[i + 1][0] - run.retired[i][0] - 1 for i in skips]
     last = branches[-1]
     exit_cost = run.retired[last + 1][0] - run.retired[last][0] - 1
     ok = (len(branches) == 16 and len(skips) == 16 and lost and not any(lost)
-          and first <= MISPREDICT_LIMIT and exit_cost <= MISPREDICT_LIMIT
+          and not any(skip_cost) and exit_cost <= MISPREDICT_LIMIT
           and run.retired[last + 1][1] == run.labels["after"])
-    return ok, (f"passes not taken after the first two lose {sorted(set(lost))} cycles each; "
-                f"first pass mispredicted {first} cycles, loop exit {exit_cost}, "
-                f"limit {MISPREDICT_LIMIT}")
+    return ok, (f"passes after the first lose {sorted(set(lost))} cycles each; the branch to "
+                f"the next packet costs {sorted(set(skip_cost))}, expected 0; loop exit "
+                f"{exit_cost}, limit {MISPREDICT_LIMIT}")
 
 
 def bcc_next_taken(run):
-    # Taken passes after the first two, which train the BTB on both branches
+    # Taken passes after the second, once the BTB predicts the loop branch
     branches = run.indices("branch")
     lost = [run.retired[b][0] - run.retired[a][0] - (b - a)
             for a, b in zip(branches[1:NEXT_TAKEN - 1], branches[2:NEXT_TAKEN])]

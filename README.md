@@ -55,9 +55,9 @@ The top meets 64 MHz at the IHP SG13G2 slow corner after layout, with no hold vi
 fast corner and no router DRC violation. Its synthesized netlist is checked against the RTL, run
 under the top-level bench and started from unknown values (see `syn/README.rst`).
 
-What is still open is listed in `dv/known_issues.txt`, a line and a reason each: a cycle case
-that loses cycles where the instruction set gives none (a taken branch to the next packet), the
-mutants that survive, and the limits of each test and proof. None of them is a known data
+What is still open is listed in `dv/known_issues.txt`, a line and a reason each: a `bcc` that
+D predicts taken without a BTB entry and whose target is fetched costs more than a mispredict,
+the mutants that survive, and the limits of each test and proof. None of them is a known data
 corruption or hang of the design.
 
 ## Documents
@@ -120,6 +120,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | random programs with random interrupt lines against the model | pass | 100 of 100, release RTL | `make irq-random` |
 | `rpt 63` in two `rptb` levels, `rptb \|\| lda` then an access through the pointer, back-to-back MACs | no lost cycle | none lost | `make test-cycles` |
 | a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost | `make test-cycles` |
+| a `bcc` to the next packet, taken or not | no lost cycle | none lost | `make test-cycles` |
 | interrupt line to the handler's first packet in D, handler in the ITCM | at most 14 cycles | 10 cycles worst, from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle and behind an external load | `make test-latency` |
 | 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000), release RTL | `make upset` |
 | double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset and 100 of 100 never read (found by the scrubber), release RTL | `make upset`, `make test-upset-double` |
