@@ -313,11 +313,14 @@ module formal_restore
     for (int unsigned index = 0; index < WindowBytes; index++) begin
       window.bytes[index].valid = fetch_valid_i && fetching_q;
     end
-    // the alternate-path fill knows a bcc by its window bytes
+    // The alternate-path fill knows a bcc by its window bytes. A bcc is four
+    // bytes long, so its offset is scaled from these packets to keep the
+    // branch to the next packet at offset 4.
     if (head_kind == KindBcc) begin
       window.bytes[0].data = 8'(OpBcc);
       {window.bytes[3].data, window.bytes[2].data} =
-          word_t'(pc_t'(PacketBytes) * pc_t'(prog_last_i[head_slot]) - head_pc_q);
+          word_t'((pc_t'(PacketBytes) * pc_t'(prog_last_i[head_slot]) - head_pc_q) *
+                  pc_t'(4 / PacketBytes));
     end
     dec_pkt = '0;
     dec_pkt.valid = 1'b1;
