@@ -232,6 +232,11 @@ frame outside the DTCM. The MPU in turn outranks every fault found later, which 
 fault of a register-window read or of a register read in X, an uncorrectable word (slot 9) and
 a load bus error (slot 8).
 
+The frame faults of a ``ccall`` (slots 3 and 12, the MPU's slot 6 and its slot 10) keep this
+order among themselves, but they are taken in the read stage and only when the ``ccall`` is
+taken. A parity fault of a register that its condition reads in that stage therefore outranks
+them.
+
 Every MPU register holds a parity bit (see Configuration parity), and a region has bad parity
 while any of its four registers has. A check reads a region when the region's stored enable bit
 is set, its space bit matches the access and the address lies between its stored start and
@@ -798,7 +803,8 @@ does not halt the core. Entries do not match.
 A watchpoint matches a packet when a data word that the packet reads or writes equals WPn in
 the bits that the mask leaves in the compare. Reads and writes match alike, every operand of a
 dual MAC takes part, and a pair access matches on either of its words. Entry frame pushes are
-not watched. The matching packet reaches W, commits nothing and restarts, and the core halts
+not watched, and neither is the frame address of a ``ccall`` that falls through, which writes
+nothing. The matching packet reaches W, commits nothing and restarts, and the core halts
 with it as the next packet. A packet that also faults or traps is taken as a fault. Note that a
 register-window read of another unit and an external load of the watched packet are made
 before it reaches W, so they are made again when the packet runs.

@@ -475,6 +475,13 @@ and rpt count, and every repeat level is made inactive. ``ret`` jumps to reta, r
 repeat flags and count from cfct, reloads reta and cfct from the frame at sp (the st1 word is
 ignored) and adds 4 to sp.
 
+A ``ccall`` that falls through pushes no frame and makes no data access, whatever sp holds. Its
+frame address raises none of the frame's faults (slots 3, 6 and 12, and slot 10 for an MPU
+region with bad parity) and matches no watchpoint. A taken ``ccall`` faults on its frame as
+``call`` does. The outcome is known only in the read stage, so the interlocks treat the frame as
+a store either way (for example, a frame on the register window waits as a window access does).
+This costs cycles only.
+
 Repeats
 ~~~~~~~
 

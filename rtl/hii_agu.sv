@@ -15,6 +15,7 @@ module hii_agu
     output packet_t                                       ad_pkt_o,
     output logic                                          ad_mmr_o,
     output reg_idx_e                                      par_reg_o,     // first failing register
+    output logic                                          frame_bad_o,   // ccall frame unmapped
     input  word_t                                         t0_i,
     input  word_t                                         t1_i,
     input  logic       [               1:0]               t_par_bad_i,   // t0, t1 fail parity
@@ -189,11 +190,17 @@ module hii_agu
 
   assign par_reg_o = first_reg(par_fail);
 
+  // A ccall's only stores are its frame, whose slot 12 waits for R to find it taken
+  logic ccall;
+
+  assign ccall = ad_pkt_i.flow.kind == FlowCcall;
+  assign frame_bad_o = ccall && |addr_bad;
+
   always_comb begin
     fault = ad_pkt_i.fault;
     if (fault == FaultNone && parity_bad) begin
       fault = FaultParity;
-    end else if (fault == FaultNone && |addr_bad) begin
+    end else if (fault == FaultNone && |addr_bad && !ccall) begin
       fault = FaultDataAccess;
     end
   end

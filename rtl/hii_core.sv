@@ -364,6 +364,7 @@ module hii_core
   word_t                                         t1;
   logic       [               1:0]               t_par_bad;
   reg_idx_e                                      ad_par_reg;
+  logic                                          ad_frame_bad;
   reg_write_t [TraceRegWrites-1:0]               w_bus;
   ad_write_t  [  ReplayStages-1:0][AdWrites-1:0] replay;
   reg_idx_e                                      agu_rd_idx;
@@ -395,6 +396,7 @@ module hii_core
       .ad_pkt_o    (ad_pkt),
       .ad_mmr_o    (ad_mmr),
       .par_reg_o   (ad_par_reg),
+      .frame_bad_o (ad_frame_bad),
       .t0_i        (t0),
       .t1_i        (t1),
       .t_par_bad_i (t_par_bad),
@@ -424,8 +426,14 @@ module hii_core
               ad_pkt.wr_f.addr | 16'h0001
           ))) begin
         pkt_in[StAc1].fault = FaultDataAccess;
+      end else if (ad_frame_bad) begin
+        side_in[StAc1].frame_fault = FaultDataAccess;
       end else if (ad_pkt.user && (guarded_store(ad_pkt.wr_e) || guarded_store(ad_pkt.wr_f))) begin
-        pkt_in[StAc1].fault = FaultPrivilege;
+        if (pkt_q[StAd].flow.kind == FlowCcall) begin
+          side_in[StAc1].frame_fault = FaultPrivilege;
+        end else begin
+          pkt_in[StAc1].fault = FaultPrivilege;
+        end
       end
     end
   end
@@ -565,6 +573,17 @@ module hii_core
       r_pkt_out.rd_d, dm_rdata_d_i
   );
 
+  // Frame fault of a ccall, chosen ahead of the condition. Slots 12 and 3 were found in AD and
+  // outrank the MPU.
+  fault_e r_frame_fault;
+
+  always_comb begin
+    r_frame_fault = side_q[StR].frame_fault;
+    if (r_frame_fault == FaultNone && side_q[StR].mpu_deny) begin
+      r_frame_fault = side_q[StR].cfg_parity ? FaultParity : FaultMpuWrite;
+    end
+  end
+
   // external load answers
   logic      r_ext_wait;
   xld_data_t r_ext_data;
@@ -579,17 +598,21 @@ module hii_core
     side_in[StX].opnd_b = operand(pkt.rd_b, dm_rdata_b_i, side_q[StR].mmr_data, r_ext_data[0]);
     side_in[StX].opnd_c = operand(pkt.rd_c, dm_rdata_c_i, side_q[StR].mmr_data, r_ext_data[1]);
     side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i, side_q[StR].mmr_data, r_ext_data[2]);
-    // A ccall pushes its frame only when taken, so a denied frame faults only then
-    if (pkt.fault == FaultNone && side_q[StR].mpu_deny && (pkt.wr_e.valid || pkt.wr_f.valid)) begin
-      pkt.fault = side_q[StR].cfg_parity ? FaultParity : FaultMpuWrite;
+    // A ccall pushes its frame only when taken, so a frame fault is taken only then
+    if (pkt.fault == FaultNone && r_frame_fault != FaultNone &&
+        (pkt.wr_e.valid || pkt.wr_f.valid)) begin
+      pkt.fault = r_frame_fault;
     end else if (pkt.fault == FaultNone && (r_uncorrectable || r_ext_abort)) begin
       pkt.fault = FaultEcc;
     end else if (pkt.fault == FaultNone && r_ext_err) begin
       pkt.fault = r_ext_parity ? FaultParity : FaultLoadBus;
       side_in[StX].cfg_parity = r_ext_parity;
     end
-    // A ccall that is not taken drops its frame's MPU parity denial
+    // A ccall that is not taken drops its frame's MPU parity denial and watchpoint match
     side_in[StX].cfg_parity = side_in[StX].cfg_parity && pkt.fault == FaultParity;
+    if (pkt.flow.kind == FlowCcall && !pkt.wr_e.valid && !pkt.wr_f.valid) begin
+      side_in[StX].watch = 1'b0;
+    end
     pkt_in[StX] = pkt;
   end
 

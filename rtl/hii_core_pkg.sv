@@ -71,27 +71,28 @@ package hii_core_pkg;
   } entry_kind_e;
 
   typedef struct packed {
-    flow_state_t state;       // D state after the packet
-    flow_state_t changed;     // bits of the D state the packet itself wrote
-    pc_t         next_pc;     // packet dispatched after this one
-    logic        alt;         // conditional branch owning an alternate buffer
+    flow_state_t state;        // D state after the packet
+    flow_state_t changed;      // bits of the D state the packet itself wrote
+    pc_t         next_pc;      // packet dispatched after this one
+    logic        alt;          // conditional branch owning an alternate buffer
     logic        alt_tag;
     entry_kind_e entry;
-    logic        nmi;         // the entry is the error NMI
-    logic [7:0]  slot;        // vector slot of an entry
-    logic [2:0]  level;       // priority of an interrupt entry
-    reg_idx_e    par_reg;     // register whose parity check faulted the packet
-    logic [63:0] frame;       // {st1, cfct, reta[23:16], reta[15:0]} before the packet
-    logic        mmr;         // a memop addresses the register window
-    logic [31:0] mmr_data;    // register window read, replaces the memory operand
+    logic        nmi;          // the entry is the error NMI
+    logic [7:0]  slot;         // vector slot of an entry
+    logic [2:0]  level;        // priority of an interrupt entry
+    reg_idx_e    par_reg;      // register whose parity check faulted the packet
+    logic [63:0] frame;        // {st1, cfct, reta[23:16], reta[15:0]} before the packet
+    logic        mmr;          // a memop addresses the register window
+    logic [31:0] mmr_data;     // register window read, replaces the memory operand
     logic        mmr_error;
-    logic        mpu_deny;    // the MPU denies the frame stores of a ccall
-    logic        cfg_parity;  // slot 10 from a configuration register, reported by its own unit
-    logic [31:0] opnd_b;      // memory operands, valid from X
+    logic        mpu_deny;     // the MPU denies the frame stores of a ccall
+    fault_e      frame_fault;  // AD fault of a ccall's frame, taken only if the ccall is taken
+    logic        cfg_parity;   // slot 10 from a configuration register, reported by its own unit
+    logic [31:0] opnd_b;       // memory operands, valid from X
     logic [31:0] opnd_c;
     logic [31:0] opnd_d;
-    logic        nowatch;     // the first packet after a debug resume or step
-    logic        watch;       // a debug watchpoint matched in AC1
+    logic        nowatch;      // the first packet after a debug resume or step
+    logic        watch;        // a debug watchpoint matched in AC1
   } side_t;
 
   // Entry waiting for injection in D

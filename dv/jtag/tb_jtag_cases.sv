@@ -38,9 +38,11 @@ module tb_jtag_cases #(
   localparam logic [5:0] IdxDbgCtrl = 6'h39;
   localparam logic [5:0] IdxBp0 = 6'h3A;
   localparam logic [5:0] IdxWp0 = 6'h3E;
+  localparam logic [5:0] IdxWp1 = 6'h3F;
   localparam logic [15:0] CtrlHaltOnReset = 16'h0001;
   localparam logic [15:0] CtrlBp0 = 16'h0002;
   localparam logic [15:0] CtrlWp0 = 16'h0020;
+  localparam logic [15:0] CtrlWp1 = 16'h0040;
 
   // unit registers
   localparam int unsigned FeStatus = 'h8200;
@@ -1004,6 +1006,7 @@ module tb_jtag_cases #(
   // jtag_run: halt, step, resume, registers, breakpoints, watchpoints, halt-on-reset
   // ---------------------------------------------------------------------------
   localparam int unsigned RunWatch = 'h1680;
+  localparam int unsigned RunFrame = 'h1690;  // frame of a ccall that falls through
 
   // Memory commands do not reach the core registers, which register commands serve
   task automatic check_window(input string what);
@@ -1106,10 +1109,13 @@ module tb_jtag_cases #(
       check(tb_top.iss.pc == bp_pc, $sformatf(
             "breakpoint at %06h: halted with the next packet at %06h", bp_pc, tb_top.iss.pc));
 
-    // watchpoint on the word that one store of the loop writes, exact compare
+    // watchpoint on the word that one store of the loop writes, exact compare, and one on the
+    // frame of the loop's ccall, which falls through and so never matches
     write_dbg(IdxWp0, 0, 16'(RunWatch), "watchpoint");
     write_dbg(IdxWp0, 1, 16'h0000, "watchpoint mask");
-    write_dbg(IdxDbgCtrl, 0, CtrlWp0, "watchpoint on");
+    write_dbg(IdxWp1, 0, 16'(RunFrame), "frame watchpoint");
+    write_dbg(IdxWp1, 1, 16'h0000, "frame watchpoint mask");
+    write_dbg(IdxDbgCtrl, 0, CtrlWp0 | CtrlWp1, "watchpoints on");
     resume_core_for_event("watchpoint", seen);
     if (seen) begin
       step_core("step after the watchpoint");

@@ -16,6 +16,7 @@ module tb_agu;
   word_t t1;
   logic [1:0] t_par_bad;
   reg_idx_e par_reg;
+  logic frame_bad;
   logic rd_par_bad;
   word_t st1;
   reg_write_t [TraceRegWrites-1:0] w_bus;
@@ -36,6 +37,7 @@ module tb_agu;
       .ad_pkt_o    (ad_pkt_out),
       .ad_mmr_o    (ad_mmr),
       .par_reg_o   (par_reg),
+      .frame_bad_o (frame_bad),
       .t0_i        (t0),
       .t1_i        (t1),
       .t_par_bad_i (t_par_bad),
@@ -352,6 +354,7 @@ module tb_agu;
     ad_write_t expected[$];
     bit bad_address;
     bit mmr;
+    bit ccall;
     fault_e expected_fault;
 
     @(negedge clk);
@@ -391,9 +394,14 @@ module tb_agu;
                                    st1[St1Sata]));
       expected.push_back(write);
     end
+    // The frame of a ccall faults only in R, once the ccall is found taken
+    ccall = pkt.flow.kind == FlowCcall;
     expected_fault = pkt.fault != FaultNone ? pkt.fault :
-        bad_address ? FaultDataAccess : FaultNone;
+        bad_address && !ccall ? FaultDataAccess : FaultNone;
     #1;
+
+    check(frame_bad == (ccall && bad_address),
+          $sformatf("%s: frame_bad %b, expected %b", what, frame_bad, ccall && bad_address));
 
     check(ad_pkt_out.fault == expected_fault,
           $sformatf("%s: fault %s, expected %s", what, ad_pkt_out.fault.name(),
@@ -431,7 +439,8 @@ module tb_agu;
     end
     @(posedge clk);
     #1;
-    if (advance) begin
+    // A ccall's sp step waits for R
+    if (advance && !ccall) begin
       foreach (expected[index]) begin
         ref_spec[expected[index].ptr] = int'(expected[index].value);
       end
@@ -729,6 +738,8 @@ module tb_agu;
         pkt.wr_f.k = -16'sd2;
         pkt.wr_f.step = 1'b0;
         run_packet(pkt, 1, "call frame");
+        pkt.flow.kind = FlowCcall;
+        run_packet(pkt, 1, "ccall frame");
         pkt = '0;
         pkt.valid = 1'b1;
         pkt.rd_c.valid = 1'b1;
@@ -741,6 +752,32 @@ module tb_agu;
         pkt.adop.valid = 1'b0;
         run_packet(pkt, 1, "return frame");
       end
+    end
+  endtask
+
+  // A ccall's frame outside every data region raises no fault here, and its sp step leaves the
+  // speculative file alone
+  task automatic test_ccall_frames();
+    int sp_values[6] = '{'hA000, 'hC002, 'h8004, 'h0004, DtcmWords + 4, 'hFFFF};
+    foreach (sp_values[which]) begin
+      packet_t pkt;
+      commit_one(RegSp, sp_values[which]);
+      pkt = '0;
+      pkt.valid = 1'b1;
+      pkt.flow.kind = FlowCcall;
+      pkt.wr_e.valid = 1'b1;
+      pkt.wr_e.wide = 1'b1;
+      pkt.wr_e.ptr = PtrSp;
+      pkt.wr_e.mode = AmFrame;
+      pkt.wr_e.k = -16'sd4;
+      pkt.wr_e.step = 1'b1;
+      pkt.wr_f = pkt.wr_e;
+      pkt.wr_f.k = -16'sd2;
+      pkt.wr_f.step = 1'b0;
+      run_packet(pkt, 1, $sformatf("ccall frame sp %h", sp_values[which]));
+      check_spec_file($sformatf("after ccall frame sp %h", sp_values[which]));
+      pkt.fault = FaultIllegal;
+      run_packet(pkt, 1, $sformatf("faulting ccall frame sp %h", sp_values[which]));
     end
   endtask
 
@@ -1095,6 +1132,7 @@ module tb_agu;
     test_bit_reverse();
     test_stack_modes();
     test_address_ranges();
+    test_ccall_frames();
     test_adop_directed();
     test_commit_echo();
     test_restores();
