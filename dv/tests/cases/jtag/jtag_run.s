@@ -22,8 +22,8 @@ loop:   add t0, t1
         st t2, *r1+%
         mov t2, t3
         add #1, t0
+        ccall.nz r7, bad                ; falls through, right before the watched store
         st t0, *(#WATCH)
-        ccall.nz r7, bad                ; falls through
         add *(#OUT), a0
         ld *(#STOP), t3
         bcc.z t3, loop
