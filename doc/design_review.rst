@@ -77,8 +77,8 @@ Release review
 Before release we worked the finished design through the same kind of cases again, with the
 timing and layout runs, the netlist checks, new proofs and the test gaps that the known-issues
 list named. Each finding below was a fault of the design, not of a test. The state is that of
-the release run of ``make test``, except R3-10, which was fixed later and whose state is that of
-``make test-cycles``. R3-10 cost cycles, never results.
+the release run of ``make test``, except R3-9 and R3-10, which were fixed after the release and
+whose state is that of ``make test``. Both cost cycles, never results.
 
 ===== ============================================ ======== ==================================================== ===================================== ========
 Case  Failing case                                 Severity Fix                                                  Test or run                           State
@@ -112,7 +112,7 @@ R3-8  an MPU region with bad parity over a         high     supervisor checks pa
       handler denied the handler itself, so the             parity as if disabled; user checks still fault       of test-upset-reg
       core entered slot 10 without end                      with slot 10 (interface, MPU)
 R3-9  a ``ccall`` that falls through costs 5       low      AD leaves the sp step of a ``ccall`` out of the      ``ccall_loop`` in test-cycles,        passes
-      cycles on every pass, where the instruction           speculative pointer file, R drops the frame stores   ``ccall_fall_irq`` and
+      cycles on every pass, where the instruction           speculative pointer file, R drops the frame stores   ``irq_ccall_fall`` and
       set gives a correctly predicted branch none           of one that falls through in place, and a taken one  ``ccall_fall_fault`` in test-top
                                                             replays the step through its mispredict
 R3-10 a taken ``bcc`` to the next packet loses     low      D takes the BTB mark of a ``b``, ``bcc``, ``call``   ``bcc_next_taken`` and ``bcc_next``   passes
@@ -120,4 +120,50 @@ R3-10 a taken ``bcc`` to the next packet loses     low      D takes the BTB mark
       learned it                                            as correct, and a ``bcc`` to the next packet takes
                                                             no alternate fill and the never-true condition, so
                                                             it never mispredicts and the BTB does not learn it
+===== ============================================ ======== ==================================================== ===================================== ========
+
+Follow-up review
+----------------
+
+After the release we read it again for lost cycles, proofs and runs that did not fit the
+half-hour CI run, and the open items of the known-issues list. New top-level programs written
+from the instruction set alone found R4-2 and R4-3. The state is that of ``make test`` unless
+the row names another run.
+
+===== ============================================ ======== ==================================================== ===================================== ========
+Case  Failing case                                 Severity Fix                                                  Test or run                           State
+===== ============================================ ======== ==================================================== ===================================== ========
+R4-1  a ``bcc`` without a BTB entry that D         low      a redirect from D searches the words the queue has   ``bcc_loop``, ``bcc_back_queued`` and passes,
+      predicts taken always refetched, so the               passed and only moves the head when the target is    ``bcc_back_fetched`` in test-cycles   partly
+      first pass of ``bcc_loop`` lost 6 cycles,             there (1 cycle); a target that must be fetched                                             open
+      more than a mispredict                                still costs 3, 6 or 8 cycles (``perf-static-taken``)
+R4-2  a ``ccall`` that falls through faulted on    high     the frame faults (slot 12 outside every data         ``ccall_sp_unmapped``,                passes
+      the frame it never pushes: slot 12 when sp            region, slot 3 for a user frame on ssp or vbr) and   ``ccall_frame_outside``,
+      lies outside every data region                        the MPU denial travel to R and fault only a taken    ``ccall_user_window`` in test-top,
+                                                            ``ccall`` (instruction set, Branches and calls)      test-agu
+R4-3  a call frame pushed onto the register        high     both window stores of a packet commit at W, and a    ``ccall_frame_window``,               passes,
+      window wrote a0 and lost a1, and ``ret``              second window read of a core register is made in R   ``call_frame_window``,                partly
+      then read cfct from the reta pair                     (a frame on another unit's registers is still read   ``frame_window_straddle`` in          open
+                                                            once per packet, ``frame_window_units``)             test-top
+R4-4  no test showed that a 16-bit window store    medium   none needed; the test was added and the design       ``window-store-brc1`` and             passes
+      that replaces a register whole faults on              faults as written (instruction set, Registers)       ``window-store-t3`` in
+      its parity error                                                                                           test-upset-reg
+R4-5  the restore proofs on faults, entries and    medium   each proof is split by the cycle of its checks at    ``make formal``, ``make               passes
+      returns took up to 17 minutes in CI                   its full depth, and ``make formal-planted`` shows    formal-planted``
+                                                            that every split still fails on a planted fault
+R4-6  mutant 72 (the reset value of the queue's    low      proven equivalent in a miter of two queues driven    ``dv/mutants/eqy/mutant-72.sby``      passes
+      retention flag) survived every test                   by one flow unit, whose loop levels reset inactive
+R4-7  ``jtag_boot_nmi`` was once seen to fail at   medium   the object cache is replaced by one keyed by         ``make jtag-seeds`` (130 of 130)      cause not
+      another bench seed                                    content that copies its objects; it had rewritten                                          proven,
+                                                            precompiled headers in place, which builds a                                               listed
+                                                            binary from mixed sources
+R4-8  ``.ci/run`` took 67 to 102 minutes, because  medium   each case runs in its own process, generated code    ``bash .ci/run``                      see
+      the bench's test sequence was one coroutine           is split and compiled on every core, each bench is                                         README
+      of 145,785 lines compiled on one core and             built once per parameter set, coverage runs in CI
+      the same bench was built five times                   in one schedule with the tests
+R4-9  ``hii_dmem`` held 627 lines of logic, past   low      the DMA and debug port moved to ``hii_dmem_dma``,    yosys equivalence with the unsplit    passes
+      the split rule                                        proven equal to the unsplit unit                     unit (``syn/README.rst``)
+R4-10 the equivalence run on the routed netlist    medium   the routed netlist is proven equal to the            ``make equiv-routed``                 passes on
+      ended undecided                                       synthesized one register by register, and that                                             release RTL
+                                                            netlist to the RTL
 ===== ============================================ ======== ==================================================== ===================================== ========
