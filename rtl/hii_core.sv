@@ -449,8 +449,6 @@ module hii_core
   logic            ac1_live;
   logic     [31:0] mmr_rdata;
   logic            mmr_error;
-  logic            r_read_d;  // a core register read in R for port D
-  logic     [31:0] r_window_d;
   logic            ac1_mpu_read_ok;
   logic            ac1_mpu_write_ok;
   logic            ac1_mpu_ok;
@@ -599,8 +597,7 @@ module hii_core
     side_in[StX] = r_side_out;
     side_in[StX].opnd_b = operand(pkt.rd_b, dm_rdata_b_i, side_q[StR].mmr_data, r_ext_data[0]);
     side_in[StX].opnd_c = operand(pkt.rd_c, dm_rdata_c_i, side_q[StR].mmr_data, r_ext_data[1]);
-    side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i,
-                                  r_read_d ? r_window_d : side_q[StR].mmr_data, r_ext_data[2]);
+    side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i, side_q[StR].mmr_data, r_ext_data[2]);
     // A ccall pushes its frame only when taken, so a frame fault is taken only then
     if (pkt.fault == FaultNone && r_frame_fault != FaultNone &&
         (pkt.wr_e.valid || pkt.wr_f.valid)) begin
@@ -758,9 +755,6 @@ module hii_core
       .mmr_error_o(mmr_error),
       .mmr_req_o(mmr_req_o),
       .mmr_rsp_i(mmr_rsp_i),
-      .r_pkt_i(pkt_q[StR]),
-      .r_read_d_o(r_read_d),
-      .r_window_d_o(r_window_d),
       .w_pkt_i(pkt_q[StW]),
       .w_side_i(side_q[StW]),
       .w_leave_i(w_leave && !w_watch),

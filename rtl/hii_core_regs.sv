@@ -38,10 +38,6 @@ module hii_core_regs
     output logic mmr_error_o,
     output mmr_req_t mmr_req_o,
     input mmr_rsp_t mmr_rsp_i,
-    // R: reads for the second core window access of a packet
-    input packet_t r_pkt_i,
-    output logic r_read_d_o,  // rd_d takes r_window_d_o
-    output logic [31:0] r_window_d_o,
     // W
     input packet_t w_pkt_i,
     input side_t w_side_i,
@@ -150,44 +146,15 @@ module hii_core_regs
   memop_t   ac1_op;
   logic     ac1_window;
   memop_t   w_op;
-  memop_t   w_unit_op;
   memop_t   x_op;
   // verilator lint_on UNUSEDSIGNAL
   logic     w_window;
   logic     w_other_mmr;
   logic     w_other_hi;
-  logic     w_unit_hi;
   logic     x_window;
   reg_idx_e ac1_idx;
   reg_idx_e w_idx;
   reg_idx_e x_idx;
-
-  // A packet with two core window stores (a call frame, or two stores) writes
-  // both registers at commit. The read port is taken by X for E, so F reads
-  // its register in R, where X and W are empty behind the serialization.
-  logic     r_second;
-  logic     x_second;
-  logic     w_second;
-  reg_idx_e r_idx_f;
-  reg_idx_e x_idx_f;
-  reg_idx_e w_idx_f;
-
-  // Likewise a core register on D behind a window read on C (ret, reti, two
-  // loads) is read in R, since AC1 reads only C.
-  logic     r_read_d;
-  logic     x_read_d;
-  reg_idx_e r_idx_d;
-  reg_idx_e x_idx_d;
-
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic core_store(input memop_t op);
-    return op.valid && in_core_window(op.addr);
-  endfunction
-
-  function automatic logic unit_store(input memop_t op);
-    return op.valid && in_mmr(op.addr) && !in_core_window(op.addr);
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     ac1_op = '0;
@@ -201,51 +168,26 @@ module hii_core_regs
     ac1_window = ac1_pkt_i.valid && ac1_op.valid && in_core_window(ac1_op.addr);
     ac1_idx = reg_idx_e'(ac1_op.addr[6:1]);
 
-    // core registers, E first
     w_op = '0;
     w_other_hi = 1'b0;
-    if (core_store(w_pkt_i.wr_e)) begin
+    if (w_pkt_i.wr_e.valid && in_mmr(w_pkt_i.wr_e.addr)) begin
       w_op = w_pkt_i.wr_e;
-    end else if (core_store(w_pkt_i.wr_f)) begin
+    end else if (w_pkt_i.wr_f.valid && in_mmr(w_pkt_i.wr_f.addr)) begin
       w_op = w_pkt_i.wr_f;
       w_other_hi = 1'b1;
     end
-    w_window = w_pkt_i.valid && w_op.valid;
+    w_window = w_pkt_i.valid && w_op.valid && in_core_window(w_op.addr);
+    w_other_mmr = w_pkt_i.valid && w_op.valid && !in_core_window(w_op.addr);
     w_idx = reg_idx_e'(w_op.addr[6:1]);
-    w_second = w_pkt_i.valid && core_store(w_pkt_i.wr_e) && core_store(w_pkt_i.wr_f);
-    w_idx_f = reg_idx_e'(w_pkt_i.wr_f.addr[6:1]);
-
-    // other units' registers
-    w_unit_op = '0;
-    w_unit_hi = 1'b0;
-    if (unit_store(w_pkt_i.wr_e)) begin
-      w_unit_op = w_pkt_i.wr_e;
-    end else if (unit_store(w_pkt_i.wr_f)) begin
-      w_unit_op = w_pkt_i.wr_f;
-      w_unit_hi = 1'b1;
-    end
-    w_other_mmr = w_pkt_i.valid && w_unit_op.valid;
 
     x_op = '0;
-    if (core_store(x_pkt_i.wr_e)) begin
+    if (x_pkt_i.wr_e.valid && in_mmr(x_pkt_i.wr_e.addr)) begin
       x_op = x_pkt_i.wr_e;
-    end else if (core_store(x_pkt_i.wr_f)) begin
+    end else if (x_pkt_i.wr_f.valid && in_mmr(x_pkt_i.wr_f.addr)) begin
       x_op = x_pkt_i.wr_f;
     end
-    x_window = x_pkt_i.valid && x_op.valid;
+    x_window = x_pkt_i.valid && x_op.valid && in_core_window(x_op.addr);
     x_idx = reg_idx_e'(x_op.addr[6:1]);
-    x_second = x_pkt_i.valid && core_store(x_pkt_i.wr_e) && core_store(x_pkt_i.wr_f);
-    x_idx_f = reg_idx_e'(x_pkt_i.wr_f.addr[6:1]);
-
-    r_second = r_pkt_i.valid && core_store(r_pkt_i.wr_e) && core_store(r_pkt_i.wr_f);
-    r_idx_f = reg_idx_e'(r_pkt_i.wr_f.addr[6:1]);
-
-    r_read_d = r_pkt_i.valid && core_store(r_pkt_i.rd_d) && r_pkt_i.rd_c.valid &&
-        in_mmr(r_pkt_i.rd_c.addr);
-    r_idx_d = reg_idx_e'(r_pkt_i.rd_d.addr[6:1]);
-    x_read_d = x_pkt_i.valid && core_store(x_pkt_i.rd_d) && x_pkt_i.rd_c.valid &&
-        in_mmr(x_pkt_i.rd_c.addr);
-    x_idx_d = reg_idx_e'(x_pkt_i.rd_d.addr[6:1]);
   end
 
   // Copy of the committed circular registers and st2 for X-stage sources, with
@@ -318,10 +260,9 @@ module hii_core_regs
 
   reg_idx_e rd_idx;
 
-  assign rd_idx = dbg_sel_i ? dbg_idx_i : x_window ? x_idx : r_second ? r_idx_f :
-      r_read_d ? r_idx_d : ac1_idx;
+  assign rd_idx       = dbg_sel_i ? dbg_idx_i : x_window ? x_idx : ac1_idx;
   assign agu_rd_idx_o = rd_idx;
-  assign du_rd_idx_o = rd_idx;
+  assign du_rd_idx_o  = rd_idx;
 
   function automatic acc_t window_value(input reg_idx_e idx, input acc_t du_value,
                                         input acc_t agu_value, input flow_state_t state,
@@ -367,12 +308,12 @@ module hii_core_regs
     if (w_other_mmr && w_commit_i) begin
       mmr_req_o.valid = 1'b1;
       mmr_req_o.write = 1'b1;
-      mmr_req_o.pair = w_unit_op.wide;
-      mmr_req_o.addr = w_unit_op.addr;
-      mmr_req_o.wdata = w_unit_hi ? st_data_f_i[15:0] : st_data_e_i[15:0];
+      mmr_req_o.pair = w_op.wide;
+      mmr_req_o.addr = w_op.addr;
+      mmr_req_o.wdata = w_other_hi ? st_data_f_i[15:0] : st_data_e_i[15:0];
       mmr_req_o.user = w_pkt_i.user;
 
-      mmr_req_o.wdata_hi = w_unit_hi ? st_data_f_i[31:16] : st_data_e_i[31:16];
+      mmr_req_o.wdata_hi = w_other_hi ? st_data_f_i[31:16] : st_data_e_i[31:16];
     end else if (ac1_pkt_i.valid && ac1_op.valid && !ac1_window && ac1_advance_i) begin
       mmr_req_o.valid = 1'b1;
       mmr_req_o.write = 1'b0;
@@ -485,65 +426,6 @@ module hii_core_regs
     end
   end
 
-  // D behind a window read on C, read in R and checked in X
-  // verilator lint_off UNUSEDSIGNAL
-  acc_t r_d_value;
-  // verilator lint_on UNUSEDSIGNAL
-  logic r_read_fail;
-  logic read_d_fail_q;
-
-  always_comb begin
-    r_d_value = window_value(r_idx_d, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i);
-    r_window_d_o = r_pkt_i.rd_d.wide ? r_d_value[31:0] :
-        {16'h0000, r_pkt_i.rd_d.addr[0] ? r_d_value[31:16] : r_d_value[15:0]};
-    if (is_du_reg(r_idx_d)) begin
-      r_read_fail = du_rd_par_bad_i;
-    end else if (is_agu_reg(r_idx_d)) begin
-      r_read_fail = agu_rd_par_bad_i;
-    end else begin
-      r_read_fail = |(flow_field(r_idx_d) & com_par_bad_i) || r_idx_d == RegVbr && vbr_par_bad_i;
-    end
-  end
-
-  assign r_read_d_o = r_read_d;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_d_fail_q <= 1'b0;
-    end else if (r_read_d) begin
-      read_d_fail_q <= r_read_fail && reg_exists(r_idx_d);
-    end
-  end
-
-  // F of two core window stores, read in R and checked in X
-  logic r_merge_read;
-  logic r_merge_fail;
-  acc_t merge_f_q;
-  logic merge_f_fail_q;
-
-  always_comb begin
-    r_merge_read = r_second && (!r_pkt_i.wr_f.wide || r_idx_f <= RegA3) &&
-        r_idx_f != reg_idx_e'(r_pkt_i.wr_e.addr[6:1]);
-    if (is_du_reg(r_idx_f)) begin
-      r_merge_fail = du_rd_par_bad_i;
-    end else if (is_agu_reg(r_idx_f)) begin
-      r_merge_fail = agu_rd_par_bad_i;
-    end else begin
-      r_merge_fail = |(flow_field(r_idx_f) & com_par_bad_i) || r_idx_f == RegVbr && vbr_par_bad_i;
-    end
-    r_merge_fail = r_merge_fail && r_merge_read;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      merge_f_q      <= '0;
-      merge_f_fail_q <= 1'b0;
-    end else if (r_second) begin
-      merge_f_q      <= window_value(r_idx_f, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i);
-      merge_f_fail_q <= r_merge_fail;
-    end
-  end
-
   reg_mask_t x_fail;
   logic      ac1_fail;
 
@@ -564,8 +446,6 @@ module hii_core_regs
           outside_bad(x_pkt_i.st_f.src, com_par_bad_i, vbr_par_bad_i, circ_par_bad);
     end
     x_fail[x_idx] |= x_merge_fail;
-    x_fail[x_idx_f] |= x_second && merge_f_fail_q;
-    x_fail[x_idx_d] |= x_read_d && read_d_fail_q;
 
     if (is_du_reg(ac1_idx)) begin
       ac1_fail = du_rd_par_bad_i;
@@ -597,26 +477,8 @@ module hii_core_regs
     return result;
   endfunction
 
-  // One window store's data over a register value
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic acc_t window_merge(input acc_t value, input memop_t op,
-                                        input logic [31:0] data);
-    acc_t result;
-    result = value;
-    if (op.wide) begin
-      result[31:0] = data;
-    end else if (op.addr[0]) begin
-      result[31:16] = data[15:0];
-    end else begin
-      result[15:0] = data[15:0];
-    end
-    return result;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   always_comb begin
     reg_write_t window_write;
-    reg_write_t second_write;
     for (int unsigned index = 0; index < 6; index++) begin
       w_ext_o[index] = '0;
       if (w_commit_i) begin
@@ -635,18 +497,7 @@ module hii_core_regs
     end else begin
       window_write.value[15:0] = w_other_hi ? st_data_f_i[15:0] : st_data_e_i[15:0];
     end
-    // F after E, into the same register or into the DU entry that a packet of
-    // two stores leaves free
-    second_write.valid = w_commit_i && w_second && w_idx_f != w_idx;
-    second_write.idx   = w_idx_f;
-    second_write.value = window_merge(merge_f_q, w_pkt_i.wr_f, st_data_f_i);
-    if (w_second && w_idx_f == w_idx) begin
-      window_write.value = window_merge(window_write.value, w_pkt_i.wr_f, st_data_f_i);
-    end
     w_ext_o[6] = normalize(window_write, w_pkt_i.user, w_side_i.state.st1);
-    if (second_write.valid) begin
-      w_ext_o[5] = normalize(second_write, w_pkt_i.user, w_side_i.state.st1);
-    end
 
     // the slot 14 entry puts ssp back at the top of the DTCM
     if (w_commit_i && w_side_i.entry == EntryFallback) begin
@@ -810,12 +661,6 @@ module hii_core_regs
   `HII_ASSERT(BusFits_A, cand_count <= TraceRegWrites, clk_i, rst_ni)
   `HII_ASSERT(WindowAlone_A, !(w_window && ac1_window), clk_i, rst_ni)
   `HII_ASSERT(MergeReadAlone_A, !(x_window && (ac1_window || w_window)), clk_i, rst_ni)
-  `HII_ASSERT(SecondReadAlone_A, !(r_second && (ac1_window || x_pkt_i.valid || w_pkt_i.valid)),
-              clk_i, rst_ni)
-  `HII_ASSERT(SecondReadsApart_A, !(r_read_d && r_second), clk_i, rst_ni)
-  `HII_ASSERT(ReadDAlone_A, !(r_read_d && (ac1_window || x_pkt_i.valid || w_pkt_i.valid)), clk_i,
-              rst_ni)
-  `HII_ASSERT(SecondEntryFree_A, !(w_commit_i && w_second && du_writes_i[5].valid), clk_i, rst_ni)
   `HII_ASSERT(NoWriteUnlessCommit_A, w_commit_i || dbg_write_i.valid || !(|w_bus_o), clk_i, rst_ni)
   `HII_ASSERT(DebugWriteAlone_A, !(dbg_write_i.valid && (w_pkt_i.valid || ac1_pkt_i.valid)), clk_i,
               rst_ni)
