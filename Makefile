@@ -219,7 +219,7 @@ ci:
 	  $(addprefix -o ,$(CI_BUILDS)) $(CI_JOBS) >>$(BUILD)/test.log 2>&1 || true; \
 	wait; \
 	cat $(BUILD)/formal.log >>$(BUILD)/test.log
-	@$(MAKE) --no-print-directory coverage-report
+	@$(MAKE) --no-print-directory coverage-report || true
 	@dv/test_result.sh summary $(BUILD) $(TESTS) $(addprefix coverage/,$(COV_RUNS) report)
 
 clean:
