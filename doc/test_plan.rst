@@ -445,7 +445,9 @@ We state these assumptions:
   rptc bits are free). Each proof turns on one kind of event, and ``restore_return`` also takes
   interrupts. Every vector lands on the first packet, so the proofs take faults with slot 2 and
   interrupts with slot 1 (NMI) or 16 only. Faults are taken at W on any packet but an entry, so
-  the slot 14 entry is not covered. No packet writes a flow register from X, and there are no
+  the slot 14 entry is not covered. An entry never waits on the external data unit, because its
+  frame goes to the DTCM. A ret or reti carries the register use the decoder gives it, so a reti
+  waits in D while a ret is in flight. No packet writes a flow register from X, and there are no
   calls, debug writes or mode changes.
 - The reference carries its state after each packet through the stage registers. A fault at W
   and a take at a waiting packet give the committed state, a mispredict the state after the

@@ -337,6 +337,20 @@ module formal_restore
       KindReti: dec_pkt.flow.kind = FlowReti;
       default:  ;
     endcase
+    // Register use of ret and reti as the decoder gives it. D adds the reads
+    // of a ret itself but not those of a reti, so without them here a reti
+    // would pass D beside a ret in flight and restore from its stale cfct.
+    if (head_kind inside {KindRet, KindReti}) begin
+      dec_pkt.regs.rd_ad[head_kind == KindRet ? RegSp : RegSsp] = 1'b1;
+      dec_pkt.regs.wr_ad = dec_pkt.regs.rd_ad;
+      dec_pkt.regs.rd_d[RegReta] = 1'b1;
+      dec_pkt.regs.rd_d[RegCfct] = 1'b1;
+      dec_pkt.regs.wr_w = dec_pkt.regs.rd_d;
+    end
+    if (head_kind == KindReti) begin
+      dec_pkt.regs.wr_w[RegSt1] = 1'b1;
+      dec_pkt.regs.serialize = 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -553,6 +567,14 @@ module formal_restore
     assume (irq_offer_i.slot == (irq_offer_i.nmi ? 8'd1 : 8'd16));
     if (!FAULTS) begin
       assume (!r_ext_wait_i && !w_space_wait_i);
+    end
+    // An entry pushes its frame into the DTCM or pushes nothing, so it never
+    // waits on the external data unit.
+    if (pkt_q[StW].valid && side_q[StW].entry != EntryNone) begin
+      assume (!w_space_wait_i);
+    end
+    if (pkt_q[StR].valid && side_q[StR].entry != EntryNone) begin
+      assume (!r_ext_wait_i);
     end
     if (!IRQS) begin
       assume (!irq_offer_i.valid);

@@ -146,6 +146,13 @@ module tb_sva_restore #(
             ) == 0) begin
           w_fault = fault_e'($urandom_range(2, 10));
         end
+        // no wait on the external data unit for an entry
+        if (u_harness.pkt_q[StW].valid && u_harness.side_q[StW].entry != EntryNone) begin
+          w_space_wait = 1'b0;
+        end
+        if (u_harness.pkt_q[StR].valid && u_harness.side_q[StR].entry != EntryNone) begin
+          r_ext_wait = 1'b0;
+        end
         ac1_keep = u_harness.pkt_q[StAc1].valid && !u_harness.pkt_q[StAc1].regs.serialize &&
             $urandom_range(0, 1) == 0;
         if (illegal_rptb) begin
