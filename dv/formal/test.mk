@@ -2,7 +2,8 @@
 # the interlocks, and simulation runs of the same properties written as concurrent assertions
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SVA_DIR := $(BUILD)/formal-sva
-FORMAL_SVA_BENCHES := arb dmem_stores dmem_reads dbg_stores dbg_reads hazard repeat restore restore_return
+FORMAL_SVA_BENCHES := arb dmem_stores dmem_reads dbg_stores dbg_reads hazard repeat restore restore_return \
+  restore_return_seed2
 TESTS += formal formal-sva
 
 .PHONY: formal test-formal formal-sva test-formal-sva
@@ -17,10 +18,10 @@ formal test-formal:
 	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED) ' $(FORMAL_DIR)/test.log || true; \
 	dv/test_result.sh record formal $$code $(FORMAL_DIR)/test.log $(FORMAL_DIR)/status
 
-# $(call formal_sva_bench,NAME,FILE_LIST,TOP,PARAMETERS)
+# $(call formal_sva_bench,NAME,FILE_LIST,TOP,PARAMETERS[,SEED])
 define formal_sva_bench
 code=0; \
-$(call formal_sva_run,dv/formal/$(2),$(3),$(4),$(FORMAL_SVA_DIR)/$(1).log) || code=$$?; \
+$(call formal_sva_run,dv/formal/$(2),$(3),$(4),$(FORMAL_SVA_DIR)/$(1).log,$(5)) || code=$$?; \
 echo $$code >$(FORMAL_SVA_DIR)/$(1).code
 endef
 
@@ -37,6 +38,7 @@ formal-sva test-formal-sva:
 	@$(call formal_sva_bench,repeat,files_repeat.f,tb_sva_repeat,)
 	@$(call formal_sva_bench,restore,files_repeat.f,tb_sva_restore,RETURNS=0)
 	@$(call formal_sva_bench,restore_return,files_repeat.f,tb_sva_restore,RETURNS=1)
+	@$(call formal_sva_bench,restore_return_seed2,files_repeat.f,tb_sva_restore,RETURNS=1,2)
 	@code=0; \
 	dv/formal/sva_results.sh $(FORMAL_SVA_DIR) $(FORMAL_SVA_BENCHES) \
 	  >$(FORMAL_SVA_DIR)/test.log 2>&1 || code=$$?; \
