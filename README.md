@@ -55,10 +55,29 @@ The top meets 64 MHz at the IHP SG13G2 slow corner after layout, with no hold vi
 fast corner and no router DRC violation. Its synthesized netlist is checked against the RTL, run
 under the top-level bench and started from unknown values (see `syn/README.rst`).
 
-What is still open is listed in `dv/known_issues.txt`, a line and a reason each: a `bcc` that
-D predicts taken without a BTB entry and whose target is fetched costs more than a mispredict,
-the mutants that survive, and the limits of each test and proof. None of them is a known data
-corruption or hang of the design.
+### Since release 1.0
+
+- A `ccall` that falls through costs no cycle and never faults on the frame it does not push.
+  Its frame faults and MPU denial are taken in R, only when it is taken.
+- A `bcc` to the next packet costs no cycle, taken or not. A `bcc` without a BTB entry that D
+  predicts taken costs 1 cycle when the queue still holds its target, because a redirect from D
+  now searches the queue.
+- The DMA and debug port of the DTCM is a unit of its own (`hii_dmem_dma`), proven equal to the
+  unit it was split from.
+- The top-level bench is built once per parameter set, its generated code compiles on every
+  core, objects are cached by content, and CI runs coverage with its thresholds in one schedule
+  with the tests. The restore proofs are split by the cycle of their checks.
+
+The synthesis estimate below was made on this RTL. Layout and the netlist checks were made on
+the release 1.0 RTL, as the table says.
+
+What is still open is listed in `dv/known_issues.txt`, a line and a reason each. One is a
+known data fault: a call frame pushed onto two core registers of the register window writes
+only the first (`ccall_frame_window`, `call_frame_window`), and one pushed onto another unit's
+registers is read back wrongly by `ret` (`frame_window_units`). A fix of the first passed the
+tests but missed 64 MHz, and was not taken. Software must keep sp out of the register window.
+Also open: a `bcc` that D predicts taken without a BTB entry whose target is fetched costs 3, 6
+or 8 cycles, the mutants that survive, and the limits of each test and proof.
 
 ## Documents
 
@@ -93,8 +112,9 @@ flops and SRAM words, on the RTL and the netlist), described in `syn/README.rst`
 CI leaves out the longer runs, each a make target of its own: `make top-long` (200 random
 programs of 800 packets), `make adc-long` (8 seeds of 64 ADC blocks), `make irq-random` (100
 random programs with random interrupt lines), `make upset` (the full upset campaign of 14,600
-trials, 86 minutes with 6 processes on a shared machine), `make top-ends-long` (the top-level bench built with every parameter at its
-small and at its large end) and `make pnr` (23 minutes on 4 cores). CI runs
+trials, 86 minutes with 6 processes on a shared machine), `make top-ends-long` (the top-level
+bench built with every parameter at its small and at its large end), `make jtag-seeds` (every
+JTAG program at bench seeds 1 to 10) and `make pnr` (23 minutes on 4 cores). CI runs
 their fixed-seed subsets: 20 random programs from the ITCM and 8 from external memory in
 `test-top`, 8 in `test-irq-random`, `test-adc`, `test-upset`, `test-upset-double`,
 `test-upset-reg` and `test-upset-cache`, and `test-top-small` and `test-top-large` at the
@@ -124,6 +144,8 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | `rpt 63` in two `rptb` levels, `rptb \|\| lda` then an access through the pointer, back-to-back MACs | no lost cycle | none lost | `make test-cycles` |
 | a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost | `make test-cycles` |
 | a `bcc` to the next packet, taken or not | no lost cycle | none lost | `make test-cycles` |
+| a `ccall` that falls through, in a loop | no lost cycle | none lost (5 cycles on every pass in release 1.0) | `make test-cycles` |
+| a `bcc` without a BTB entry that D predicts taken (backward) | below the mispredict penalty of 5 cycles | 1 cycle when the queue still holds its target (`bcc_back_queued`, first pass of `bcc_loop`, 6 in release 1.0); 3, 6 or 8 cycles when the target is fetched (6 in `bcc_back_fetched`), missed after two attempts and listed as `perf-static-taken` | `make test-cycles` |
 | interrupt line to the handler's first packet in D, handler in the ITCM | at most 14 cycles | 10 cycles worst, from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle and behind an external load | `make test-latency` |
 | 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000), release RTL | `make upset` |
 | double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset and 100 of 100 never read (found by the scrubber), release RTL | `make upset`, `make test-upset-double` |
@@ -133,9 +155,10 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; at `FORMAL_JOBS=3` and a load average of 8 to 15 the run took 10 minutes, `dmem_progress_ecc` 324 s (known issue `weak-formal-dmem-ecc-time`) and every other proof at most 157 s (`restore_flush_15`) | `make formal` |
 | deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 107 rows: 100 killed in the release CI rehearsal; 60, 72, 80 and 91 proven equal (SymbiYosys, yosys, eqy), 50 and 82 waived as not visible in simulation; row 81 ran past the 1,800 s limit on `test-kernels` and now names `test-top-small`, which kills it | `make mutants` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 102 minutes on 8 cores shared with other runs: lint, elab and `make test` 73 minutes (52 of 52 passed), mutants 28 minutes (row 81 ran past its limit, since re-pointed); a second full run after that change was not finished when this release was committed, and one file of the top-level bench (its 12 MB root file, compiled with optimization) took more than 14 minutes of one core | `bash .ci/run` |
-| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | the top meets by 0.02 ns; every unit meets but `hii_core` alone, which misses by 0.24 ns on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); see `syn/README.rst` | `make synth` |
+| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the top meets by 0.21 ns (234,140 cells); release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); the units changed since were built alone on their branches (`syn/README.rst`) | `make synth-hii_dsp_top`, `make synth` |
 | core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns, release RTL | `make pnr` |
 | synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL (30 minutes on two threads), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof | `make equiv` |
 | routed netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL, in two steps: the routed netlist against the synthesized one, register by register (95 seconds), then that netlist against the RTL as `make equiv` does (36 minutes on three threads), with the same limits | `make equiv-routed`, after `make pnr` |
 | synthesized and routed netlists under the top-level bench | passes as the RTL does | kernels bit-exact (FIR 1.939), interrupt, DMA, random and JTAG programs pass on both netlists, release RTL (upset injection and coverage left out) | `make gate-sim`, for the routed netlist with `NETLIST_SYNTH=0 GATE_NETLIST=...` |
+| every JTAG program at bench seeds 1 to 10 (TCK period and phase, host timing against reset) | pass | 130 of 130 on the release RTL (45 minutes with 2 jobs on a shared machine) | `make jtag-seeds` |
 | reset from unknown flops and SRAM words, RTL and synthesized netlist | every control output known | both pass on the release RTL: ports, SRAM macro pins, clock gate enables and, in the netlist, every reset flop known | `make x-start` |
