@@ -84,12 +84,12 @@ JTAG TAP                             test-jtag             every state transitio
                                                            on the falling edge, output enable
 debug path                           test-dbg,             memory commands through TAP, crossing  runs
                                      test-dbg-mem          and debug unit at TCK periods that are
-                                                           no multiple of the core clock's, status
-                                                           codes, trst_ni and rst_ni alone in a
-                                                           command, counters, debug-first
+                                                           no multiple of the core clock's,
+                                                           status codes, trst_ni and rst_ni alone
+                                                           in a command, counters, debug-first
                                                            arbitration on the real ITCM and DTCM,
-                                                           debug register parity (no match,
-                                                           both parts, rst_ni, trst_ni)
+                                                           debug register parity (no match, both
+                                                           parts, rst_ni, trst_ni)
 instruction-set model                test-iss              hand-worked cases from the spec,       runs
                                                            entry kinds in cfct, the P byte of
                                                            illegal instructions, MPU regions and
