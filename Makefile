@@ -300,7 +300,7 @@ coverage-upset: coverage-tb-build
 
 # MUTANTS
 # One-line deliberate test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
-# The copies run TEST_JOBS at a time on the object cache that make test has filled.
+# The copies run TEST_JOBS at a time on the compiler cache that make test has filled.
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/mutate.py --out $(BUILD)/mutants run --workers $(TEST_JOBS)
