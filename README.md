@@ -151,10 +151,10 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset and 100 of 100 never read (found by the scrubber), release RTL | `make upset`, `make test-upset-double` |
 | register and configuration register upsets detected | all | 1,000 of 1,000, release RTL, with the MPU regions, ICFG, XPAGE, ICCTRL, watchdog, scrub and debug setup among the flipped bits (180 of them reported as configuration events) | `make upset`, `make test-upset-reg` |
 | single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 2,000 of 2,000 single-bit and 500 of 500 double-bit, release RTL; 65 data upsets read in programs where the bench cannot tell a hit are not checked for their event | `make upset`, `make test-upset-cache` |
-| RTL line and branch coverage of the CI runs | 90 % | lines 95.9 % (1,227 of 1,280), branches 96.9 % (1,923 of 1,985), functional bins 90.9 % (298 of 328), release RTL; every uncovered item has its reason in `dv/coverage/unreached.txt` | `make coverage` |
-| interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; at `FORMAL_JOBS=3` and a load average of 8 to 15 the run took 10 minutes, `dmem_progress_ecc` 324 s (known issue `weak-formal-dmem-ecc-time`) and every other proof at most 157 s (`restore_flush_15`) | `make formal` |
-| deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 107 rows: 100 killed in the release CI rehearsal; 60, 72, 80 and 91 proven equal (SymbiYosys, yosys, eqy), 50 and 82 waived as not visible in simulation; row 81 ran past the 1,800 s limit on `test-kernels` and now names `test-top-small`, which kills it | `make mutants` |
-| `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 102 minutes on 8 cores shared with other runs: lint, elab and `make test` 73 minutes (52 of 52 passed), mutants 28 minutes (row 81 ran past its limit, since re-pointed); a second full run after that change was not finished when this release was committed, and one file of the top-level bench (its 12 MB root file, compiled with optimization) took more than 14 minutes of one core | `bash .ci/run` |
+| RTL line and branch coverage of the CI runs | 90 %, every uncovered item with its reason | lines 95.9 % (1,230 of 1,283), branches 96.9 % (1,949 of 2,011), functional bins 89.0 % (292 of 328, the five bins of a mispredict that refetches are now unreachable); every uncovered item has its reason in `dv/coverage/unreached.txt`; run in CI | `make coverage`, `bash .ci/run` |
+| interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven, each proof within five minutes | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; in the CI rehearsal (four at a time, load average about 12) the longest took 155 s (`dmem_progress_ecc`) and every restore part at most 86 s; `dmem_progress_ecc` took 324 s at a load average of 8 to 15 elsewhere (known issue `weak-formal-dmem-ecc-time`); `make formal-planted` fails every split proof on a planted fault | `make formal`, `make formal-planted` |
+| deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 106 rows (row 4 left the table when its line was rewritten): 100 killed in the CI rehearsal; 60, 72, 80 and 91 proven equal (SymbiYosys, yosys, eqy), 50 and 82 waived as not visible in simulation | `make mutants` |
+| `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 21 minutes (1,249 s) on 8 cores with an empty HOME and an empty compiler cache: lint, elaboration, the 52 tests of `make test` and the 40 coverage runs with the report in 13 minutes (the longest, `test-jtag-top`, 289 s), mutants 8 minutes (release 1.0: 67 to 102 minutes without coverage) | `bash .ci/run` |
 | core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the top meets by 0.21 ns (234,140 cells); release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); the units changed since were built alone on their branches (`syn/README.rst`) | `make synth-hii_dsp_top`, `make synth` |
 | core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns, release RTL | `make pnr` |
 | synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL (30 minutes on two threads), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof | `make equiv` |
