@@ -132,9 +132,9 @@ its run, and without the three directed register cases that `test-upset-reg` run
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines, release RTL; a mispredict into a missing cache line costs 26 to 53 cycles and is printed, not bounded | `make test-penalty` |
+| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines, this RTL and release RTL; a mispredict into a missing cache line costs 26 to 53 cycles and is printed, not bounded | `make test-penalty` |
 | mispredict with a delayed alternate fill (branches back to back, DMA on the ITCM port) | at most 5 cycles | 5 cycles | `make test-cycles` |
-| 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles), release RTL | `make test-kernels` |
+| 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles), this RTL and release RTL | `make test-kernels` |
 | FIR, radix-2 FFT and correlation against NumPy integer models | bit-exact | bit-exact, release RTL | `make test-kernels` |
 | the FIR at the parameter ends (small: ITCM 8 KB, DTCM 16 KB in 8 banks, cache 4 KB, 8 lines; large: ITCM 64 KB, DTCM 64 KB in 16 banks, cache 16 KB, 64 lines) | at least 1.9 | 1.939 at both ends, outputs bit-exact | `make test-top-small`, `make test-top-large` |
 | programs, kernels and upsets at each parameter end | pass | 105 checks pass at each end; at the small end the directed programs that do not fit its TCMs are left out by rule | `make test-top-small`, `make test-top-large` |
@@ -146,7 +146,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | a `bcc` to the next packet, taken or not | no lost cycle | none lost | `make test-cycles` |
 | a `ccall` that falls through, in a loop | no lost cycle | none lost (5 cycles on every pass in release 1.0) | `make test-cycles` |
 | a `bcc` without a BTB entry that D predicts taken (backward) | below the mispredict penalty of 5 cycles | 1 cycle when the queue still holds its target (`bcc_back_queued`, first pass of `bcc_loop`, 6 in release 1.0); 3, 6 or 8 cycles when the target is fetched (6 in `bcc_back_fetched`), missed after two attempts and listed as `perf-static-taken` | `make test-cycles` |
-| interrupt line to the handler's first packet in D, handler in the ITCM | at most 14 cycles | 10 cycles worst, from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle and behind an external load | `make test-latency` |
+| interrupt line to the handler's first packet in D, handler in the ITCM | at most 14 cycles | 10 cycles worst on this RTL, from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle and behind an external load | `make test-latency` |
 | 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000), release RTL | `make upset` |
 | double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset and 100 of 100 never read (found by the scrubber), release RTL | `make upset`, `make test-upset-double` |
 | register and configuration register upsets detected | all | 1,000 of 1,000, release RTL, with the MPU regions, ICFG, XPAGE, ICCTRL, watchdog, scrub and debug setup among the flipped bits (180 of them reported as configuration events) | `make upset`, `make test-upset-reg` |
