@@ -51,7 +51,7 @@ exception. Debug halts, steps and reaches every register and memory over JTAG.
 SymbiYosys proves the bank arbiter, the DTCM's DMA and debug port, the repeat counters, the
 restores of the repeat state on faults, mispredicts, interrupt takes and returns, and the
 interlocks at small sizes, and the same properties run as concurrent assertions in simulation.
-The top meets 64 MHz at the IHP SG13G2 slow corner after layout, with no hold violation at the
+The release 1.0 top met 64 MHz at the IHP SG13G2 slow corner after layout, with no hold violation at the
 fast corner and no router DRC violation. Its synthesized netlist is checked against the RTL, run
 under the top-level bench and started from unknown values (see `syn/README.rst`).
 
@@ -68,8 +68,10 @@ under the top-level bench and started from unknown values (see `syn/README.rst`)
   core, objects are cached by content, and CI runs coverage with its thresholds in one schedule
   with the tests. The restore proofs are split by the cycle of their checks.
 
-The synthesis estimate below was made on this RTL. Layout and the netlist checks were made on
-the release 1.0 RTL, as the table says.
+The synthesis estimate below was made on this RTL, and it meets 64 MHz. Laid out, this RTL
+misses 64 MHz by 0.46 ns at the slow corner on the path into the accumulator parity flops
+(known issue `timing-pnr-x-acc`), where the release 1.0 RTL met. The netlist checks were made
+on the release 1.0 RTL, as the table says.
 
 What is still open is listed in `dv/known_issues.txt`, a line and a reason each. One is a
 known data fault: a call frame pushed onto two core registers of the register window writes
@@ -156,7 +158,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 106 rows (row 4 left the table when its line was rewritten): 100 killed in the CI rehearsal; 60, 72, 80 and 91 proven equal (SymbiYosys, yosys, eqy), 50 and 82 waived as not visible in simulation | `make mutants` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 21 minutes (1,249 s) on 8 cores with an empty HOME and an empty compiler cache: lint, elaboration, the 52 tests of `make test` and the 40 coverage runs with the report in 13 minutes (the longest, `test-jtag-top`, 289 s), mutants 8 minutes (release 1.0: 67 to 102 minutes without coverage) | `bash .ci/run` |
 | core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the top meets by 0.21 ns (234,140 cells); release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); the units changed since were built alone on their branches (`syn/README.rst`) | `make synth-hii_dsp_top`, `make synth` |
-| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns, release RTL | `make pnr` |
+| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | this RTL: missed, setup -0.460 ns at the slow corner (-0.468 ns with OR_SEED 2), hold 0.152 ns, 0 of 290,443 nets unrouted, 0 DRC and 0 antenna violations (known issue `timing-pnr-x-acc`); release RTL: setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns | `make pnr` |
 | synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL (30 minutes on two threads), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof | `make equiv` |
 | routed netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL, in two steps: the routed netlist against the synthesized one, register by register (95 seconds), then that netlist against the RTL as `make equiv` does (36 minutes on three threads), with the same limits | `make equiv-routed`, after `make pnr` |
 | synthesized and routed netlists under the top-level bench | passes as the RTL does | kernels bit-exact (FIR 1.939), interrupt, DMA, random and JTAG programs pass on both netlists, release RTL (upset injection and coverage left out) | `make gate-sim`, for the routed netlist with `NETLIST_SYNTH=0 GATE_NETLIST=...` |
