@@ -42,12 +42,27 @@ package hii_pkg;
   localparam daddr_t MmrDmemBase = 16'h8320;
   localparam daddr_t MmrUnitBase = 16'h8100;  // first register the AXI slave reaches
   localparam int unsigned MmrBlockWords = 128;  // error unit block 0x8200..0x827F
+  localparam daddr_t MmrClusterBase = 16'h8330;  // cluster build only, shared by the cores
 
   // AXI slave map (byte addresses)
   localparam logic [31:0] SlvItcmBase = 32'h0000_0000;
   localparam logic [31:0] SlvDtcmBase = 32'h0010_0000;
   localparam logic [31:0] SlvMmrBase = 32'h0020_0000;
   localparam logic [31:0] SlvMmrBytes = 32'h0000_0800;
+  localparam logic [31:0] SlvMmr1Base = 32'h0020_0800;  // core 1's register window
+  localparam logic [31:0] SlvItcm1Base = 32'h0040_0000;  // core 1's ITCM
+
+  // ---------------------------------------------------------------------------
+  // CLUSTER
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MaxCores = 2;
+  localparam int unsigned Semaphores = 8;
+  localparam daddr_t MmrCoreId = 16'h8330;  // reading core's number
+  localparam daddr_t MmrDoorbell = 16'h8332;  // DBELL[k] at + k, drives core k's doorbell line
+  localparam daddr_t MmrSemaphore = 16'h8338;  // SEM[s] at + s
+  localparam daddr_t MmrDbCfg = 16'h8146;  // doorbell line configuration in the controller
+  localparam daddr_t MmrDbPend = 16'h8147;  // doorbell line pending bit
+  localparam int unsigned DoorbellSlot = 80;  // after the slots of 64 lines
 
   // ---------------------------------------------------------------------------
   // REGISTER INDEX (mov, push, pop, trace)
