@@ -142,6 +142,11 @@ export CCACHE_DIR CCACHE_MAXSIZE CCACHE_SLOPPINESS CCACHE_NOHASHDIR
 export OBJCACHE := ccache
 SIM_SPLIT := --output-groups 0 --output-split 20000 --output-split-cfuncs 4000
 
+# A linked bench keeps its binary and generated code only. Its objects and precompiled
+# headers are deleted, because ccache holds every object a rebuild needs and a CI run of
+# some 45 builds would otherwise keep several GB of them on the disk.
+trim_objects = find $(1) \( -name '*.o' -o -name '*.gch' \) -delete
+
 # A bench whose run is short next to its build compiles its generated code without
 # optimization, when it registers with QUICK_BUILD among its Verilator options.
 UNIT_BUILD_OPTIONS := $(SIM_SPLIT)
@@ -156,7 +161,7 @@ define unit_run
 	@echo "$(6): building and running, log in $(5)/test.log"
 	@code=0; \
 	{ $(VERILATOR_SIM) $(UNIT_BUILD_OPTIONS) $(3) -F $$(TEST_DIR)/files.f --top-module $(2) \
-	    -Mdir $(5)/obj && \
+	    -Mdir $(5)/obj && $(call trim_objects,$(5)/obj) && \
 	  timeout $(TEST_TIMEOUT) $(5)/obj/V$(2) $(TEST_RUN_ARGS) $(4); \
 	} >$(5)/test.log 2>&1 || code=$$$$?; \
 	dv/test_result.sh record $(1) $$$$code $(5)/test.log $(5)/status

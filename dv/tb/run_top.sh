@@ -168,7 +168,7 @@ run_one() {
   local coverage=()
 
   if [[ -n "${COVERAGE_DIR:-}" ]]; then
-    coverage=("+verilator+coverage+file+$COVERAGE_DIR/top-$name.dat")
+    coverage=("+verilator+coverage+file+$COVERAGE_DIR/top-$name.part")
   fi
 
   if [[ -f "$out/$name.skip" ]]; then
@@ -186,6 +186,10 @@ run_one() {
       code=$?
   else
     code=assembler
+  fi
+  if [[ -n "${COVERAGE_DIR:-}" && -f "$COVERAGE_DIR/top-$name.part" ]]; then
+    mv "$COVERAGE_DIR/top-$name.part" "$COVERAGE_DIR/top-$name.dat"
+    dv/coverage/fold.sh "$COVERAGE_DIR" top
   fi
 
   if [[ "$code" == 0 ]] && grep -qx "1 passed, 0 failed" "$log"; then

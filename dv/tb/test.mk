@@ -17,6 +17,7 @@ tb: $(TB_BENCH)
 $(TB_BENCH): $(RTL_SOURCES) $(TB_SOURCES)
 	@mkdir -p $(TB_DIR)
 	$(VERILATOR_SIM) $(SIM_SPLIT) -F dv/tb/files.f --top-module tb_top -Mdir $(TB_DIR)/obj
+	$(call trim_objects,$(TB_DIR)/obj)
 
 # TOP-LEVEL BENCHES
 # tb_top is built once per parameter set and kind of build, and every program, seed and script
@@ -41,7 +42,8 @@ tb-build:
 coverage-tb-build:
 	@mkdir -p $(COV_TB_DIR)
 	@$(VERILATOR_SIM) $(SIM_SPLIT) $(VERILATOR_COVER_OPTIONS) -F dv/tb/files.f \
-	  --top-module tb_top -Mdir $(COV_TB_DIR)/obj >$(COV_TB_DIR)/build.log 2>&1 || \
+	  --top-module tb_top -Mdir $(COV_TB_DIR)/obj >$(COV_TB_DIR)/build.log 2>&1 && \
+	  $(call trim_objects,$(COV_TB_DIR)/obj) || \
 	  { rm -f $(COV_TB_BENCH); echo "testbench build failed, log in $(COV_TB_DIR)/build.log"; }
 
 # $(call top_run,BENCH,BUILD_LOG,OUT_DIR,LOG,STATUS,SEEDS,PACKETS)
@@ -115,6 +117,7 @@ $(BUILD)/tb-$(1)/obj/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES)
 	@mkdir -p $(BUILD)/tb-$(1)
 	$(VERILATOR_SIM) $(SIM_SPLIT) $(QUICK_BUILD) -F dv/tb/files.f --top-module tb_top \
 	  $(addprefix -G,$(END_PARAMS_$(1))) -Mdir $(BUILD)/tb-$(1)/obj
+	$$(call trim_objects,$(BUILD)/tb-$(1)/obj)
 
 tb-$(1)-build:
 	@mkdir -p $(BUILD)/tb-$(1)
