@@ -21,32 +21,37 @@ DTCM_KB        64      16 to 64     DTCM size in KB (power of two)
 DTCM_BANKS     16      8 or 16      DTCM banks
 ICACHE_KB      8       4 to 16      instruction cache size in KB (power of two)
 IRQ_LINES      32      8 to 64      interrupt lines
+CORES          1       1 or 2       cores; 2 is the cluster build (Cluster build)
 ============== ======= ============ =========================================================
 
 Ports
 -----
 
-================== ===== ===== ===================================================================
-Port               Dir   Width Description
-================== ===== ===== ===================================================================
-clk_i              in    1     core clock
-rst_ni             in    1     asynchronous reset of the clk_i domain, active low
-fetch_en_i         in    1     the core makes its first fetch after reset only while this is high
-boot_addr_i        in    24    address of the first packet after reset
-test_en_i          in    1     test mode: clock gates open
-irq_i              in    N     interrupt lines (N = IRQ_LINES), asynchronous
-m_axi_*            both        AXI4 master, 64-bit data, 32-bit address, 4-bit ID
-s_axi_*            both        AXI4 slave, 32-bit data, 32-bit address, 4-bit ID
-tck_i              in    1     JTAG clock
-tms_i, tdi_i       in    1     JTAG mode select and data in
-trst_ni            in    1     JTAG reset, asynchronous, active low
-tdo_o, tdo_oe_o    out   1     JTAG data out and its output enable
-core_idle_o        out   1     the core is stopped by idle
-halted_o           out   1     the core is halted by debug
-err_nmi_o          out   1     the error NMI is pending
-reset_req_o        out   1     the watchdog asks for a reset (held until rst_ni)
-trace_o            out         retirement trace (hii_pkg::trace_t)
-================== ===== ===== ===================================================================
+================== ===== ======= =================================================================
+Port               Dir   Width   Description
+================== ===== ======= =================================================================
+clk_i              in    1       core clock
+rst_ni             in    1       asynchronous reset of the clk_i domain, active low
+fetch_en_i         in    C       core k makes its first fetch after reset only while bit k is high
+boot_addr_i        in    C x 24  address of core k's first packet after reset
+test_en_i          in    1       test mode: clock gates open
+irq_i              in    N       interrupt lines (N = IRQ_LINES), asynchronous
+m_axi_*            both          AXI4 master, 64-bit data, 32-bit address, 4-bit ID
+s_axi_*            both          AXI4 slave, 32-bit data, 32-bit address, 4-bit ID
+tck_i              in    1       JTAG clock
+tms_i, tdi_i       in    1       JTAG mode select and data in
+trst_ni            in    1       JTAG reset, asynchronous, active low
+tdo_o, tdo_oe_o    out   1       JTAG data out and its output enable
+core_idle_o        out   C       core k is stopped by idle
+halted_o           out   C       core k is halted by debug
+err_nmi_o          out   C       core k's error NMI is pending
+reset_req_o        out   1       a watchdog asks for a reset (held until rst_ni)
+trace_o            out   C       retirement trace of core k (hii_pkg::trace_t each)
+================== ===== ======= =================================================================
+
+C is CORES. Bit or entry k of a per-core port belongs to core k, and with CORES = 1 each of
+these ports is the single port of the default build. reset_req_o is one bit in both builds and
+is high while either core's watchdog asks for the reset.
 
 The AXI signals follow the AXI4 names with a direction suffix (``m_axi_awvalid_o``,
 ``m_axi_awready_i``, ``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_awlen_o``,
@@ -90,6 +95,45 @@ addr[log2(2W) - 1 : 1]. An even word and the odd word above it are one row of an
 odd bank, so a 32-bit operand is read in one cycle.
 
 The core cannot read the ITCM as data. DMA and debug reach both memories.
+
+Cluster build
+-------------
+
+With CORES = 2 the complex holds two tiles. A tile is one core with its own ITCM, instruction
+cache, external data unit, MPU, interrupt controller, error unit, clock gate and debug run
+control. The tiles share the DTCM with its scrubber, the AXI master, the AXI slave, the TAP
+with the debug crossing, and the cluster registers. Core 0 is the core of the default build.
+What this note says of the core holds for each core, with the differences given in each
+section.
+
+Each core sees:
+
+- its own ITCM at program address 0 and its own cache over the external program space, which
+  both cores share (a refill of either core reads the same AXI address for a program address),
+- its own core registers (0x8000 to 0x80FF) and unit registers at 0x8100 to 0x83FF: the
+  interrupt controller, MPU, error unit, debug counters, XPAGE and ICCTRL,
+- the shared DTCM, the shared DTCM registers (0x8320) and the shared cluster registers
+  (0x8330), at the same addresses from both cores,
+- the external data window through its own XPAGE, on the shared AXI master.
+
+Every irq_i line goes to both interrupt controllers, and software enables each line at the core
+that serves it. A line enabled at both cores is entered by both, and each controller keeps and
+clears its own pending bit. Each controller also has a doorbell line, which the other core
+rings through the cluster registers (Interrupt controller and Cluster registers).
+
+Errors are reported per tile. An error found by a core's fetch, read ports, registers, cache or
+AXI transactions goes to that core's error unit, and so does the parity event of one of its
+tile's configuration registers. An error in a tile's ITCM found by DMA, debug or the ITCM
+scrubber goes to that tile's error unit. An error in the DTCM found by the scrubber, DMA or
+debug (for either core) goes to core 0's error unit, and so do the parity events of the shared
+registers (the scrub setup and the cluster registers). Each error unit counts and captures as
+in the default build, so CNT_DTCM_C and CNT_DTCM_U of core 1 count only errors found by core 1's
+reads.
+
+Each watchdog counts while its own core is not halted by debug, and raises that core's error
+NMI. err_nmi_o[k] follows core k's NMI_STATUS. The debug counters of a core count its own cycles
+and holds, and stop while that core is halted. Each core's clock gate stops that core alone, and
+the other tile and the shared units stay on clk_i. rst_ni and trst_ni reset both tiles.
 
 Memory-mapped registers
 -----------------------
