@@ -113,7 +113,8 @@ Each core sees:
 - its own core registers (0x8000 to 0x80FF) and unit registers at 0x8100 to 0x83FF: the
   interrupt controller, MPU, error unit, debug counters, XPAGE and ICCTRL,
 - the shared DTCM, the shared DTCM registers (0x8320) and the shared cluster registers
-  (0x8330), at the same addresses from both cores,
+  (0x8330), at the same addresses from both cores (the ITCM scrub enable in SCRUB_CTRL acts on
+  both ITCMs),
 - the external data window through its own XPAGE, on the shared AXI master.
 
 Every irq_i line goes to both interrupt controllers, and software enables each line at the core
@@ -175,10 +176,13 @@ Address      Name      Reset   Fields
 0x8144       IRUN      0x0000  bits 7:0 active priority levels (stack as a bit set), bit 8 the
                                error NMI is active, read only
 0x8145       ICTRL     0x0000  bit 0 acknowledge mode: 0 at entry commit (fixed), reserved
+0x8146       DBCFG     0x0000  doorbell line, fields as ICFG (cluster build)
+0x8147       DBPEND    0x0000  bit 0 doorbell pending; write 1 clears it for an edge doorbell
+                               (cluster build)
 ============ ========= ======= ===============================================================
 
 ICFG and IPEND registers of lines at or above IRQ_LINES read as zero. Writes to IRUN and ICTRL
-are ignored.
+are ignored. In the default build DBCFG and DBPEND read as zero and ignore writes.
 
 Each line passes a two-flop synchronizer into a pending register, and the offer to the core is
 computed from the pending register into a register of its own. A line change that meets the
@@ -209,12 +213,22 @@ block, and is then computed from the new state, so a line is never offered from 
 its own acknowledge, a release, a clear or a configuration change. A ``reti`` that releases
 nothing leaves the offer as it is.
 
+In the cluster build the controller of core k also has a doorbell line, which is bit 0 of
+DBELL[k] (Cluster registers). It is a line like the others, with its configuration in DBCFG and
+its pending bit in DBPEND, and the rules above apply to it with these differences:
+
+- it has no synchronizer, so a DBELL write in the cycle before edge e changes the line at edge
+  e, and the change is in the pending bit after edge e + 1 and in the offer after edge e + 2,
+- its vector slot is 80 whatever IRQ_LINES is, and at equal priority it ranks below every line,
+- its entry is a line entry, which sets cfct bit 12 and the IRUN bit of its priority and is
+  released by ``reti`` as a line's is.
+
 The controller also drives a wake signal for ``idle``. It is high, registered like the offer,
 while any enabled line is pending or the error NMI is requested, whatever the priorities, IRUN
 and INTM.
 
-Every ICFG register holds a parity bit (see Configuration parity). A line whose ICFG has bad
-parity is treated as disabled: it is neither offered nor wakes the core, and its pending bit
+Every ICFG register and DBCFG hold a parity bit (see Configuration parity). A line whose ICFG
+has bad parity is treated as disabled: it is neither offered nor wakes the core, and its pending bit
 keeps following its input or edges as before. A line whose ICFG has just been upset can still be
 in the offer register for one cycle, because the offer is computed from the check's flag. The
 line is offered again, from its new configuration, once software writes its ICFG.
@@ -349,7 +363,8 @@ The source field is 0 ITCM, 1 DTCM, 2 cache tag, 3 cache data, 4 data-unit regis
 (accumulators, t0 to t3, trn0, trn1), 5 address-unit registers (pointers, circular registers,
 st2), 6 program-flow registers (st0, st1, repeat registers, reta, cfct, vbr), 7 AXI master,
 8 MPU registers, 9 ICFG, 10 XPAGE, 11 ICCTRL, 12 watchdog setup (WDT_CTRL, WDT_LOAD), 13 scrub
-setup (SCRUB_CTRL, SCRUB_RATE) and 14 debug registers (DBG_CTRL, BPn, WPn).
+setup (SCRUB_CTRL, SCRUB_RATE), 14 debug registers (DBG_CTRL, BPn, WPn) and 15 cluster
+registers (DBELL, SEM, cluster build).
 The kind field is:
 
 ==== ============== =================================================================
@@ -358,7 +373,7 @@ Kind Name           Event
 0    corrected      single-bit TCM error corrected, or cache code error refetched
 1    uncorrectable  uncorrectable word read by fetch or a core read port
 2    parity         register parity error, reported by the packet that faulted, or a
-                    configuration register with bad parity (sources 8 to 14)
+                    configuration register with bad parity (sources 8 to 15)
 3    fetch bus      AXI error response on refill bytes that a packet used
 4    load bus       AXI error response on an external load
 5    store bus      AXI error response on a posted store
@@ -368,7 +383,7 @@ Kind Name           Event
 
 The first error is captured when FE_STATUS is not valid. Events of one cycle are taken in
 source order ITCM, DTCM, core, cache, AXI, MPU, ICFG, XPAGE, ICCTRL, scrub setup, debug
-registers and watchdog setup. Every event that finds the capture valid, or loses to an earlier
+registers, watchdog setup and cluster registers. Every event that finds the capture valid, or loses to an earlier
 source in its cycle, sets the overflow bit. FE_ADDR holds the word address
 in a TCM, the program byte address for the cache, the address of the packet that used the
 bytes for a fetch bus error, the address of the
@@ -379,7 +394,7 @@ Counters saturate at 0xFFFF and are cleared by a write of any value.
 
 Kinds 1 and 2 are reported for the packet that reads the item, which faults precisely if it
 commits. Kinds 6 and 7, an uncorrectable error that no packet consumes, set NMI_STATUS bit 1,
-kind 5 sets bit 2 and a configuration parity event (kind 2, sources 8 to 14) sets bit 3. The
+kind 5 sets bit 2 and a configuration parity event (kind 2, sources 8 to 15) sets bit 3. The
 watchdog counts down in units of 256 cycles while it is enabled and
 the core is not halted by debug. On reaching zero the first time it sets NMI_STATUS bit 0 and
 reloads from WDT_LOAD. Reaching zero again before software restarts the count asserts
@@ -432,6 +447,56 @@ Address      Name        Reset   Fields
                                  a write
 ============ =========== ======= =============================================================
 
+Cluster registers (0x8330)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============ =========== ======= =============================================================
+Address      Name        Reset   Fields
+============ =========== ======= =============================================================
+0x8330       CORE_ID     k       bit 0 the number of the core whose register bus made the
+                                 access, read only
+0x8332 + k   DBELL[k]    0x0000  bit 0 doorbell line of core k, k = 0 or 1
+0x8338 + s   SEM[s]      free    semaphore s, s = 0 to 7 (below)
+============ =========== ======= =============================================================
+
+These registers exist in the cluster build only. In the default build 0x8330 to 0x833F read as
+zero and ignore writes like every unlisted address, and core accesses to them are timed as to
+any other register. In the cluster build the block is shared by the cores and answers at the
+same addresses to both, through both slave register windows and to debug for either core.
+Unlisted bits and addresses of the block read as zero and ignore writes.
+
+Each core has its own register bus, which carries one access per cycle, the core's first, then
+debug's for that core, then the slave's through that core's window. CORE_ID reads k to every
+access on core k's bus. The block takes one access from each bus in the same cycle, and Requests
+that meet gives the outcome where the two meet on one register.
+
+A core access to 0x8330 to 0x833F waits in AC1 until every older packet has committed, as every
+register-window access does, and also until its core's write buffer is empty and every posted
+store has its write response, as an external load does. A semaphore or doorbell access is
+therefore made after every older store of its core has reached its memory or device. Slave and
+debug accesses do not wait.
+
+A write to DBELL[k] from either core, the slave or debug stores bit 0. A core rings core k by
+writing 1 to DBELL[k], and core k clears its doorbell by writing 0. A read returns the stored bit.
+
+Each semaphore is free or owned by one core, and every semaphore is free after reset.
+
+- A core read of a free semaphore returns 0x0001 and makes it owned by that core. A core read
+  of an owned semaphore returns 0x0000, also to its owner, and changes nothing.
+- A write of any value by the owning core frees it. A write by the other core is ignored, and
+  so is a core write to a free semaphore.
+- A slave or debug read returns bit 0 set when the semaphore is owned and the owner in bit 1,
+  with no side effect. A slave or debug write of any value frees it.
+- A core read acquires in AC1, and the acquire becomes final when the reading packet commits.
+  A packet that is flushed after its read, or faults, frees in the cycle of the flush every
+  semaphore that it acquired and that is still owned by its core and not final, so a fault or a
+  watchpoint restart inside a test-and-set never leaves a semaphore owned. A semaphore freed by
+  the slave or debug before the commit stays free.
+
+DBELL[k] and each semaphore's state (owned, owner and final) hold a parity bit each as
+configuration entries (Configuration parity). A write stores fresh parity, and so does every
+change of a semaphore's state by an acquire, a commit or a flush.
+
 Configuration parity
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -447,6 +512,8 @@ MPU_LO, MPU_HI, MPU_EXT,     8      0x8180 to    its region denies every check t
 MPU_ATTR of region r                0x81BF       slot 10 (MPU)
 ICFG[n], n below IRQ_LINES   9      0x8100 + n   line n is not offered and does not wake the core
                                                  (Interrupt controller)
+DBCFG (cluster build)        9      0x8146       the doorbell line is not offered and does not wake
+                                                 the core
 XPAGE                        10     0x8300       a window load or store faults with slot 10 and
                                                  makes no bus access (AXI4 master)
 ICCTRL                       11     0x8310       the cache acts as disabled, with the lock bit clear
@@ -456,10 +523,16 @@ WDT_LOAD                     12     0x8241       a reload takes 1 (Error unit)
 SCRUB_CTRL                   13     0x8320       no DTCM or ITCM scrub step starts, as after reset
 SCRUB_RATE                   13     0x8321       a DTCM scrub step that starts takes the reset rate
                                                  0x0100
-DBG_CTRL                     14     0x0039       acts as its reset value 0: halt-on-reset is off
-                                                 and no breakpoint or watchpoint matches
+DBG_CTRL                     14     0x0039       acts as its reset value 0: halt-on-reset is off,
+                                                 no breakpoint or watchpoint matches and the core
+                                                 is not in the halt group
 BPn, n 0 to 3                14     0x003A + n   breakpoint n does not match
 WPn, n 0 to 1                14     0x003E + n   watchpoint n does not match
+DBELL[k] (cluster build)     15     0x8332 + k   core k's doorbell line is high, so core k is called
+                                                 and looks for its messages
+SEM[s] (cluster build)       15     0x8338 + s   a core read returns 0x0000 and acquires nothing,
+                                                 a commit or flush changes nothing, and a write
+                                                 from either core, the slave or debug frees it
 ============================ ====== ============ =====================================================
 
 Each unit checks its entries all the time, whether or not anything uses them. The check of an
