@@ -8,6 +8,8 @@
 #define HII_SLAVE_ITCM_BASE     0x00000000u
 #define HII_SLAVE_DTCM_BASE     0x00100000u
 #define HII_SLAVE_MMR_BASE      0x00200000u
+#define HII_SLAVE_MMR1_BASE     0x00200800u /* core 1's window, cluster build */
+#define HII_SLAVE_ITCM1_BASE    0x00400000u /* core 1's ITCM, cluster build */
 #define HII_EXT_DATA_BASE       0xC000u
 #define HII_EXT_PROG_BASE       0x100000u
 
@@ -87,6 +89,7 @@
 #define HII_SLOT_FETCH_ACCESS 13u
 #define HII_SLOT_ENTRY_FAULT  14u
 #define HII_SLOT_IRQ(n)       (16u + (n))
+#define HII_SLOT_DOORBELL     80u
 
 /* INTERRUPT CONTROLLER */
 #define HII_ICFG(n)           (0x8100u + (n))
@@ -95,6 +98,9 @@
 #define HII_ICFG_PRIO(p)      (((p) & 7u) << 4)
 #define HII_IPEND(j)          (0x8140u + (j))
 #define HII_IRUN              0x8144u
+#define HII_DBCFG             0x8146u /* fields as ICFG, cluster build */
+#define HII_DBPEND            0x8147u
+#define HII_DBPEND_PEND       (1u << 0)
 
 /* MPU */
 #define HII_MPU_LO(r)         (0x8180u + 4u * (r))
@@ -126,6 +132,7 @@
 #define HII_FE_SRC_WDT        12u
 #define HII_FE_SRC_SCRUB      13u
 #define HII_FE_SRC_DBG        14u
+#define HII_FE_SRC_CLUSTER    15u
 #define HII_CNT_ITCM_C        0x8210u
 #define HII_CNT_ITCM_U        0x8211u
 #define HII_CNT_TAG           0x8212u
@@ -153,5 +160,15 @@
 #define HII_SCRUB_RATE        0x8321u
 #define HII_SCRUB_ADDR        0x8322u
 #define HII_SCRUB_FIXED       0x8323u
+
+/* CLUSTER REGISTERS, shared by both cores of the cluster build */
+#define HII_CORE_ID           0x8330u
+#define HII_DBELL(k)          (0x8332u + (k))
+#define HII_DBELL_RING        (1u << 0)
+#define HII_SEM(s)            (0x8338u + (s))
+#define HII_SEM_COUNT         8u
+#define HII_SEM_TAKEN         0x0001u   /* core read: this core now owns it */
+#define HII_SEM_OWNED         (1u << 0) /* slave and debug read */
+#define HII_SEM_OWNER         (1u << 1)
 
 #endif
