@@ -730,6 +730,17 @@ in the next cycle. A refill's AxPROT bit 0 follows the mode of the fetch that mi
 Buffered stores and kept responses are lost with rst_ni, as every other clk_i state is. A
 store whose write was already on the bus when reset came can still reach the device.
 
+In the cluster build both tiles share the master. Core 1's sources take the IDs above plus 4
+(4 refill, 5 load, 6 write buffer), so ID bit 2 names the core and bit 3 is 0. Every rule of
+this section holds for each core's own sources, stores and loads. A core's external load waits
+only for its own posted stores and its own older packets, never for the other core's write
+buffer, and each core keeps its own answers of flushed loads, which only its own loads match.
+The read address channel and the write address channel each take one request per cycle. When
+both tiles have a request waiting on a channel, the tile that was not granted last on that
+channel goes first, so the tiles alternate, and within a tile refill and load alternate as
+before. Write data follows the order of the write addresses. A response goes to the tile that
+ID bit 2 names, and its error is reported to that tile's error unit.
+
 Instruction cache
 -----------------
 
@@ -756,12 +767,20 @@ The slave is a 32-bit port for DMA into the ITCM, the DTCM and the register wind
 ============================= ============================================================
 AXI byte address              Target
 ============================= ============================================================
-0x0000_0000 to ITCM - 1       ITCM, byte-addressed like the program space
+0x0000_0000 to ITCM - 1       core 0's ITCM, byte-addressed like the program space
 0x0010_0000 to + 2 x DTCM - 1 DTCM, byte address = 0x0010_0000 + 2 x word address
-0x0020_0000 to 0x0020_07FF    register window, byte address = 0x0020_0000 + 2 x (word
-                              address - 0x8000)
+0x0020_0000 to 0x0020_07FF    core 0's register window, byte address = 0x0020_0000 + 2 x
+                              (word address - 0x8000)
+0x0020_0800 to 0x0020_0FFF    core 1's register window, byte address = 0x0020_0800 + 2 x
+                              (word address - 0x8000), cluster build
+0x0040_0000 to + ITCM - 1     core 1's ITCM, byte address = 0x0040_0000 + program address,
+                              cluster build
 other                         DECERR
 ============================= ============================================================
+
+In the default build the two ranges of core 1 answer DECERR. A window reaches its core's unit
+registers and, in the cluster build, the shared DTCM and cluster registers, through that core's
+register bus.
 
 The register window reaches the unit registers from 0x8100 up. The core registers (0x8000 to
 0x80FF) are reached by the core and by debug only, and a slave access there answers SLVERR,
@@ -788,9 +807,9 @@ beats, DECERR above SLVERR above OKAY. Write strobes are used as given, and WLAS
 checked because AWLEN ends the burst. AxCACHE and AxPROT are ignored, and every slave access
 has supervisor rights. Reads and writes are served in order of acceptance,
 one transaction at a time per direction, and responses keep the request's ID. The read and
-write channels work at the same time. Against the core each beat waits at most as long as the
+write channels work at the same time. Against the cores each beat waits at most as long as the
 starvation bound of the memory (8 cycles, see Requests that meet), and a register access waits
-while the core itself uses the register bus. A 32-bit beat to the DTCM writes an even and an
+while the core of its window uses that core's register bus. A 32-bit beat to the DTCM writes an even and an
 odd bank in one cycle. A partial write to the ITCM is a read, merge, encode and write, and a
 partial write over an uncorrectable ITCM word writes nothing and answers SLVERR. A DMA read of
 a word with an uncorrectable error returns SLVERR and counts the error (kind 6). The slave holds
@@ -812,7 +831,8 @@ shortest TCK period), because the recovery and removal of this reset are not tim
 Instruction  Code     Data register
 ============ ======== =====================================================================
 IDCODE       0x01     32-bit identification (reset instruction)
-DEBUG        0x08     41-bit debug command register
+DEBUG        0x08     41-bit debug command register (of core 0 in the cluster build)
+DEBUG1       0x09     41-bit debug command register of core 1 (cluster build only)
 BYPASS       0x1F     1 bit, captures 0
 ============ ======== =====================================================================
 
@@ -827,6 +847,15 @@ a read that answered 0 and is zero after every other command. Update-DR starts t
 which crosses to clk_i through a four-phase handshake, and the status reads busy until its
 result has crossed back. A nop starts nothing, so the host polls with nops, and a command
 shifted in while the previous one is busy is ignored.
+
+In the cluster build DEBUG selects core 0 and DEBUG1 core 1, and the IDCODE is the same as in
+the default build, where code 0x09 selects BYPASS. Each of the two registers has the format
+above and captures the status and data of the last command started from it. One crossing
+carries the commands of both registers, each with its core number, and one command at a time.
+While a command of either register is busy, Capture-DR of either register loads status busy,
+and a command shifted into either is ignored. A command acts on the selected core and its tile:
+run control and register commands on that core, and memory commands on its ITCM, the shared
+DTCM and its register window (the unit registers of its tile and the shared registers).
 
 Memory access works at any time. For memory, addr bit 21 selects the program space (byte
 address in bits 20:0, 16-bit access) over the data space (word address in bits 15:0, bits 20:16
@@ -858,7 +887,7 @@ debug port reaches indices 0x39 to 0x3F, and an instruction that names them is i
 Index     Name     Fields
 ========= ======== ====================================================================
 0x39      DBG_CTRL bit 0 halt-on-reset, bits 4:1 BP0 to BP3 enable, bits 6:5 WP0 and WP1
-                   enable
+                   enable, bit 7 halt group (cluster build only)
 0x3A + n  BPn      bits 23:0 program byte address
 0x3E + n  WPn      bits 15:0 data word address, bits 31:16 mask (a set bit leaves that
                    address bit out of the compare)
@@ -925,6 +954,23 @@ nothing. The matching packet reaches W, commits nothing and restarts, and the co
 with it as the next packet. A packet that also faults or traps is taken as a fault. Note that a
 register-window read of another unit and an external load of the watched packet are made
 before it reaches W, so they are made again when the packet runs.
+
+In the cluster build, DBG_CTRL bit 7 puts its core in the halt group. When a core of the group
+begins to halt in cycle c while the other core is in the group and runs, the other core takes
+a halt request in cycle c + 2 at the latest and dispatches no program packet from that cycle on.
+It then halts as for a halt command, and its halted_o rises once its older packets have left W.
+A core begins to halt in the first cycle in which D holds back a program packet for one of
+these causes:
+
+- a halt command reaches it,
+- a breakpoint matches,
+- the packet of a watchpoint restarts,
+- a step has dispatched its packet,
+- halt-on-reset acts after rst_ni.
+
+A core that is already halted or halting is left as it is. Each core resumes and steps on its
+own command only, so a resume of one core leaves the other halted, and a step of a grouped core
+halts the other core if it runs.
 
 Register commands read the committed value. A write replaces one part and reaches every copy
 of the register (speculative and committed, with fresh parity) before the next packet. Bits
