@@ -495,7 +495,8 @@ Each semaphore is free or owned by one core, and every semaphore is free after r
 
 DBELL[k] and each semaphore's state (owned, owner and final) hold a parity bit each as
 configuration entries (Configuration parity). A write stores fresh parity, and so does every
-change of a semaphore's state by an acquire, a commit or a flush.
+change of a semaphore's state by an acquire, a commit or a flush, which counts as a write of the
+entry.
 
 Configuration parity
 ~~~~~~~~~~~~~~~~~~~~
@@ -590,20 +591,24 @@ The core takes an offered interrupt when all of these hold in one cycle:
 - no NMI entry is in flight, and for a line, no entry of the same or a higher level is in flight;
 - no redirect from D is in flight, and no exception or mispredict restarts the pipeline.
 
-In the cycle it is taken, the packets in AD and AC1 are flushed, which have no visible effect yet,
-and their pointer and repeat-state changes are undone as a mispredict does. A packet in AC1 whose
-DTCM read has been requested stays and commits, because its read is under way. A serializing
-access waiting in AC1 and a packet held by a load-after-store wait have requested nothing and
-are flushed. The entry keeps the slot and level of that cycle's offer, even if the line drops
-later, and its return address is the oldest flushed packet, or the packet that D would have
-dispatched next, after loop-back decisions. In the next cycle the entry pseudo-packet is
-injected at D. It waits there only for a hold of a stage ahead of it and for older packets in
-AC2 to W that it depends on: a serializing packet other than a register-window read (which made
-its access in AC1), and a writer of reta, cfct or ssp. A packet in D is not dispatched and does
-not delay the entry. The controller acknowledges the entry when it commits, so an entry flushed
-by an older fault or mispredict is taken again later. An interrupt entry whose frame push fails
-goes to slot 14 and is not acknowledged (see the instruction set, Entries and returns). An interrupt taken while ``idle`` is in AD
-or AC1 returns to the ``idle``. One taken while ``idle`` is in AC2 to W is entered after it, with
+In the cycle it is taken, the packet in D and the packets in AD and AC1 are flushed, which have
+no visible effect yet, and their pointer and repeat-state changes are undone as a mispredict at
+the AC2 boundary does. They run again after the return. A packet in AC1 that has made a
+register-window read stays and commits, because its read had effects (a CYC_LO latch or a
+semaphore acquire). Every other packet in AC1 is flushed, also one whose DTCM read has been
+requested or granted, a serializing access that waits in AC1 and a packet held by a
+load-after-store wait. These rules hold in both builds. The entry keeps the slot and level of
+that cycle's offer, even if the line drops later, and its return address is the oldest flushed
+packet, or the packet that D would have dispatched next, after loop-back decisions. In the next
+cycle the entry pseudo-packet is injected at D. It waits there only while a hold reaches D
+(a hold freezes the stages back to the first empty one, see the instruction set, Timing) and
+for older packets in AC2 to W that it depends on: a serializing packet other than a
+register-window read (which made its access in AC1), and a writer of reta, cfct or ssp.
+
+The controller acknowledges the entry when it commits, so an entry flushed by an older fault or
+mispredict is taken again later. An interrupt entry whose frame push fails goes to slot 14 and
+is not acknowledged (see the instruction set, Entries and returns). An interrupt taken while
+``idle`` is in D, AD or AC1 returns to the ``idle``. One taken while ``idle`` is in AC2 to W is entered after it, with
 the packet after ``idle`` as return address, and the core does not sleep.
 
 When the oldest packet in flight waits on the external data unit, the interrupt is taken at that

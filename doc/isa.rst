@@ -511,8 +511,8 @@ An interrupt or exception enters through an entry pseudo-packet. It pushes a fou
 on ssp exactly as a call does on sp, loads reta with the return address, loads cfct with the
 repeat flags and rpt count, makes every repeat level inactive, sets st1.INTM, clears st1.UM and
 continues at vbr + 8 x slot. The return address is the faulting packet for a fault, the next
-packet for ``trap``, and for an interrupt the packet that would have been dispatched next,
-after loop-back decisions.
+packet for ``trap``, and for an interrupt the oldest packet that its take flushed (see Timing),
+or the packet that would have been dispatched next, after loop-back decisions.
 
 ``reti`` jumps to reta, restores the repeat flags and count from cfct, reloads reta, cfct and
 the whole of st1 from the frame at ssp and adds 4 to ssp. The new code is fetched in the mode
@@ -720,6 +720,20 @@ the queue from that buffer. A buffer keeps its words after its branch has left, 
 of the same path, such as the exit of a loop, takes them and makes only its first request.
 ``isync`` and any slave or debug access to the ITCM drop the kept words.
 
+A hold stops the stage it comes from and the stages behind it, towards D, back to the first
+empty stage. The stages behind that empty stage move on and fill it, so a bubble ahead of a
+held stage is closed while the hold lasts. For example, with W held by a store that has lost
+its bank and X empty, the packet in R moves into X and D goes on dispatching until the stages
+up to W are full. This holds in both builds.
+
+An interrupt or the error NMI is taken by flushing the packet in D and the packets in AD and
+AC1, which run again after the handler returns, so the return address is the oldest of them.
+A packet in AC1 that has already read the register window is kept and commits. The entry and
+the first packets of the handler then move through AD and AC1 while older packets still wait
+in AC2 to W, so a hold there delays the handler only once it reaches D. The conditions of a
+take and its latency are given in the interface specification (Interrupt entry). The latency
+and penalty figures above do not change.
+
 D holds a conditional branch while more than four words of its own fill and of an older fill are
 still to be read, so that the last word arrives by the time the branch resolves in R. The limit
 is one lower when the branch itself redirects fetch from D (a backward branch without a BTB
@@ -731,6 +745,40 @@ conditional branch that reaches the head while both buffers belong to older bran
 until one of them resolves. The second of two adjacent conditional branches therefore waits 1
 cycle, or 2 when it is a backward branch without a BTB entry, and none when one packet lies
 between the two.
+
+Cluster build
+-------------
+
+The cluster build has two cores, each running programs from its own ITCM, and both share the
+DTCM (the interface specification, Cluster build). Both run this instruction set unchanged. A
+program finds the core it runs on in CORE_ID (0x8330), which reads 0 or 1, and 0 in the default
+build, so both cores can start one image at address 0 of their ITCMs::
+
+           ld *(#0x8330), t0        ; CORE_ID
+           bcc.nz t0, core1_main
+
+The cores share work through eight semaphores, SEM0 to SEM7 at 0x8338 to 0x833F. A read of a
+semaphore is a test-and-set. It returns 1 when it took the semaphore and 0 when either core
+owns it, and a store of any value by the owner releases it::
+
+    take:  ld *(#0x8338), t0        ; SEM0, 1 when taken
+           bcc.z t0, take
+           ...                      ; work on the shared data
+           st t0, *(#0x8338)        ; release
+
+The take becomes final when the ``ld`` commits. A packet that faults after its read, or is
+flushed, releases what it took, so a fault inside the loop never leaves the semaphore owned.
+A bit operation that writes back (``bset``, ``bclr``, ``bnot``) reads and then stores the
+semaphore, so it releases what its own read took. A core rings the other core's doorbell, an
+interrupt line of the other core, by storing 1 to DBELL1 (0x8333) for core 1 or DBELL0 (0x8332)
+for core 0, and the rung core stores 0 to its own doorbell in its handler before it looks for
+the message.
+
+Every access to these registers waits until every older packet of its core has committed and
+every external store of the core has its write response, and younger packets wait for it. A
+semaphore or doorbell access therefore orders all memory accesses of its core, external ones
+included. Without one, a store followed by a load is not ordered against the other core, as
+the interface specification states with examples (Requests that meet, Between the cores).
 
 Examples
 --------
