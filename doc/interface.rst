@@ -1064,7 +1064,7 @@ slave read and write bursts on one word         the order is free. The read retu
                                                 the new word, never a mix
 slave read and write channels on one memory or  they alternate, and a waiting request keeps the
 the register bus                                port until it is taken
-core, debug and slave on the register bus,      the core goes first, then debug, then the slave.
+core, debug and slave on a core's register bus, the core goes first, then debug, then the slave.
 same cycle                                      An access that waits holds its request
 debug command and release of rst_ni             the order is free. A command whose Update-DR
                                                 meets the report of the reset completes either
@@ -1078,8 +1078,9 @@ DMA write into ITCM words already queued        the queued bytes stay old until 
 MPU write and fetch words already queued        the queued words keep the check of the old map
                                                 until ``isync``; software runs ``isync`` after
                                                 changing a program region
-write of 1 to an IPEND bit and a rising edge    the edge wins and the pending bit stays set
-of the line, same cycle
+write of 1 to an IPEND bit (or DBPEND) and a    the edge wins and the pending bit stays set
+rising edge of the line (or doorbell), same
+cycle
 entry acknowledge and a rising edge of the      the edge wins, the bit stays set and the line is
 same edge line, same cycle                      offered again once its priority is above IRUN
 controller register write, acknowledge or       the offer is empty in the next cycle and is then
@@ -1093,4 +1094,126 @@ write of a configuration register and its       the write wins. Its value and fr
 upset, same cycle                               stored, and nothing is reported
 write of a configuration register and its own   the event is sent, and the entry is good from
 event, same cycle                               the next cycle
+=============================================== ===================================================
+
+Between the cores
+~~~~~~~~~~~~~~~~~
+
+In the cluster build the DTCM has the three read ports and two write ports once for each core.
+Within a core the arbiter keeps the order of the default build, and the memory RAW check (a load
+after an older store to one word) stays within each core. Between the cores these rules hold:
+
+- Each core performs its DTCM reads in AC1 in program order and writes its DTCM stores in W in
+  program order.
+- A store becomes visible to the other core in the cycle it is written in W. Every read of that
+  word granted in a later cycle returns the new word.
+- A core's read is performed in AC1, before its own older stores are written in W, so a store
+  followed by a load on one core is not ordered against the other core.
+- A register-window access waits in AC1 until every older packet has committed, and younger
+  packets wait in D until it has committed, so it orders the DTCM accesses of its core. A
+  cluster register access also waits for the core's posted external stores (Cluster registers),
+  so a semaphore or doorbell access orders every memory access of its core, external stores
+  included.
+- An external store is posted after its packet commits, and the other core's external loads
+  are not ordered with it. It is known to have reached its device only once a later cluster
+  register access of the storing core has been made.
+
+Message passing through a flag works. Core 0 writes the data and then the flag, and core 1
+reads the flag until it is set and then the data, in separate packets::
+
+    core 0                               core 1
+    st t1, *(#0x1000)    ; data          wait: ld *(#0x1001), t0   ; flag
+    st #1, *(#0x1001)    ; flag                bcc.z t0, wait
+                                               ld *(#0x1000), t1   ; new data
+
+The data store is written before the flag store, and the read of the data is granted after the
+read that found the flag set, so core 1 reads the new data. Two reads of one packet are granted
+in either order, so the flag and the data must not be read by one packet.
+
+A store followed by a load on each core can read old values on both. Each load below can be
+granted before either store is written, so both cores can end with t0 = 0::
+
+    core 0                               core 1
+    st #1, *(#0x1000)    ; x             st #1, *(#0x1002)         ; y
+    ld *(#0x1002), t0    ; y             ld *(#0x1000), t0         ; x
+
+A register-window access between the store and the load (a read of CORE_ID, for example) makes
+the load wait until the store is written, and then at least one core reads 1.
+
+A semaphore orders external memory. Core 0 stores a record to external memory under SEM0 and
+releases it. The release waits until the store has its write response, so core 1, which takes
+SEM0 after the release, loads the new record::
+
+    core 0                               core 1
+    take: ld *(#0x8338), t0              take: ld *(#0x8338), t0
+          bcc.z t0, take                       bcc.z t0, take
+          st a0, *(#0xC010)  ; record          ld *(#0xC010), a1   ; new record
+          st t0, *(#0x8338)  ; release         st t0, *(#0x8338)
+
+A doorbell orders a message in the same way. The ring waits for the sender's stores, and the
+receiver clears its doorbell before it reads the message, so a message rung in the cycle of the
+clear is still found (below).
+
+=============================================== ===================================================
+Case (cluster build)                            Outcome
+=============================================== ===================================================
+reads of both cores on one bank, same cycle     the core that the favoured bit of the bank's pair
+                                                names is granted, and the other core's read holds
+                                                its AC1. Contending reads alternate
+favoured bit                                    one flop per even and odd bank pair, naming core 0
+                                                after reset. It decides every contest between the
+                                                cores on either bank of its pair, and passes to
+                                                the other core in every cycle in which the
+                                                favoured core wins either bank of the pair against
+                                                a request of the other core
+a core read and a store in W of the other core  the store goes first and the read holds its AC1,
+on one bank                                     unless the read is forced. On one word a read that
+                                                loses returns the new word and a forced read the
+                                                old word, never a mix
+stores in W of both cores on one bank, also on  the favoured core's store is written first and the
+one word                                        other store in the next cycle, where it stands.
+                                                A store that loses holds its own core's W
+forcing of a core read                          every cycle in which the read loses to the other
+                                                core, to a read or a store, counts. Cycles lost to
+                                                its own core's stores or to DMA and debug neither
+                                                count nor restart the count. After 2 counted
+                                                cycles the read is forced: it takes its bank ahead
+                                                of the other core's reads and stores, and the
+                                                other core's request on that bank holds for the
+                                                cycle. A forced read still gives way to its own
+                                                core's stores and to a forced DMA or debug request
+                                                and stays forced until granted. So with DMA and
+                                                debug idle a core read or store waits at most 2
+                                                cycles on the other core
+32-bit read or store (an even and an odd word)  granted both banks of its pair in one cycle or
+against any requester                           neither, against its own core, the other core, DMA
+                                                and debug alike, so no core sees half of the
+                                                other core's 32-bit store
+DMA or debug against both cores                 as against one core (above), with the reads and W
+                                                stores of both cores: the cores win until a
+                                                request has waited 8 cycles, and then the request
+                                                is forced ahead of both. Core and scrubber reads
+                                                of both cores wait and both W stages hold as the
+                                                rule above gives for one core, and a DMA write
+                                                waits for a store in W of either core
+correction write-back and a write of either     the write-back is cancelled. Every write of both
+core, DMA, debug or the scrubber to the word    cores, DMA, debug and the scrubber is compared with
+                                                the reads held in AC2 and R of both cores
+both cores read one free semaphore, same cycle  core 0 reads 0x0001 and owns it, core 1 reads
+                                                0x0000
+a core read of a semaphore and a write, flush   the read sees the state from before the cycle. A
+or commit of the other core, the slave or debug write frees only a semaphore owned before the
+on it, same cycle                               cycle, so a read that meets its owner's release
+                                                reads 0x0000, and an acquire in the cycle of a
+                                                slave or debug write stands
+two writes of one DBELL[k], same cycle          the write made on core k's register bus (by core k,
+                                                by debug for core k or by the slave through core
+                                                k's window) stands
+a ring of DBELL[k] and core k's clear, same     the clear stands and the line does not rise. The
+cycle                                           ring's message is still found, because core k reads
+                                                its messages after its clear
+two writes through both register buses to one   the write on core 1's bus stands
+DTCM register, same cycle
+both tiles' requests on one AXI channel, same   the tile not granted last on that channel goes
+cycle                                           first (AXI4 master)
 =============================================== ===================================================
