@@ -489,3 +489,106 @@ Review cases still open
 The external device cases (START/RESULT behind a store and a faulting older packet, FIFO loads
 flushed by interrupts at one and two levels) run as the ``xmem_*`` programs, the interrupt
 latency cases as ``make latency`` and the debug cases as ``make test-jtag-top``.
+
+Cluster build
+-------------
+
+The cluster build (CORES = 2) gets a top-level bench of its own, a unit bench for the shared
+units that change and two proofs. Every test above stays as it is and must pass on the default
+build (CORES = 1) unchanged, apart from cycle counts that the new hold and interrupt take
+shorten, which ``make latency`` and ``make test-cycles`` bound as before. Nothing here is
+written yet.
+
+==================================== ===================== ====================================== ========
+Test                                 Target                Checks                                 State
+==================================== ===================== ====================================== ========
+cluster registers and DTCM between   bench in              CORE_ID on each bus, DBELL writes from planned
+the cores                            ``dv/unit/cluster``   every source and two in one cycle,
+                                                           semaphores (acquire, owner release,
+                                                           ignored writes, slave and debug view
+                                                           and free, both cores in one cycle, a
+                                                           read against a release, flush and
+                                                           commit of an acquire not yet final),
+                                                           DBELL and SEM parity with their
+                                                           events, and the arbiter with two port
+                                                           sets against a reference of the rules
+                                                           in the interface (Between the cores):
+                                                           the favoured bit of each pair,
+                                                           alternating reads, store turns, stores
+                                                           on one word, forced reads, 32-bit
+                                                           accesses against every requester, DMA
+                                                           and debug forced after 8 cycles,
+                                                           write-back cancel from both cores, and
+                                                           reset in traffic
+==================================== ===================== ====================================== ========
+
+``make test-cluster`` builds ``hii_dsp_top`` with CORES = 2 and runs programs on both cores, each
+compared packet by packet with its own instance of the instruction-set model over the shared
+DTCM. A core read that meets the other core's store or a DMA write of its word in that cycle is
+accepted with the old or the new word and nothing else, as the ``dma_*`` programs do for DMA.
+The programs:
+
+- ``cluster_core_id``: both cores boot one image and branch on CORE_ID, and the slave and debug
+  read CORE_ID through both windows and both debug registers.
+- ``cluster_flag`` and ``cluster_store_load``: the ordering examples of the interface
+  (Between the cores) in a loop with random stalls on both cores. The flag must always bring
+  the new data, a store and load pair may read old values on both cores, and with a CORE_ID
+  read between them at least one core must read the new value.
+- ``cluster_sem_count``: both cores add to a shared counter under each semaphore in turn, and
+  the final count must be exact. ``cluster_sem_fault`` faults and watchpoint-restarts packets
+  after their semaphore read and checks that the semaphore is free from the cycle of the flush.
+- ``cluster_sem_external`` and ``cluster_doorbell_external`` (design review DR-12): a producer
+  and a consumer core pass records through slow external memory under a semaphore and by
+  doorbell, with random write-response latency, edge and level doorbells and rings swept against
+  the receiver's clear. Every record must arrive whole and once.
+- ``cluster_pair32`` (DR-11): both cores store and load 32-bit values in one shared array in
+  every alignment, with DMA contending. No 32-bit value may be seen half old, and a bounded
+  cycle watchdog checks progress.
+- ``cluster_irq_latency`` (DR-13): the interrupt latency of each core, and of both at once,
+  while both cores store twice per packet into one bank, measured as ``make latency`` does and
+  failed above 14 cycles.
+- ``cluster_fifo_flush`` (DR-14): both cores read one device FIFO and are flushed by interrupts
+  in mid-load, and both run one driver at one ITCM address. Every sample must be counted
+  exactly once.
+- ``cluster_irq_both``: a line enabled at both cores is entered by both, and a doorbell enters
+  through slot 80 below a line of equal priority.
+- ``cluster_axi``: both tiles on the AXI master, with IDs 0 to 2 and 4 to 6, the tiles
+  alternating on each channel and one transaction per source, against the AXI4 protocol
+  checker.
+- ``cluster_errors``: a DTCM error found by a core's read goes to that core's error unit, one
+  found by the scrubber, DMA or debug to core 0's, an ITCM error to its tile's, and a DBELL or
+  SEM parity upset to core 0's as source 15.
+- ``cluster_dma``: DMA into both ITCMs, the DTCM and both register windows.
+- ``cluster_jtag``: DEBUG and DEBUG1 with the busy status shared across them, memory commands
+  of each core, and the halt group for each cause of a halt, with the other core taking its halt
+  request within 2 cycles, and a resume and a step of each core alone.
+- ``cluster_fir_both``: both cores run the 64-tap FIR over 256 samples at once on separate banks,
+  outputs bit-exact against the NumPy model, and each must sustain at least 1.9 MACs per cycle.
+
+In the default build, ``dma_core1_decerr`` in ``make test-top`` checks that core 1's ITCM and
+register window answer DECERR and that 0x8330 to 0x833F, DBCFG and DBPEND read as zero and
+ignore writes, and ``jtag_debug1_bypass`` in ``make test-jtag-top`` checks that code 0x09
+selects BYPASS.
+
+========================= ================================================ ============ ========
+Proof                     States                                           Depth        State
+========================= ================================================ ============ ========
+``dmem_cluster_progress`` with two core port sets and DMA and debug idle,  to be given  planned
+                          a core read or store waits at most 2 cycles on
+                          the other core, a 32-bit access gets both banks
+                          of its pair in one cycle or neither, and the
+                          favoured bit passes as specified
+``semaphore_exclusion``   a semaphore is never owned by two cores, a       to be given  planned
+                          flushed or faulted acquire leaves it free in the
+                          cycle of the flush, and of two reads of a free
+                          semaphore in one cycle core 0's takes it
+========================= ================================================ ============ ========
+
+Each property also runs as a concurrent assertion in ``make formal-sva``.
+``dmem_cluster_progress`` runs at the sizes of the DTCM proofs above, and its depth is given
+when it runs.
+
+The hold and take rules of both builds change what ``hazard`` and the ``restore_entry`` proofs
+state: a hold stops the stages back to the first empty one, and an interrupt take flushes D, AD
+and AC1 but keeps an AC1 packet that has read the register window. Those proofs and their
+harnesses follow the new rules.
