@@ -167,3 +167,37 @@ R4-10 the equivalence run on the routed netlist    medium   the routed netlist i
       ended undecided                                       synthesized one register by register, and that                                             release RTL
                                                             netlist to the RTL
 ===== ============================================ ======== ==================================================== ===================================== ========
+
+Cluster review
+--------------
+
+The later work of a second core sharing the DTCM and a dual-core lockstep checker was reviewed
+in the same way before its design, against the requirements and the released specification.
+Nothing of the cluster build runs yet, so every case is open and its tests are in the test plan
+(Cluster build).
+
+===== ============================================ ======== ==================================================== ===================================== ========
+Case  Failing case                                 Severity Fix                                                  Test or run                           State
+===== ============================================ ======== ==================================================== ===================================== ========
+DR-11 per-bank favoured bits deadlocked two 32-bit high     one favoured bit per even and odd bank pair, and a   ``cluster_pair32`` in test-cluster,   open
+      stores on one bank pair, and an ldl split by          32-bit access gets both banks of its pair in one     ``dmem_cluster_progress`` in make
+      its own store read half of the other core's           cycle or neither, against every requester            formal, the cluster unit bench
+      stl                                                   (interface, Between the cores)
+DR-12 a semaphore release or a doorbell overtook   high     every cluster register access waits in AC1 until its ``cluster_sem_external`` and          open
+      the core's posted external stores, so the             core's write buffer is empty and every posted store  ``cluster_doorbell_external`` in
+      other core read stale external data under             has its response (interface, Cluster registers)      test-cluster
+      the lock
+DR-13 with both cores storing twice per packet     medium   in both builds a hold freezes stages only back to    ``cluster_irq_latency`` in            open
+      into one bank, W holds kept the entry in D            the first empty one, and an interrupt take flushes   test-cluster, make latency,
+      for 17 cycles, and a read could wait 3                D, AD and AC1 but keeps an AC1 packet that read the  ``dmem_cluster_progress`` in make
+      cycles on the other core                              register window. Every cycle lost to the other core  formal
+                                                            counts towards the 2-cycle forcing bound
+DR-14 the kept answers of flushed external loads   high     each core keeps its own answers, matched only by its ``cluster_fifo_flush`` in             open
+      were shared, so one core's replay read a              own loads (interface, AXI4 master)                   test-cluster
+      device FIFO again or took the other core's
+      answer
+DR-15 in lockstep, core 1's clock gate followed    high     in lockstep, core 1's gate enable is core 0's        lockstep suite with idle woken by     open
+      its own controller, so core 1 never woke              delayed by two flops on the free clock, with the     every interrupt kind and by debug
+      from idle and every idle test flagged a               delay lines and the checker on the free clock        (its entries come with the lockstep
+      mismatch                                                                                                   work)
+===== ============================================ ======== ==================================================== ===================================== ========
