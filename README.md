@@ -64,6 +64,8 @@ under the top-level bench and started from unknown values (see `syn/README.rst`)
   now searches the queue.
 - The DMA and debug port of the DTCM is a unit of its own (`hii_dmem_dma`), proven equal to the
   unit it was split from.
+- A cluster build of two cores sharing the DTCM (top parameter `CORES = 2`) is being built
+  to `doc/interface.rst` (Cluster build). The default build stays at `CORES = 1`.
 - The top-level bench is built once per parameter set, its generated code compiles on every
   core, objects are cached by content, and CI runs coverage with its thresholds in one schedule
   with the tests. The restore proofs are split by the cycle of their checks.
