@@ -228,10 +228,10 @@ while any enabled line is pending or the error NMI is requested, whatever the pr
 and INTM.
 
 Every ICFG register and DBCFG hold a parity bit (see Configuration parity). A line whose ICFG
-has bad parity is treated as disabled: it is neither offered nor wakes the core, and its pending bit
-keeps following its input or edges as before. A line whose ICFG has just been upset can still be
-in the offer register for one cycle, because the offer is computed from the check's flag. The
-line is offered again, from its new configuration, once software writes its ICFG.
+has bad parity is treated as disabled: it is neither offered nor wakes the core, and its pending
+bit keeps following its input or edges as before. A line whose ICFG has just been upset can
+still be in the offer register for one cycle, because the offer is computed from the check's
+flag. The line is offered again, from its new configuration, once software writes its ICFG.
 
 MPU (0x8180)
 ~~~~~~~~~~~~
@@ -383,8 +383,8 @@ Kind Name           Event
 
 The first error is captured when FE_STATUS is not valid. Events of one cycle are taken in
 source order ITCM, DTCM, core, cache, AXI, MPU, ICFG, XPAGE, ICCTRL, scrub setup, debug
-registers, watchdog setup and cluster registers. Every event that finds the capture valid, or loses to an earlier
-source in its cycle, sets the overflow bit. FE_ADDR holds the word address
+registers, watchdog setup and cluster registers. Every event that finds the capture valid, or
+loses to an earlier source in its cycle, sets the overflow bit. FE_ADDR holds the word address
 in a TCM, the program byte address for the cache, the address of the packet that used the
 bytes for a fetch bus error, the address of the
 faulting packet for a register parity error, the register's data word address for a
@@ -467,8 +467,8 @@ Unlisted bits and addresses of the block read as zero and ignore writes.
 
 Each core has its own register bus, which carries one access per cycle, the core's first, then
 debug's for that core, then the slave's through that core's window. CORE_ID reads k to every
-access on core k's bus. The block takes one access from each bus in the same cycle, and Requests
-that meet gives the outcome where the two meet on one register.
+access on core k's bus. The block, like the DTCM registers, takes one access from each bus in
+the same cycle, and Requests that meet gives the outcome where the two meet on one register.
 
 A core access to 0x8330 to 0x833F waits in AC1 until every older packet has committed, as every
 register-window access does, and also until its core's write buffer is empty and every posted
@@ -608,8 +608,9 @@ register-window read (which made its access in AC1), and a writer of reta, cfct 
 The controller acknowledges the entry when it commits, so an entry flushed by an older fault or
 mispredict is taken again later. An interrupt entry whose frame push fails goes to slot 14 and
 is not acknowledged (see the instruction set, Entries and returns). An interrupt taken while
-``idle`` is in D, AD or AC1 returns to the ``idle``. One taken while ``idle`` is in AC2 to W is entered after it, with
-the packet after ``idle`` as return address, and the core does not sleep.
+``idle`` is in D, AD or AC1 returns to the ``idle``. One taken while ``idle`` is in AC2 to W is
+entered after it, with the packet after ``idle`` as return address, and the core does not
+sleep.
 
 When the oldest packet in flight waits on the external data unit, the interrupt is taken at that
 packet instead. This is a packet in W that waits for write-buffer space, or a packet in R that
@@ -801,24 +802,24 @@ register-window read beat reads only the registers under its byte lanes, the low
 first.
 
 INCR, WRAP and FIXED bursts of up to 256 beats are accepted, one beat per cycle while the banks
-are free. A FIXED burst repeats its one address and a WRAP burst of 2, 4, 8 or 16 beats wraps
-at its total size. A burst whose beat size is above 4 bytes, or a WRAP burst of another
-length or with an unaligned start, answers SLVERR for every beat and touches no memory. A beat
-outside the target of the burst's first beat answers DECERR and touches nothing, and the other
-beats are served. A burst whose first beat is unmapped answers DECERR on every beat, even
-when its size or shape is not served, and a burst of the reserved type 0b11 answers SLVERR on
-every beat and touches no memory. The write response is the highest code among the burst's
-beats, DECERR above SLVERR above OKAY. Write strobes are used as given, and WLAST is not
-checked because AWLEN ends the burst. AxCACHE and AxPROT are ignored, and every slave access
-has supervisor rights. Reads and writes are served in order of acceptance,
-one transaction at a time per direction, and responses keep the request's ID. The read and
-write channels work at the same time. Against the cores each beat waits at most as long as the
-starvation bound of the memory (8 cycles, see Requests that meet), and a register access waits
-while the core of its window uses that core's register bus. A 32-bit beat to the DTCM writes an even and an
-odd bank in one cycle. A partial write to the ITCM is a read, merge, encode and write, and a
-partial write over an uncorrectable ITCM word writes nothing and answers SLVERR. A DMA read of
-a word with an uncorrectable error returns SLVERR and counts the error (kind 6). The slave holds
-its ready signals low while the clk_i domain is in reset.
+are free. A FIXED burst repeats its one address and a WRAP burst of 2, 4, 8 or 16 beats wraps at
+its total size. A burst whose beat size is above 4 bytes, or a WRAP burst of another length or
+with an unaligned start, answers SLVERR for every beat and touches no memory. A beat outside the
+target of the burst's first beat answers DECERR and touches nothing, and the other beats are
+served. A burst whose first beat is unmapped answers DECERR on every beat, even when its size or
+shape is not served, and a burst of the reserved type 0b11 answers SLVERR on every beat and
+touches no memory. The write response is the highest code among the burst's beats, DECERR above
+SLVERR above OKAY. Write strobes are used as given, and WLAST is not checked because AWLEN ends
+the burst. AxCACHE and AxPROT are ignored, and every slave access has supervisor rights. Reads
+and writes are served in order of acceptance, one transaction at a time per direction, and
+responses keep the request's ID. The read and write channels work at the same time. Against the
+cores each beat waits at most as long as the starvation bound of the memory (8 cycles, see
+Requests that meet), and a register access waits while the core of its window uses that core's
+register bus. A 32-bit beat to the DTCM writes an even and an odd bank in one cycle. A partial
+write to the ITCM is a read, merge, encode and write, and a partial write over an uncorrectable
+ITCM word writes nothing and answers SLVERR. A DMA read of a word with an uncorrectable error
+returns SLVERR and counts the error (kind 6). The slave holds its ready signals low while the
+clk_i domain is in reset.
 
 JTAG
 ----
