@@ -682,6 +682,20 @@ conditional branch right after another conditional branch        1
 (alternate fill, below)
 ================================================================ ==============
 
+A hold stops the stage it comes from and the stages behind it, towards D, back to the first
+empty stage. The stages behind that empty stage move on and fill it, so a bubble ahead of a
+held stage is closed while the hold lasts. For example, with W held by a store that has lost
+its bank and X empty, the packet in R moves into X and D goes on dispatching until every stage
+up to W holds a packet. This holds in both builds.
+
+An interrupt or the error NMI is taken by flushing the packet in D and the packets in AD and
+AC1, which run again after the handler returns. A packet in AC1 that has already read the
+register window is kept and commits. The entry and the first packets of the handler then move
+through AD and AC1 while older packets still wait in AC2 to W, so a hold there delays the
+handler only once it reaches D. The conditions of a take and its latency are given in the
+interface specification (Interrupt entry). The mispredict penalty above and the interrupt
+latency given there do not change.
+
 The queue holds a block-repeat body whose last packet starts at most 50 bytes after its first
 byte, so that the body takes at most 56 bytes. From the second pass of such a body on, no fetch
 request is made until D dispatches the last packet of the loop. A body that is longer is
@@ -719,20 +733,6 @@ per cycle, ahead of sequential fetch and after the words of an older fill. A mis
 the queue from that buffer. A buffer keeps its words after its branch has left, and a later fill
 of the same path, such as the exit of a loop, takes them and makes only its first request.
 ``isync`` and any slave or debug access to the ITCM drop the kept words.
-
-A hold stops the stage it comes from and the stages behind it, towards D, back to the first
-empty stage. The stages behind that empty stage move on and fill it, so a bubble ahead of a
-held stage is closed while the hold lasts. For example, with W held by a store that has lost
-its bank and X empty, the packet in R moves into X and D goes on dispatching until the stages
-up to W are full. This holds in both builds.
-
-An interrupt or the error NMI is taken by flushing the packet in D and the packets in AD and
-AC1, which run again after the handler returns, so the return address is the oldest of them.
-A packet in AC1 that has already read the register window is kept and commits. The entry and
-the first packets of the handler then move through AD and AC1 while older packets still wait
-in AC2 to W, so a hold there delays the handler only once it reaches D. The conditions of a
-take and its latency are given in the interface specification (Interrupt entry). The latency
-and penalty figures above do not change.
 
 D holds a conditional branch while more than four words of its own fill and of an older fill are
 still to be read, so that the last word arrives by the time the branch resolves in R. The limit
