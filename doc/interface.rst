@@ -134,7 +134,8 @@ reads.
 Each watchdog counts while its own core is not halted by debug, and raises that core's error
 NMI. err_nmi_o[k] follows core k's NMI_STATUS. The debug counters of a core count its own cycles
 and holds, and stop while that core is halted. Each core's clock gate stops that core alone, and
-the other tile and the shared units stay on clk_i. rst_ni and trst_ni reset both tiles.
+the other tile and the shared units stay on clk_i. rst_ni resets both tiles and the shared
+units, and trst_ni resets the debug registers of both cores with the TAP and the crossing.
 
 Memory-mapped registers
 -----------------------
@@ -478,6 +479,8 @@ debug accesses do not wait.
 
 A write to DBELL[k] from either core, the slave or debug stores bit 0. A core rings core k by
 writing 1 to DBELL[k], and core k clears its doorbell by writing 0. A read returns the stored bit.
+A ring while the bit is still set changes nothing, so core k clears its doorbell before it looks
+for messages and then takes every message that is waiting.
 
 Each semaphore is free or owned by one core, and every semaphore is free after reset.
 
@@ -485,8 +488,9 @@ Each semaphore is free or owned by one core, and every semaphore is free after r
   of an owned semaphore returns 0x0000, also to its owner, and changes nothing.
 - A write of any value by the owning core frees it. A write by the other core is ignored, and
   so is a core write to a free semaphore.
-- A slave or debug read returns bit 0 set when the semaphore is owned and the owner in bit 1,
-  with no side effect. A slave or debug write of any value frees it.
+- A slave or debug read returns 0x0000 for a free semaphore, 0x0001 for one owned by core 0
+  and 0x0003 for one owned by core 1 (bit 0 owned, bit 1 the owner), with no side effect. A
+  slave or debug write of any value frees it.
 - A core read acquires in AC1, and the acquire becomes final when the reading packet commits.
   A packet that is flushed after its read, or faults, frees in the cycle of the flush every
   semaphore that it acquired and that is still owned by its core and not final, so a fault or a
