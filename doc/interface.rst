@@ -1176,8 +1176,9 @@ on one bank                                     unless the read is forced. On on
                                                 loses returns the new word and a forced read the
                                                 old word, never a mix
 stores in W of both cores on one bank, also on  the favoured core's store is written first and the
-one word                                        other store in the next cycle, where it stands.
-                                                A store that loses holds its own core's W
+one word                                        other core's store in a later cycle, so on one
+                                                word the other core's value stands. A store that
+                                                loses holds its own core's W
 forcing of a core read                          every cycle in which the read loses to the other
                                                 core, to a read or a store, counts. Cycles lost to
                                                 its own core's stores or to DMA and debug neither
@@ -1197,10 +1198,10 @@ against any requester                           neither, against its own core, t
 DMA or debug against both cores                 as against one core (above), with the reads and W
                                                 stores of both cores: the cores win until a
                                                 request has waited 8 cycles, and then the request
-                                                is forced ahead of both. Core and scrubber reads
-                                                of both cores wait and both W stages hold as the
-                                                rule above gives for one core, and a DMA write
-                                                waits for a store in W of either core
+                                                is forced ahead of both. The reads of both cores
+                                                and the scrubber wait and both W stages hold as
+                                                the rule above gives for one core, and a DMA
+                                                write waits for a store in W of either core
 correction write-back and a write of either     the write-back is cancelled. Every write of both
 core, DMA, debug or the scrubber to the word    cores, DMA, debug and the scrubber is compared with
                                                 the reads held in AC2 and R of both cores
