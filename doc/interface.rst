@@ -21,7 +21,7 @@ DTCM_KB        64      16 to 64     DTCM size in KB (power of two)
 DTCM_BANKS     16      8 or 16      DTCM banks
 ICACHE_KB      8       4 to 16      instruction cache size in KB (power of two)
 IRQ_LINES      32      8 to 64      interrupt lines
-CORES          1       1 or 2       cores; 2 is the cluster build (Cluster build)
+CORES          1       1 or 2       cores, 2 for the cluster build (Cluster build)
 ============== ======= ============ =========================================================
 
 Ports
@@ -1183,7 +1183,7 @@ forcing of a core read                          every cycle in which the read lo
                                                 core, to a read or a store, counts. Cycles lost to
                                                 its own core's stores or to DMA and debug neither
                                                 count nor restart the count. After 2 counted
-                                                cycles the read is forced: it takes its bank ahead
+                                                cycles the read is forced and takes its bank ahead
                                                 of the other core's reads and stores, and the
                                                 other core's request on that bank holds for the
                                                 cycle. A forced read still gives way to its own
