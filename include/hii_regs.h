@@ -167,7 +167,7 @@
 #define HII_DBELL_RING        (1u << 0)
 #define HII_SEM(s)            (0x8338u + (s))
 #define HII_SEM_COUNT         8u
-#define HII_SEM_TAKEN         0x0001u   /* core read: this core now owns it */
+#define HII_SEM_TAKEN         0x0001u   /* core read that took it */
 #define HII_SEM_OWNED         (1u << 0) /* slave and debug read */
 #define HII_SEM_OWNER         (1u << 1)
 
