@@ -526,7 +526,7 @@ the cores                            ``dv/unit/cluster``   every source and two 
 compared packet by packet with its own instance of the instruction-set model over the shared
 DTCM. A core read that meets the other core's store or a DMA write of its word in that cycle is
 accepted with the old or the new word and nothing else, as the ``dma_*`` programs do for DMA.
-The programs:
+The other parameters keep their defaults. The programs:
 
 - ``cluster_core_id``: both cores boot one image and branch on CORE_ID, and the slave and debug
   read CORE_ID through both windows and both debug registers.
