@@ -21,32 +21,37 @@ DTCM_KB        64      16 to 64     DTCM size in KB (power of two)
 DTCM_BANKS     16      8 or 16      DTCM banks
 ICACHE_KB      8       4 to 16      instruction cache size in KB (power of two)
 IRQ_LINES      32      8 to 64      interrupt lines
+CORES          1       1 or 2       cores, 2 for the cluster build (Cluster build)
 ============== ======= ============ =========================================================
 
 Ports
 -----
 
-================== ===== ===== ===================================================================
-Port               Dir   Width Description
-================== ===== ===== ===================================================================
-clk_i              in    1     core clock
-rst_ni             in    1     asynchronous reset of the clk_i domain, active low
-fetch_en_i         in    1     the core makes its first fetch after reset only while this is high
-boot_addr_i        in    24    address of the first packet after reset
-test_en_i          in    1     test mode: clock gates open
-irq_i              in    N     interrupt lines (N = IRQ_LINES), asynchronous
-m_axi_*            both        AXI4 master, 64-bit data, 32-bit address, 4-bit ID
-s_axi_*            both        AXI4 slave, 32-bit data, 32-bit address, 4-bit ID
-tck_i              in    1     JTAG clock
-tms_i, tdi_i       in    1     JTAG mode select and data in
-trst_ni            in    1     JTAG reset, asynchronous, active low
-tdo_o, tdo_oe_o    out   1     JTAG data out and its output enable
-core_idle_o        out   1     the core is stopped by idle
-halted_o           out   1     the core is halted by debug
-err_nmi_o          out   1     the error NMI is pending
-reset_req_o        out   1     the watchdog asks for a reset (held until rst_ni)
-trace_o            out         retirement trace (hii_pkg::trace_t)
-================== ===== ===== ===================================================================
+================== ===== ======= =================================================================
+Port               Dir   Width   Description
+================== ===== ======= =================================================================
+clk_i              in    1       core clock
+rst_ni             in    1       asynchronous reset of the clk_i domain, active low
+fetch_en_i         in    C       core k makes its first fetch after reset only while bit k is high
+boot_addr_i        in    C x 24  address of core k's first packet after reset
+test_en_i          in    1       test mode: clock gates open
+irq_i              in    N       interrupt lines (N = IRQ_LINES), asynchronous
+m_axi_*            both          AXI4 master, 64-bit data, 32-bit address, 4-bit ID
+s_axi_*            both          AXI4 slave, 32-bit data, 32-bit address, 4-bit ID
+tck_i              in    1       JTAG clock
+tms_i, tdi_i       in    1       JTAG mode select and data in
+trst_ni            in    1       JTAG reset, asynchronous, active low
+tdo_o, tdo_oe_o    out   1       JTAG data out and its output enable
+core_idle_o        out   C       core k is stopped by idle
+halted_o           out   C       core k is halted by debug
+err_nmi_o          out   C       core k's error NMI is pending
+reset_req_o        out   1       a watchdog asks for a reset (held until rst_ni)
+trace_o            out   C       retirement trace of core k (hii_pkg::trace_t each)
+================== ===== ======= =================================================================
+
+C is CORES. Bit or entry k of a per-core port belongs to core k, and with CORES = 1 each of
+these ports is the single port of the default build. reset_req_o is one bit in both builds and
+is high while either core's watchdog asks for the reset.
 
 The AXI signals follow the AXI4 names with a direction suffix (``m_axi_awvalid_o``,
 ``m_axi_awready_i``, ``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_awlen_o``,
@@ -91,6 +96,47 @@ odd bank, so a 32-bit operand is read in one cycle.
 
 The core cannot read the ITCM as data. DMA and debug reach both memories.
 
+Cluster build
+-------------
+
+With CORES = 2 the complex holds two tiles. A tile is one core with its own ITCM, instruction
+cache, external data unit, MPU, interrupt controller, error unit, clock gate and debug run
+control. The tiles share the DTCM with its scrubber, the AXI master, the AXI slave, the TAP
+with the debug crossing, and the cluster registers. Core 0 is the core of the default build.
+What this note says of the core holds for each core, with the differences given in each
+section.
+
+Each core sees:
+
+- its own ITCM at program address 0 and its own cache over the external program space, which
+  both cores share (a refill of either core reads the same AXI address for a program address),
+- its own core registers (0x8000 to 0x80FF) and unit registers at 0x8100 to 0x83FF: the
+  interrupt controller, MPU, error unit, debug counters, XPAGE and ICCTRL,
+- the shared DTCM, the shared DTCM registers (0x8320) and the shared cluster registers
+  (0x8330), at the same addresses from both cores (the ITCM scrub enable in SCRUB_CTRL acts on
+  both ITCMs),
+- the external data window through its own XPAGE, on the shared AXI master.
+
+Every irq_i line goes to both interrupt controllers, and software enables each line at the core
+that serves it. A line enabled at both cores is entered by both, and each controller keeps and
+clears its own pending bit. Each controller also has a doorbell line, which the other core
+rings through the cluster registers (Interrupt controller and Cluster registers).
+
+Errors are reported per tile. An error found by a core's fetch, read ports, registers, cache or
+AXI transactions goes to that core's error unit, and so does the parity event of one of its
+tile's configuration registers. An error in a tile's ITCM found by DMA, debug or the ITCM
+scrubber goes to that tile's error unit. An error in the DTCM found by the scrubber, DMA or
+debug (for either core) goes to core 0's error unit, and so do the parity events of the shared
+registers (the scrub setup and the cluster registers). Each error unit counts and captures as
+in the default build, so CNT_DTCM_C and CNT_DTCM_U of core 1 count only errors found by core 1's
+reads.
+
+Each watchdog counts while its own core is not halted by debug, and raises that core's error
+NMI. err_nmi_o[k] follows core k's NMI_STATUS. The debug counters of a core count its own cycles
+and holds, and stop while that core is halted. Each core's clock gate stops that core alone, and
+the other tile and the shared units stay on clk_i. rst_ni resets both tiles and the shared
+units, and trst_ni resets the debug registers of both cores with the TAP and the crossing.
+
 Memory-mapped registers
 -----------------------
 
@@ -131,10 +177,13 @@ Address      Name      Reset   Fields
 0x8144       IRUN      0x0000  bits 7:0 active priority levels (stack as a bit set), bit 8 the
                                error NMI is active, read only
 0x8145       ICTRL     0x0000  bit 0 acknowledge mode: 0 at entry commit (fixed), reserved
+0x8146       DBCFG     0x0000  doorbell line, fields as ICFG (cluster build)
+0x8147       DBPEND    0x0000  bit 0 doorbell pending; write 1 clears it for an edge doorbell
+                               (cluster build)
 ============ ========= ======= ===============================================================
 
 ICFG and IPEND registers of lines at or above IRQ_LINES read as zero. Writes to IRUN and ICTRL
-are ignored.
+are ignored. In the default build DBCFG and DBPEND read as zero and ignore writes.
 
 Each line passes a two-flop synchronizer into a pending register, and the offer to the core is
 computed from the pending register into a register of its own. A line change that meets the
@@ -165,15 +214,25 @@ block, and is then computed from the new state, so a line is never offered from 
 its own acknowledge, a release, a clear or a configuration change. A ``reti`` that releases
 nothing leaves the offer as it is.
 
+In the cluster build the controller of core k also has a doorbell line, which is bit 0 of
+DBELL[k] (Cluster registers). It is a line like the others, with its configuration in DBCFG and
+its pending bit in DBPEND, and the rules above apply to it with these differences:
+
+- it has no synchronizer, so a DBELL write in the cycle before edge e changes the line at edge
+  e, and the change is in the pending bit after edge e + 1 and in the offer after edge e + 2,
+- its vector slot is 80 whatever IRQ_LINES is, and at equal priority it ranks below every line,
+- its entry is a line entry, which sets cfct bit 12 and the IRUN bit of its priority and is
+  released by ``reti`` as a line's is.
+
 The controller also drives a wake signal for ``idle``. It is high, registered like the offer,
 while any enabled line is pending or the error NMI is requested, whatever the priorities, IRUN
 and INTM.
 
-Every ICFG register holds a parity bit (see Configuration parity). A line whose ICFG has bad
-parity is treated as disabled: it is neither offered nor wakes the core, and its pending bit
-keeps following its input or edges as before. A line whose ICFG has just been upset can still be
-in the offer register for one cycle, because the offer is computed from the check's flag. The
-line is offered again, from its new configuration, once software writes its ICFG.
+Every ICFG register and DBCFG hold a parity bit (see Configuration parity). A line whose ICFG
+has bad parity is treated as disabled: it is neither offered nor wakes the core, and its pending
+bit keeps following its input or edges as before. A line whose ICFG has just been upset can
+still be in the offer register for one cycle, because the offer is computed from the check's
+flag. The line is offered again, from its new configuration, once software writes its ICFG.
 
 MPU (0x8180)
 ~~~~~~~~~~~~
@@ -305,7 +364,8 @@ The source field is 0 ITCM, 1 DTCM, 2 cache tag, 3 cache data, 4 data-unit regis
 (accumulators, t0 to t3, trn0, trn1), 5 address-unit registers (pointers, circular registers,
 st2), 6 program-flow registers (st0, st1, repeat registers, reta, cfct, vbr), 7 AXI master,
 8 MPU registers, 9 ICFG, 10 XPAGE, 11 ICCTRL, 12 watchdog setup (WDT_CTRL, WDT_LOAD), 13 scrub
-setup (SCRUB_CTRL, SCRUB_RATE) and 14 debug registers (DBG_CTRL, BPn, WPn).
+setup (SCRUB_CTRL, SCRUB_RATE), 14 debug registers (DBG_CTRL, BPn, WPn) and 15 cluster
+registers (DBELL, SEM, cluster build).
 The kind field is:
 
 ==== ============== =================================================================
@@ -314,7 +374,7 @@ Kind Name           Event
 0    corrected      single-bit TCM error corrected, or cache code error refetched
 1    uncorrectable  uncorrectable word read by fetch or a core read port
 2    parity         register parity error, reported by the packet that faulted, or a
-                    configuration register with bad parity (sources 8 to 14)
+                    configuration register with bad parity (sources 8 to 15)
 3    fetch bus      AXI error response on refill bytes that a packet used
 4    load bus       AXI error response on an external load
 5    store bus      AXI error response on a posted store
@@ -324,8 +384,8 @@ Kind Name           Event
 
 The first error is captured when FE_STATUS is not valid. Events of one cycle are taken in
 source order ITCM, DTCM, core, cache, AXI, MPU, ICFG, XPAGE, ICCTRL, scrub setup, debug
-registers and watchdog setup. Every event that finds the capture valid, or loses to an earlier
-source in its cycle, sets the overflow bit. FE_ADDR holds the word address
+registers, watchdog setup and cluster registers. Every event that finds the capture valid, or
+loses to an earlier source in its cycle, sets the overflow bit. FE_ADDR holds the word address
 in a TCM, the program byte address for the cache, the address of the packet that used the
 bytes for a fetch bus error, the address of the
 faulting packet for a register parity error, the register's data word address for a
@@ -335,7 +395,7 @@ Counters saturate at 0xFFFF and are cleared by a write of any value.
 
 Kinds 1 and 2 are reported for the packet that reads the item, which faults precisely if it
 commits. Kinds 6 and 7, an uncorrectable error that no packet consumes, set NMI_STATUS bit 1,
-kind 5 sets bit 2 and a configuration parity event (kind 2, sources 8 to 14) sets bit 3. The
+kind 5 sets bit 2 and a configuration parity event (kind 2, sources 8 to 15) sets bit 3. The
 watchdog counts down in units of 256 cycles while it is enabled and
 the core is not halted by debug. On reaching zero the first time it sets NMI_STATUS bit 0 and
 reloads from WDT_LOAD. Reaching zero again before software restarts the count asserts
@@ -388,6 +448,60 @@ Address      Name        Reset   Fields
                                  a write
 ============ =========== ======= =============================================================
 
+Cluster registers (0x8330)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============ =========== ======= =============================================================
+Address      Name        Reset   Fields
+============ =========== ======= =============================================================
+0x8330       CORE_ID     k       bit 0 the number of the core whose register bus made the
+                                 access, read only
+0x8332 + k   DBELL[k]    0x0000  bit 0 doorbell line of core k, k = 0 or 1
+0x8338 + s   SEM[s]      free    semaphore s, s = 0 to 7 (below)
+============ =========== ======= =============================================================
+
+These registers exist in the cluster build only. In the default build 0x8330 to 0x833F read as
+zero and ignore writes like every unlisted address, and core accesses to them are timed as to
+any other register. In the cluster build the block is shared by the cores and answers at the
+same addresses to both, through both slave register windows and to debug for either core.
+Unlisted bits and addresses of the block read as zero and ignore writes.
+
+Each core has its own register bus, which carries one access per cycle, the core's first, then
+debug's for that core, then the slave's through that core's window. CORE_ID reads k to every
+access on core k's bus. The block, like the DTCM registers, takes one access from each bus in
+the same cycle, and Requests that meet gives the outcome where the two meet on one register.
+
+A core access to 0x8330 to 0x833F waits in AC1 until every older packet has committed, as every
+register-window access does, and also until its core's write buffer is empty and every posted
+store has its write response, as an external load does. A semaphore or doorbell access is
+therefore made after every older store of its core has reached its memory or device. Slave and
+debug accesses do not wait.
+
+A write to DBELL[k] from either core, the slave or debug stores bit 0. A core rings core k by
+writing 1 to DBELL[k], and core k clears its doorbell by writing 0. A read returns the stored bit.
+A ring while the bit is still set changes nothing, so core k clears its doorbell before it looks
+for messages and then takes every message that is waiting.
+
+Each semaphore is free or owned by one core, and every semaphore is free after reset.
+
+- A core read of a free semaphore returns 0x0001 and makes it owned by that core. A core read
+  of an owned semaphore returns 0x0000, also to its owner, and changes nothing.
+- A write of any value by the owning core frees it. A write by the other core is ignored, and
+  so is a core write to a free semaphore.
+- A slave or debug read returns 0x0000 for a free semaphore, 0x0001 for one owned by core 0
+  and 0x0003 for one owned by core 1 (bit 0 owned, bit 1 the owner), with no side effect. A
+  slave or debug write of any value frees it.
+- A core read acquires in AC1, and the acquire becomes final when the reading packet commits.
+  A packet that is flushed after its read, or faults, frees in the cycle of the flush every
+  semaphore that it acquired and that is still owned by its core and not final, so a fault or a
+  watchpoint restart inside a test-and-set never leaves a semaphore owned. A semaphore freed by
+  the slave or debug before the commit stays free.
+
+DBELL[k] and each semaphore's state (owned, owner and final) hold a parity bit each as
+configuration entries (Configuration parity). A write stores fresh parity, and so does every
+change of a semaphore's state by an acquire, a commit or a flush, which counts as a write of the
+entry.
+
 Configuration parity
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -403,6 +517,8 @@ MPU_LO, MPU_HI, MPU_EXT,     8      0x8180 to    its region denies every check t
 MPU_ATTR of region r                0x81BF       slot 10 (MPU)
 ICFG[n], n below IRQ_LINES   9      0x8100 + n   line n is not offered and does not wake the core
                                                  (Interrupt controller)
+DBCFG (cluster build)        9      0x8146       the doorbell line is not offered and does not wake
+                                                 the core
 XPAGE                        10     0x8300       a window load or store faults with slot 10 and
                                                  makes no bus access (AXI4 master)
 ICCTRL                       11     0x8310       the cache acts as disabled, with the lock bit clear
@@ -412,10 +528,16 @@ WDT_LOAD                     12     0x8241       a reload takes 1 (Error unit)
 SCRUB_CTRL                   13     0x8320       no DTCM or ITCM scrub step starts, as after reset
 SCRUB_RATE                   13     0x8321       a DTCM scrub step that starts takes the reset rate
                                                  0x0100
-DBG_CTRL                     14     0x0039       acts as its reset value 0: halt-on-reset is off
-                                                 and no breakpoint or watchpoint matches
+DBG_CTRL                     14     0x0039       acts as its reset value 0: halt-on-reset is off,
+                                                 no breakpoint or watchpoint matches and the core
+                                                 is not in the halt group
 BPn, n 0 to 3                14     0x003A + n   breakpoint n does not match
 WPn, n 0 to 1                14     0x003E + n   watchpoint n does not match
+DBELL[k] (cluster build)     15     0x8332 + k   core k's doorbell line is high, so core k is called
+                                                 and looks for its messages
+SEM[s] (cluster build)       15     0x8338 + s   a core read returns 0x0000 and acquires nothing,
+                                                 a commit or flush changes nothing, and a write
+                                                 from either core, the slave or debug frees it
 ============================ ====== ============ =====================================================
 
 Each unit checks its entries all the time, whether or not anything uses them. The check of an
@@ -473,21 +595,26 @@ The core takes an offered interrupt when all of these hold in one cycle:
 - no NMI entry is in flight, and for a line, no entry of the same or a higher level is in flight;
 - no redirect from D is in flight, and no exception or mispredict restarts the pipeline.
 
-In the cycle it is taken, the packets in AD and AC1 are flushed, which have no visible effect yet,
-and their pointer and repeat-state changes are undone as a mispredict does. A packet in AC1 whose
-DTCM read has been requested stays and commits, because its read is under way. A serializing
-access waiting in AC1 and a packet held by a load-after-store wait have requested nothing and
-are flushed. The entry keeps the slot and level of that cycle's offer, even if the line drops
-later, and its return address is the oldest flushed packet, or the packet that D would have
-dispatched next, after loop-back decisions. In the next cycle the entry pseudo-packet is
-injected at D. It waits there only for a hold of a stage ahead of it and for older packets in
-AC2 to W that it depends on: a serializing packet other than a register-window read (which made
-its access in AC1), and a writer of reta, cfct or ssp. A packet in D is not dispatched and does
-not delay the entry. The controller acknowledges the entry when it commits, so an entry flushed
-by an older fault or mispredict is taken again later. An interrupt entry whose frame push fails
-goes to slot 14 and is not acknowledged (see the instruction set, Entries and returns). An interrupt taken while ``idle`` is in AD
-or AC1 returns to the ``idle``. One taken while ``idle`` is in AC2 to W is entered after it, with
-the packet after ``idle`` as return address, and the core does not sleep.
+In the cycle it is taken, the packet in D and the packets in AD and AC1 are flushed, which have
+no visible effect yet, and their pointer and repeat-state changes are undone as a mispredict at
+the AC2 boundary does. They run again after the return. A packet in AC1 that has made a
+register-window read stays and commits, because its read had effects (a CYC_LO latch or a
+semaphore acquire). Every other packet in AC1 is flushed, also one whose DTCM read has been
+requested or granted, a serializing access that waits in AC1 and a packet held by a
+load-after-store wait. These rules hold in both builds. The entry keeps the slot and level of
+that cycle's offer, even if the line drops later, and its return address is the oldest flushed
+packet, or the packet that D would have dispatched next, after loop-back decisions. In the next
+cycle the entry pseudo-packet is injected at D. It waits there only while a hold reaches D
+(a hold freezes the stages back to the first empty one, see the instruction set, Timing) and
+for older packets in AC2 to W that it depends on: a serializing packet other than a
+register-window read (which made its access in AC1), and a writer of reta, cfct or ssp.
+
+The controller acknowledges the entry when it commits, so an entry flushed by an older fault or
+mispredict is taken again later. An interrupt entry whose frame push fails goes to slot 14 and
+is not acknowledged (see the instruction set, Entries and returns). An interrupt taken while
+``idle`` is in D, AD or AC1 returns to the ``idle``. One taken while ``idle`` is in AC2 to W is
+entered after it, with the packet after ``idle`` as return address, and the core does not
+sleep.
 
 When the oldest packet in flight waits on the external data unit, the interrupt is taken at that
 packet instead. This is a packet in W that waits for write-buffer space, or a packet in R that
@@ -613,6 +740,17 @@ in the next cycle. A refill's AxPROT bit 0 follows the mode of the fetch that mi
 Buffered stores and kept responses are lost with rst_ni, as every other clk_i state is. A
 store whose write was already on the bus when reset came can still reach the device.
 
+In the cluster build both tiles share the master. Core 1's sources take the IDs above plus 4
+(4 refill, 5 load, 6 write buffer), so ID bit 2 names the core and bit 3 is 0. Every rule of
+this section holds for each core's own sources, stores and loads. A core's external load waits
+only for its own posted stores and its own older packets, never for the other core's write
+buffer, and each core keeps its own answers of flushed loads, which only its own loads match.
+The read address channel and the write address channel each take one request per cycle. When
+both tiles have a request waiting on a channel, the tile that was not granted last on that
+channel goes first, so the tiles alternate, and within a tile refill and load alternate as
+before. Write data follows the order of the write addresses. A response goes to the tile that
+ID bit 2 names, and its error is reported to that tile's error unit.
+
 Instruction cache
 -----------------
 
@@ -639,12 +777,20 @@ The slave is a 32-bit port for DMA into the ITCM, the DTCM and the register wind
 ============================= ============================================================
 AXI byte address              Target
 ============================= ============================================================
-0x0000_0000 to ITCM - 1       ITCM, byte-addressed like the program space
+0x0000_0000 to ITCM - 1       core 0's ITCM, byte-addressed like the program space
 0x0010_0000 to + 2 x DTCM - 1 DTCM, byte address = 0x0010_0000 + 2 x word address
-0x0020_0000 to 0x0020_07FF    register window, byte address = 0x0020_0000 + 2 x (word
-                              address - 0x8000)
+0x0020_0000 to 0x0020_07FF    core 0's register window, byte address = 0x0020_0000 + 2 x
+                              (word address - 0x8000)
+0x0020_0800 to 0x0020_0FFF    core 1's register window, byte address = 0x0020_0800 + 2 x
+                              (word address - 0x8000), cluster build
+0x0040_0000 to + ITCM - 1     core 1's ITCM, byte address = 0x0040_0000 + program address,
+                              cluster build
 other                         DECERR
 ============================= ============================================================
+
+In the default build the two ranges of core 1 answer DECERR. A window reaches its core's unit
+registers and, in the cluster build, the shared DTCM and cluster registers, through that core's
+register bus.
 
 The register window reaches the unit registers from 0x8100 up. The core registers (0x8000 to
 0x80FF) are reached by the core and by debug only, and a slave access there answers SLVERR,
@@ -660,24 +806,24 @@ register-window read beat reads only the registers under its byte lanes, the low
 first.
 
 INCR, WRAP and FIXED bursts of up to 256 beats are accepted, one beat per cycle while the banks
-are free. A FIXED burst repeats its one address and a WRAP burst of 2, 4, 8 or 16 beats wraps
-at its total size. A burst whose beat size is above 4 bytes, or a WRAP burst of another
-length or with an unaligned start, answers SLVERR for every beat and touches no memory. A beat
-outside the target of the burst's first beat answers DECERR and touches nothing, and the other
-beats are served. A burst whose first beat is unmapped answers DECERR on every beat, even
-when its size or shape is not served, and a burst of the reserved type 0b11 answers SLVERR on
-every beat and touches no memory. The write response is the highest code among the burst's
-beats, DECERR above SLVERR above OKAY. Write strobes are used as given, and WLAST is not
-checked because AWLEN ends the burst. AxCACHE and AxPROT are ignored, and every slave access
-has supervisor rights. Reads and writes are served in order of acceptance,
-one transaction at a time per direction, and responses keep the request's ID. The read and
-write channels work at the same time. Against the core each beat waits at most as long as the
-starvation bound of the memory (8 cycles, see Requests that meet), and a register access waits
-while the core itself uses the register bus. A 32-bit beat to the DTCM writes an even and an
-odd bank in one cycle. A partial write to the ITCM is a read, merge, encode and write, and a
-partial write over an uncorrectable ITCM word writes nothing and answers SLVERR. A DMA read of
-a word with an uncorrectable error returns SLVERR and counts the error (kind 6). The slave holds
-its ready signals low while the clk_i domain is in reset.
+are free. A FIXED burst repeats its one address and a WRAP burst of 2, 4, 8 or 16 beats wraps at
+its total size. A burst whose beat size is above 4 bytes, or a WRAP burst of another length or
+with an unaligned start, answers SLVERR for every beat and touches no memory. A beat outside the
+target of the burst's first beat answers DECERR and touches nothing, and the other beats are
+served. A burst whose first beat is unmapped answers DECERR on every beat, even when its size or
+shape is not served, and a burst of the reserved type 0b11 answers SLVERR on every beat and
+touches no memory. The write response is the highest code among the burst's beats, DECERR above
+SLVERR above OKAY. Write strobes are used as given, and WLAST is not checked because AWLEN ends
+the burst. AxCACHE and AxPROT are ignored, and every slave access has supervisor rights. Reads
+and writes are served in order of acceptance, one transaction at a time per direction, and
+responses keep the request's ID. The read and write channels work at the same time. Against the
+cores each beat waits at most as long as the starvation bound of the memory (8 cycles, see
+Requests that meet), and a register access waits while the core of its window uses that core's
+register bus. A 32-bit beat to the DTCM writes an even and an odd bank in one cycle. A partial
+write to the ITCM is a read, merge, encode and write, and a partial write over an uncorrectable
+ITCM word writes nothing and answers SLVERR. A DMA read of a word with an uncorrectable error
+returns SLVERR and counts the error (kind 6). The slave holds its ready signals low while the
+clk_i domain is in reset.
 
 JTAG
 ----
@@ -695,7 +841,8 @@ shortest TCK period), because the recovery and removal of this reset are not tim
 Instruction  Code     Data register
 ============ ======== =====================================================================
 IDCODE       0x01     32-bit identification (reset instruction)
-DEBUG        0x08     41-bit debug command register
+DEBUG        0x08     41-bit debug command register (of core 0 in the cluster build)
+DEBUG1       0x09     41-bit debug command register of core 1 (cluster build only)
 BYPASS       0x1F     1 bit, captures 0
 ============ ======== =====================================================================
 
@@ -710,6 +857,15 @@ a read that answered 0 and is zero after every other command. Update-DR starts t
 which crosses to clk_i through a four-phase handshake, and the status reads busy until its
 result has crossed back. A nop starts nothing, so the host polls with nops, and a command
 shifted in while the previous one is busy is ignored.
+
+In the cluster build DEBUG selects core 0 and DEBUG1 core 1, and the IDCODE is the same as in
+the default build, where code 0x09 selects BYPASS. Each of the two registers has the format
+above and captures the status and data of the last command started from it. One crossing
+carries the commands of both registers, each with its core number, and one command at a time.
+While a command of either register is busy, Capture-DR of either register loads status busy,
+and a command shifted into either is ignored. A command acts on the selected core and its tile:
+run control and register commands on that core, and memory commands on its ITCM, the shared
+DTCM and its register window (the unit registers of its tile and the shared registers).
 
 Memory access works at any time. For memory, addr bit 21 selects the program space (byte
 address in bits 20:0, 16-bit access) over the data space (word address in bits 15:0, bits 20:16
@@ -741,7 +897,7 @@ debug port reaches indices 0x39 to 0x3F, and an instruction that names them is i
 Index     Name     Fields
 ========= ======== ====================================================================
 0x39      DBG_CTRL bit 0 halt-on-reset, bits 4:1 BP0 to BP3 enable, bits 6:5 WP0 and WP1
-                   enable
+                   enable, bit 7 halt group (cluster build only)
 0x3A + n  BPn      bits 23:0 program byte address
 0x3E + n  WPn      bits 15:0 data word address, bits 31:16 mask (a set bit leaves that
                    address bit out of the compare)
@@ -808,6 +964,23 @@ nothing. The matching packet reaches W, commits nothing and restarts, and the co
 with it as the next packet. A packet that also faults or traps is taken as a fault. Note that a
 register-window read of another unit and an external load of the watched packet are made
 before it reaches W, so they are made again when the packet runs.
+
+In the cluster build, DBG_CTRL bit 7 puts its core in the halt group. When a core of the group
+begins to halt in cycle c while the other core is in the group and runs, the other core takes
+a halt request in cycle c + 2 at the latest and dispatches no program packet from that cycle on.
+It then halts as for a halt command, and its halted_o rises once its older packets have left W.
+A core begins to halt in the first cycle in which D holds back a program packet for one of
+these causes:
+
+- a halt command reaches it,
+- a breakpoint matches,
+- the packet of a watchpoint restarts,
+- a step has dispatched its packet,
+- halt-on-reset acts after rst_ni.
+
+A core that is already halted or halting is left as it is. Each core resumes and steps on its
+own command only, so a resume of one core leaves the other halted, and a step of a grouped core
+halts the other core if it runs.
 
 Register commands read the committed value. A write replaces one part and reaches every copy
 of the register (speculative and committed, with fresh parity) before the next packet. Bits
@@ -896,7 +1069,7 @@ slave read and write bursts on one word         the order is free. The read retu
                                                 the new word, never a mix
 slave read and write channels on one memory or  they alternate, and a waiting request keeps the
 the register bus                                port until it is taken
-core, debug and slave on the register bus,      the core goes first, then debug, then the slave.
+core, debug and slave on a core's register bus, the core goes first, then debug, then the slave.
 same cycle                                      An access that waits holds its request
 debug command and release of rst_ni             the order is free. A command whose Update-DR
                                                 meets the report of the reset completes either
@@ -910,8 +1083,9 @@ DMA write into ITCM words already queued        the queued bytes stay old until 
 MPU write and fetch words already queued        the queued words keep the check of the old map
                                                 until ``isync``; software runs ``isync`` after
                                                 changing a program region
-write of 1 to an IPEND bit and a rising edge    the edge wins and the pending bit stays set
-of the line, same cycle
+write of 1 to an IPEND bit (or DBPEND) and a    the edge wins and the pending bit stays set
+rising edge of the line (or doorbell), same
+cycle
 entry acknowledge and a rising edge of the      the edge wins, the bit stays set and the line is
 same edge line, same cycle                      offered again once its priority is above IRUN
 controller register write, acknowledge or       the offer is empty in the next cycle and is then
@@ -925,4 +1099,127 @@ write of a configuration register and its       the write wins. Its value and fr
 upset, same cycle                               stored, and nothing is reported
 write of a configuration register and its own   the event is sent, and the entry is good from
 event, same cycle                               the next cycle
+=============================================== ===================================================
+
+Between the cores
+~~~~~~~~~~~~~~~~~
+
+In the cluster build the DTCM has the three read ports and two write ports once for each core.
+Within a core the arbiter keeps the order of the default build, and the memory RAW check (a load
+after an older store to one word) stays within each core. Between the cores these rules hold:
+
+- Each core performs its DTCM reads in AC1 in program order and writes its DTCM stores in W in
+  program order.
+- A store becomes visible to the other core in the cycle it is written in W. Every read of that
+  word granted in a later cycle returns the new word.
+- A core's read is performed in AC1, before its own older stores are written in W, so a store
+  followed by a load on one core is not ordered against the other core.
+- A register-window access waits in AC1 until every older packet has committed, and younger
+  packets wait in D until it has committed, so it orders the DTCM accesses of its core. A
+  cluster register access also waits for the core's posted external stores (Cluster registers),
+  so a semaphore or doorbell access orders every memory access of its core, external stores
+  included.
+- An external store is posted after its packet commits, and the other core's external loads
+  are not ordered with it. It is known to have reached its device only once a later cluster
+  register access of the storing core has been made.
+
+Message passing through a flag works. Core 0 writes the data and then the flag, and core 1
+reads the flag until it is set and then the data, in separate packets::
+
+    core 0                               core 1
+    st t1, *(#0x1000)    ; data          wait: ld *(#0x1001), t0   ; flag
+    st #1, *(#0x1001)    ; flag                bcc.z t0, wait
+                                               ld *(#0x1000), t1   ; new data
+
+The data store is written before the flag store, and the read of the data is granted after the
+read that found the flag set, so core 1 reads the new data. Two reads of one packet are granted
+in either order, so the flag and the data must not be read by one packet.
+
+A store followed by a load on each core can read old values on both. Each load below can be
+granted before either store is written, so both cores can end with t0 = 0::
+
+    core 0                               core 1
+    st #1, *(#0x1000)    ; x             st #1, *(#0x1002)         ; y
+    ld *(#0x1002), t0    ; y             ld *(#0x1000), t0         ; x
+
+A register-window access between the store and the load (a read of CORE_ID, for example) makes
+the load wait until the store is written, and then at least one core reads 1.
+
+A semaphore orders external memory. Core 0 stores a record to external memory under SEM0 and
+releases it. The release waits until the store has its write response, so core 1, which takes
+SEM0 after the release, loads the new record::
+
+    core 0                               core 1
+    take: ld *(#0x8338), t0              take: ld *(#0x8338), t0
+          bcc.z t0, take                       bcc.z t0, take
+          st a0, *(#0xC010)  ; record          ld *(#0xC010), a1   ; new record
+          st t0, *(#0x8338)  ; release         st t0, *(#0x8338)
+
+A doorbell orders a message in the same way. The ring waits for the sender's stores, and the
+receiver clears its doorbell before it reads the message, so a message rung in the cycle of the
+clear is still found (below).
+
+=============================================== ===================================================
+Case (cluster build)                            Outcome
+=============================================== ===================================================
+reads of both cores on one bank, same cycle     the core that the favoured bit of the bank's pair
+                                                names is granted, and the other core's read holds
+                                                its AC1. Contending reads alternate
+favoured bit                                    one flop per even and odd bank pair, naming core 0
+                                                after reset. It decides every contest between the
+                                                cores on either bank of its pair, and passes to
+                                                the other core in every cycle in which the
+                                                favoured core wins either bank of the pair against
+                                                a request of the other core
+a core read and a store in W of the other core  the store goes first and the read holds its AC1,
+on one bank                                     unless the read is forced. On one word a read that
+                                                loses returns the new word and a forced read the
+                                                old word, never a mix
+stores in W of both cores on one bank, also on  the favoured core's store is written first and the
+one word                                        other core's store in a later cycle, so on one
+                                                word the other core's value stands. A store that
+                                                loses holds its own core's W
+forcing of a core read                          every cycle in which the read loses to the other
+                                                core, to a read or a store, counts. Cycles lost to
+                                                its own core's stores or to DMA and debug neither
+                                                count nor restart the count. After 2 counted
+                                                cycles the read is forced and takes its bank ahead
+                                                of the other core's reads and stores, and the
+                                                other core's request on that bank holds for the
+                                                cycle. A forced read still gives way to its own
+                                                core's stores and to a forced DMA or debug request
+                                                and stays forced until granted. So with DMA and
+                                                debug idle a core read or store waits at most 2
+                                                cycles on the other core
+32-bit read or store (an even and an odd word)  granted both banks of its pair in one cycle or
+against any requester                           neither, against its own core, the other core, DMA
+                                                and debug alike, so no core sees half of the
+                                                other core's 32-bit store
+DMA or debug against both cores                 as against one core (above), with the reads and W
+                                                stores of both cores: the cores win until a
+                                                request has waited 8 cycles, and then the request
+                                                is forced ahead of both. The reads of both cores
+                                                and the scrubber wait and both W stages hold as
+                                                the rule above gives for one core, and a DMA
+                                                write waits for a store in W of either core
+correction write-back and a write of either     the write-back is cancelled. Every write of both
+core, DMA, debug or the scrubber to the word    cores, DMA, debug and the scrubber is compared with
+                                                the reads held in AC2 and R of both cores
+both cores read one free semaphore, same cycle  core 0 reads 0x0001 and owns it, core 1 reads
+                                                0x0000
+a core read of a semaphore and a write, flush   the read sees the state from before the cycle. A
+or commit of the other core, the slave or debug write frees only a semaphore owned before the
+on it, same cycle                               cycle, so a read that meets its owner's release
+                                                reads 0x0000, and an acquire in the cycle of a
+                                                slave or debug write stands
+two writes of one DBELL[k], same cycle          the write made on core k's register bus (by core k,
+                                                by debug for core k or by the slave through core
+                                                k's window) stands
+a ring of DBELL[k] and core k's clear, same     the clear stands and the line does not rise. The
+cycle                                           ring's message is still found, because core k reads
+                                                its messages after its clear
+two writes through both register buses to one   the write on core 1's bus stands
+DTCM register, same cycle
+both tiles' requests on one AXI channel, same   the tile not granted last on that channel goes
+cycle                                           first (AXI4 master)
 =============================================== ===================================================
