@@ -229,6 +229,25 @@ package hii_iss_pkg;
     endfunction
   endclass
 
+  // Reads and cluster registers shared with another core, installed by a cluster testbench.
+  // Without one the model reads its own DTCM array and unit registers.
+  class hii_share_port;
+    virtual function logic [15:0] dtcm_read(logic [15:0] addr, int part, logic [15:0] stored);
+      return stored;
+    endfunction
+
+    virtual function bit claims(logic [15:0] addr);
+      return 0;
+    endfunction
+
+    virtual function logic [15:0] unit_read(logic [15:0] addr);
+      return 16'h0000;
+    endfunction
+
+    virtual function void unit_write(logic [15:0] addr, logic [15:0] data);
+    endfunction
+  endclass
+
   class hii_iss;
 
     int unsigned itcm_bytes;
@@ -258,6 +277,8 @@ package hii_iss_pkg;
 
     // EXTERNAL WINDOW
     hii_ext_data ext;
+    hii_share_port share;
+    int pair_part;  // 1 and 2 while the low and high word of a 32-bit operand are read
     logic [15:0] xpage;
     ext_access_t ext_loads[$];  // accesses of the last packet, in execution order
     ext_access_t ext_stores[$];
@@ -315,6 +336,7 @@ package hii_iss_pkg;
       xpage_bad = 0;
       entry_pending = 0;
       forced_fault = FaultNone;
+      pair_part = 0;
       xpage = 16'h0000;
       ext_loads.delete();
       ext_stores.delete();
@@ -592,7 +614,8 @@ package hii_iss_pkg;
       logic [5:0] idx;
       if (!access_ok(addr, 0)) return 16'h0000;
       if (!mpu_data_ok(addr, 0)) return 16'h0000;
-      if (int'(addr) < int'(dtcm_words)) return dmem[addr];
+      if (int'(addr) < int'(dtcm_words))
+        return share == null ? dmem[addr] : share.dtcm_read(addr, pair_part, dmem[addr]);
       if (addr >= ExtDataBase) return 16'(ext_load(addr, 0));
       if (addr < MmrCoreBase + 16'h0080) begin
         idx = addr[6:1];
@@ -691,8 +714,11 @@ package hii_iss_pkg;
         low   = value[15:0];
         high  = value[31:16];
       end else begin
-        low  = rd_word(addr);
+        pair_part = 1;
+        low = rd_word(addr);
+        pair_part = 2;
         high = rd_word(addr + 16'd1);
+        pair_part = 0;
       end
     endfunction
 
@@ -709,6 +735,7 @@ package hii_iss_pkg;
     // XPAGE and the error unit registers that bus errors of the window change; the model
     // reads the other unit registers as zero
     function logic [15:0] unit_read(logic [15:0] addr);
+      if (share != null && share.claims(addr)) return share.unit_read(addr);
       case (addr)
         XpageAddr: return xpage;
         16'h8200:  return fe_status;
@@ -721,6 +748,10 @@ package hii_iss_pkg;
     endfunction
 
     function void unit_write(logic [15:0] addr, logic [15:0] data);
+      if (share != null && share.claims(addr)) begin
+        share.unit_write(addr, data);
+        return;
+      end
       case (addr)
         XpageAddr: begin
           xpage = data & 16'h7FFF;  // bit 15 is not kept
