@@ -3,6 +3,7 @@ lint.vlt
 ../model/hii_iss.sv
 tb_image_pkg.sv
 tb_random_pkg.sv
+tb_share_pkg.sv
 tb_reg_upset.sv
 tb_upset.sv
 tb_cover.sv
@@ -14,6 +15,7 @@ axi_dma_host.sv
 adc_model.sv
 irq_source_model.sv
 tb_irq_check.sv
+tb_core_check.sv
 tb_cache_reset.sv
 ../dma/tb_dma_cases.sv
 jtag_host.sv

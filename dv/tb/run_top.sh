@@ -9,6 +9,9 @@
 # RUN_TIMEOUT bounds each run in seconds (300 by default).
 # FAIL_FAST=1 starts no run after the first failure. COVERAGE_DIR collects one coverage
 # file per run from a coverage build of the testbench.
+# CASE_DIR is the folder of the programs (dv/tests/cases/top by default), and known issues are
+# looked up as NAME or FOLDER/NAME. PROGRAM_SEEDS runs every program once at each listed seed
+# (as NAME_sSEED) instead of once without a seed.
 set -uo pipefail
 
 bench="$1"
@@ -20,6 +23,9 @@ random_packets="${RANDOM_PACKETS:-300}"
 random_ext_seeds="${RANDOM_EXT_SEEDS:-8}"
 run_jobs="${RUN_JOBS:-$(nproc)}"
 run_timeout="${RUN_TIMEOUT:-300}"
+case_dir="${CASE_DIR:-dv/tests/cases/top}"
+case_group="$(basename "$case_dir")"
+read -r -a program_seeds <<<"${PROGRAM_SEEDS:-}"
 passed=0
 failed=0
 known=0
@@ -28,7 +34,7 @@ skipped=0
 # Reason a program is listed as a known failure (as NAME or top/NAME), empty if not listed
 known_reason() {
   [[ -f "$known_issues" ]] || return 0
-  awk -v name="$1" '$1 == name || $1 == "top/" name {
+  awk -v name="$1" -v group="$case_group" '$1 == name || $1 == group "/" name {
     $1 = ""; sub(/^ +/, ""); print; exit }' "$known_issues"
 }
 
@@ -51,10 +57,10 @@ shopt -s nullglob
 cases=()
 read -r -a patterns <<<"${CASES:-*}"
 for pattern in "${patterns[@]}"; do
-  cases+=(dv/tests/cases/top/$pattern.s)
+  cases+=("$case_dir"/$pattern.s)
 done
 if ((${#cases[@]} == 0)); then
-  echo "no programs in dv/tests/cases/top"
+  echo "no programs in $case_dir"
   echo "0 passed, 1 failed"
   exit 1
 fi
@@ -165,14 +171,21 @@ printf '%s\0' "${cases[@]}" | xargs -0 -n 16 -P "$run_jobs" bash -c 'assemble_ba
 run_one() {
   local name="$1" kind="$2"
   local log="$out/$name.log" image="$out/$name.img" code=0 verdict detail reason
-  local coverage=()
+  local coverage=() program="$1" seed_args=()
+
+  if [[ "$kind" == seed:* ]]; then
+    program="${name%_s*}"
+    image="$out/$program.img"
+    seed_args=("+seed=${kind#seed:}")
+    [[ -f "$image" ]] || cp "$out/$program.log" "$log" 2>/dev/null
+  fi
 
   if [[ -n "${COVERAGE_DIR:-}" ]]; then
     coverage=("+verilator+coverage+file+$COVERAGE_DIR/top-$name.dat")
   fi
 
-  if [[ -f "$out/$name.skip" ]]; then
-    printf 'SKIP left out at this build, %s\n' "$(cat "$out/$name.skip")" >"$out/$name.result"
+  if [[ -f "$out/$program.skip" ]]; then
+    printf 'SKIP left out at this build, %s\n' "$(cat "$out/$program.skip")" >"$out/$name.result"
     return 0
   fi
   if [[ "$kind" == random ]]; then
@@ -182,8 +195,8 @@ run_one() {
     timeout "$run_timeout" "$bench" +random="$random_packets" +random_ext +seed="${name#random_ext_}" \
       "${coverage[@]}" "${plusargs[@]}" >"$log" 2>&1 || code=$?
   elif [[ -f "$image" ]]; then
-    timeout "$run_timeout" "$bench" +prog="$image" "${coverage[@]}" "${plusargs[@]}" >>"$log" 2>&1 ||
-      code=$?
+    timeout "$run_timeout" "$bench" +prog="$image" "${seed_args[@]}" "${coverage[@]}" "${plusargs[@]}" \
+      >>"$log" 2>&1 || code=$?
   else
     code=assembler
   fi
@@ -200,6 +213,7 @@ run_one() {
   fi
 
   reason=$(known_reason "$name")
+  [[ -n "$reason" ]] || reason=$(known_reason "$program")
   if [[ -n "$reason" ]]; then
     if [[ "$verdict" == FAIL ]]; then
       verdict=KNOWN
@@ -220,8 +234,14 @@ run_one() {
 names=()
 kinds=()
 for source in "${cases[@]}"; do
-  names+=("$(basename "$source" .s)")
-  kinds+=(program)
+  if ((${#program_seeds[@]} == 0)); then
+    names+=("$(basename "$source" .s)")
+    kinds+=(program)
+  fi
+  for seed in "${program_seeds[@]}"; do
+    names+=("$(basename "$source" .s)_s$seed")
+    kinds+=("seed:$seed")
+  done
 done
 for ((seed = 1; seed <= random_seeds; seed++)); do
   names+=("random_$seed")
@@ -232,7 +252,7 @@ for ((seed = 1; seed <= random_ext_seeds; seed++)); do
   kinds+=(random_ext)
 done
 
-export bench random_packets run_timeout known_issues
+export bench random_packets run_timeout known_issues case_group
 export -f run_one known_reason
 for index in "${!names[@]}"; do
   printf '%s\0%s\0' "${names[$index]}" "${kinds[$index]}"

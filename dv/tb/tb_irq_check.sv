@@ -2,7 +2,8 @@
 module tb_irq_check #(
     parameter int unsigned LINES = 32,
     parameter int unsigned ITCM_BYTES = 32768,
-    parameter int unsigned DTCM_WORDS = 32768
+    parameter int unsigned DTCM_WORDS = 32768,
+    parameter int unsigned CORE = 0
 ) (
     input logic [LINES-1:0] irq_i,
     input logic             err_nmi_i
@@ -10,6 +11,7 @@ module tb_irq_check #(
 
   import hii_pkg::*;
   import hii_iss_pkg::*;
+  import tb_share_pkg::*;
 
   localparam longint unsigned HistoryDepth = 64;
   localparam longint unsigned WindowEarly = 6;
@@ -39,6 +41,7 @@ module tb_irq_check #(
   } sample_t;
 
   logic [15:0] cfg[LINES];
+  logic [15:0] doorbell_cfg;
   logic [LINES-1:0] edge_pending;  // may be pending, for judging entries
   logic [LINES-1:0] edge_sure;  // pending for certain, for the offered lines not entered
   logic [LINES-1:0] pins_q;
@@ -66,6 +69,7 @@ module tb_irq_check #(
   // Back to the reset state of the controller, also after rst_ni in a run
   function automatic void restart();
     foreach (cfg[n]) cfg[n] = '0;
+    doorbell_cfg = '0;
     edge_pending = '0;
     edge_sure = '0;
     pins_q = '0;
@@ -91,7 +95,7 @@ module tb_irq_check #(
     options_read = 1;
     show = $test$plusargs("irq_trace");
     if (tb_top.bench_option("irq_live", value)) void'($sscanf(value, "%d", live_span));
-    if (!tb_top.bench_option("irq_expect", value)) return;
+    if (CORE != 0 || !tb_top.bench_option("irq_expect", value)) return;
     start = 0;
     for (int i = 0; i <= value.len(); i++) begin
       if (i == value.len() || value[i] == ",") begin
@@ -178,7 +182,7 @@ module tb_irq_check #(
     // live_span cycles: the 14-cycle limit to D, D to the trace, and slack. Debug holds every
     // entry off from its halt request until the resume.
     if (sure != NoLine && level(sure) > entry.running && !intm_now && !err_nmi_i &&
-        !tb_top.u_jtag_cases.hold_watchdog && tb_top.halted !== 1'b1) begin
+        !tb_top.u_jtag_cases.hold_watchdog && tb_top.core_halted[CORE] !== 1'b1) begin
       if (sure != live_line) live_count = 0;
       live_line = sure;
       live_count++;
@@ -219,6 +223,17 @@ module tb_irq_check #(
     intm_before = iss.st1_bit(St1Intm);
     if (!tr.valid || !tr.entry || iss.entry_pending) return "";
     base = iss.get_reg(RegVbr) [23:0];
+    if (share_env != null && share_env.cores > 1 &&
+        tr.pc == base + 24'(VectorSlotBytes * DoorbellSlot)) begin
+      iss.entry_pending = 1;
+      iss.entry_slot = DoorbellSlot;
+      iss.entry_return = iss.pc;
+      if (intm_before) return $sformatf(" doorbell entry with st1.INTM set (pc %06h);", iss.pc);
+      if (int'(doorbell_cfg[CfgPrioLow+:3]) <= running_level())
+        return $sformatf(" doorbell entry at priority %0d while level %0d runs;",
+                         doorbell_cfg[CfgPrioLow+:3], running_level());
+      return share_env.doorbell_entry(CORE, tb_top.bus_cycle);
+    end
     if (tr.pc < base + 24'(VectorSlotBytes * FirstIrqSlot)) return "";
     if (tr.pc >= base + 24'(VectorSlotBytes * (FirstIrqSlot + LINES))) return "";
     if ((int'(tr.pc) - int'(base)) % VectorSlotBytes != 0) return "";
@@ -314,6 +329,8 @@ module tb_irq_check #(
       base = iss.get_reg(RegVbr) [23:0];
       slot = (int'(rec.pc) - int'(base)) / VectorSlotBytes;
       if (slot == int'(FaultNmi)) nmi_active = 1;
+      if (slot == DoorbellSlot && share_env != null && share_env.cores > 1)
+        irun[doorbell_cfg[CfgPrioLow+:3]] = 1'b1;
       if (slot >= FirstIrqSlot && slot < FirstIrqSlot + LINES) begin
         int unsigned line;
         line = slot - FirstIrqSlot;
@@ -348,7 +365,9 @@ module tb_irq_check #(
       foreach (rec.mem_addr[i]) begin
         int unsigned addr;
         addr = int'(rec.mem_addr[i]);
-        if (addr >= IntcBase && addr < IntcBase + LINES) begin
+        if (addr == int'(MmrDbCfg) && share_env != null && share_env.cores > 1) begin
+          doorbell_cfg = rec.mem_data[i];
+        end else if (addr >= IntcBase && addr < IntcBase + LINES) begin
           cfg[addr-IntcBase] = rec.mem_data[i];
           reset_live = 1;
         end else if (addr >= IpendBase && addr < IpendBase + IpendWords) begin

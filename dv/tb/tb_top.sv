@@ -3,13 +3,15 @@ module tb_top #(
     parameter int unsigned DtcmKb = 64,
     parameter int unsigned DtcmBanks = 16,
     parameter int unsigned IcacheKb = 8,
-    parameter int unsigned IrqLines = 32
+    parameter int unsigned IrqLines = 32,
+    parameter int unsigned CORES = 1
 );
 
   import hii_pkg::*;
   import hii_iss_pkg::*;
   import tb_image_pkg::*;
   import tb_random_pkg::*;
+  import tb_share_pkg::*;
   import hii_axi_pkg::AxiProgBase;
 
   // ---------------------------------------------------------------------------
@@ -28,6 +30,7 @@ module tb_top #(
   localparam int unsigned DrainCycles = 20;  // end of the program to the DTCM sweep
   localparam longint unsigned SettleCycles = 128;  // write response to the model taking a DMA write
   localparam longint unsigned ReadSlack = 2;  // cycles before a read request whose values count
+  localparam longint unsigned PeerHaltLimit = 2000;  // core 0's halt to the other cores' halts
 
   // ---------------------------------------------------------------------------
   // CLOCK, RESET AND IDLE INPUTS
@@ -41,6 +44,18 @@ module tb_top #(
   pc_t                 boot_addr = '0;
   trace_t trace;
 
+  // Per-core ports; the names without an index are core 0's
+  logic   [CORES-1:0] core_fetch_en;
+  pc_t    [CORES-1:0] core_boot_addr;
+  trace_t [CORES-1:0] core_trace;
+  logic   [CORES-1:0] core_idle_all;
+  logic   [CORES-1:0] core_halted;
+  logic   [CORES-1:0] core_err_nmi;
+  logic   [CORES-1:0] core_held = '0;  // kept from fetching by +hold_core1
+  pc_t                peer_boot_addr = '0;
+  trace_t [CORES-1:0] peer_trace;  // sampled with core 0's trace, for the other cores' checkers
+  event               peer_tick;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -50,6 +65,17 @@ module tb_top #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic core_idle, halted, err_nmi, reset_req;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign core_fetch_en[0] = fetch_en;
+  assign core_boot_addr[0] = boot_addr;
+  assign trace = core_trace[0];
+  assign core_idle = core_idle_all[0];
+  assign halted = core_halted[0];
+  assign err_nmi = core_err_nmi[0];
+  for (genvar k = 1; k < CORES; k++) begin : gen_peer_ports
+    assign core_fetch_en[k]  = fetch_en & ~core_held[k];
+    assign core_boot_addr[k] = peer_boot_addr;
+  end
 
   // JTAG pins, driven by the JTAG host
   logic tck, tms, tdi, trst_n, tdo, tdo_oe;
@@ -81,6 +107,9 @@ module tb_top #(
   // The netlist is built at the default parameters and has none
 `ifndef TB_GATE
   hii_dsp_top #(
+`ifdef TB_CLUSTER
+      .CORES     (CORES),
+`endif
       .ITCM_KB   (ItcmKb),
       .DTCM_KB   (DtcmKb),
       .DTCM_BANKS(DtcmBanks),
@@ -92,8 +121,8 @@ module tb_top #(
 `endif
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .fetch_en_i     (fetch_en),
-      .boot_addr_i    (boot_addr),
+      .fetch_en_i     (core_fetch_en),
+      .boot_addr_i    (core_boot_addr),
       .test_en_i      (1'b0),
       .irq_i          (irq_lines),
       .m_axi_awid_o   (m_axi_awid),
@@ -168,11 +197,11 @@ module tb_top #(
       .trst_ni        (trst_n),
       .tdo_o          (tdo),
       .tdo_oe_o       (tdo_oe),
-      .core_idle_o    (core_idle),
-      .halted_o       (halted),
-      .err_nmi_o      (err_nmi),
+      .core_idle_o    (core_idle_all),
+      .halted_o       (core_halted),
+      .err_nmi_o      (core_err_nmi),
       .reset_req_o    (reset_req),
-      .trace_o        (trace)
+      .trace_o        (core_trace)
   );
 
   // ---------------------------------------------------------------------------
@@ -345,7 +374,9 @@ module tb_top #(
   // ---------------------------------------------------------------------------
   // EXTERNAL DATA WINDOW
   // ---------------------------------------------------------------------------
-  xmem_monitor u_xmem (
+  xmem_monitor #(
+      .CORES(CORES)
+  ) u_xmem (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .awid_i   (m_axi_awid),
@@ -421,7 +452,31 @@ module tb_top #(
       .irq_o  (irq_source)
   );
 
-  assign irq_lines = irq_source | IrqLines'(irq_line0);
+  // Programs of the other cores raise lines through the same bench word
+  logic [IrqLines-1:0] peer_irq_source;
+
+  if (CORES > 1) begin : gen_peer_irq
+    logic [CORES-2:0][IrqLines-1:0] sources;
+    for (genvar k = 1; k < CORES; k++) begin : gen_core
+      irq_source_model #(
+          .LINES     (IrqLines),
+          .DTCM_WORDS(DtcmWords)
+      ) u_irq_source (
+          .clk_i  (clk),
+          .rst_ni (rst_n),
+          .trace_i(core_trace[k]),
+          .irq_o  (sources[k-1])
+      );
+    end
+    always_comb begin
+      peer_irq_source = '0;
+      for (int k = 0; k < CORES - 1; k++) peer_irq_source |= sources[k];
+    end
+  end else begin : gen_no_peer_irq
+    assign peer_irq_source = '0;
+  end
+
+  assign irq_lines = irq_source | peer_irq_source | IrqLines'(irq_line0);
 
   tb_irq_check #(
       .LINES     (IrqLines),
@@ -431,6 +486,18 @@ module tb_top #(
       .irq_i    (irq_lines),
       .err_nmi_i(err_nmi)
   );
+
+  // ---------------------------------------------------------------------------
+  // CHECKERS OF THE OTHER CORES
+  // ---------------------------------------------------------------------------
+  for (genvar k = 1; k < CORES; k++) begin : gen_peer_check
+    tb_core_check #(
+        .CORE      (k),
+        .ITCM_BYTES(ItcmBytes),
+        .DTCM_WORDS(DtcmWords),
+        .LINES     (IrqLines)
+    ) u_check ();
+  end
 
   // ---------------------------------------------------------------------------
   // UPSET INJECTION AND FUNCTIONAL COVERAGE
@@ -550,7 +617,9 @@ module tb_top #(
           dtcm_seen[int'(addr)] = u_upset.word_before[15:0];
         end else
 `endif
-        if (code[15:0] !== iss.get_mem(int'(addr))) begin
+        if (standing_value(int'(addr), code[15:0])) begin
+          $display("[%04h] holds %04h, written by two cores in one cycle", addr, code[15:0]);
+        end else if (code[15:0] !== iss.get_mem(int'(addr))) begin
           if (sweep_errors == 0)
             sweep_first = $sformatf(
                 "[%04h] expected %04h seen %04h", addr, iss.get_mem(int'(addr)), code[15:0]
@@ -619,8 +688,25 @@ module tb_top #(
     $fclose(fd);
   endfunction
 
+  // A word that differs from core 0's model but holds a value that may stand after two cores'
+  // stores in one cycle
+  function automatic bit standing_value(int unsigned addr, logic [15:0] value);
+    logic [15:0] values[$];
+    if (CORES == 1 || share_env == null || value === iss.get_mem(addr)) return 0;
+    share_env.standing(addr, values);
+    foreach (values[v]) if (values[v] === value) return 1;
+    return 0;
+  endfunction
+
   // After the final packet: let buffered stores drain, then compare the whole DTCM
   task automatic final_sweep();
+    if (traffic_on) begin
+      wait (traffic_done);
+      u_dma.wait_idle();
+      repeat (DrainCycles) @(negedge clk);
+      settle_pending(1);
+      $display("DMA traffic: %0d reads and %0d writes", traffic_reads, traffic_writes);
+    end
     u_xmem.drain();
     repeat (DrainCycles) @(posedge clk);
     sweep_go = 1'b1;
@@ -632,6 +718,7 @@ module tb_top #(
                   sweep_errors,
                   sweep_first
                   ));
+    else if (expect_verdict() != "") finish_test(0, expect_verdict());
     else finish_test(1, "");
   endtask
 
@@ -653,6 +740,7 @@ module tb_top #(
   string dump_path;
   bit show_trace;
   bit finished = 0;
+  longint unsigned halt_wait = 0;  // cycle in which core 0 halted before another core
   logic [39:0] shadow_regs[64];
   logic [15:0] shadow_mem[int unsigned];
 
@@ -696,6 +784,10 @@ module tb_top #(
       why  = u_irq_check.verdict();
       pass = why == "";
     end
+    if (pass && share_env != null) begin
+      why  = share_verdict();
+      pass = why == "";
+    end
     finished = 1;
 `ifndef TB_GATE
     u_upset.end_of_test(pass);
@@ -712,6 +804,20 @@ module tb_top #(
     end
   endtask
 
+  // Empty when the shared DTCM and cluster register rules held and every started core halted
+  function automatic string share_verdict();
+    share_env.settle_zero_reads(64'hFFFF_FFFF_0000_0000);
+    share_env.summary();
+    if (share_env.errors.size() != 0)
+      return $sformatf("%0d shared-memory errors, the first: %s", share_env.errors.size(),
+                       share_env.errors[0]);
+    for (int k = 1; k < CORES; k++) begin
+      if (!core_held[k] && !share_env.halted[k])
+        return $sformatf("core %0d did not reach its halt before core 0", k);
+    end
+    return "";
+  endfunction
+
   // ---------------------------------------------------------------------------
   // EXTERNAL PROGRAM
   // ---------------------------------------------------------------------------
@@ -722,6 +828,9 @@ module tb_top #(
   //   ext_reload=PC:SRC:DST:LEN when the packet at PC retires, LEN program bytes are copied
   //                             from SRC to DST in external memory and in the model
   //   boot=ADDR                 boot_addr_i, also after an rst_ni in the run
+  //   expect_words=ADDR:VALUE,...  DTCM words that must hold these values at the end
+  //   dma_traffic=RF:RN:WF:WN   the DMA host reads words RF to RF + RN - 1 and writes words
+  //                             WF to WF + WN - 1 at random until the program ends
   // Addresses are hexadecimal program addresses.
   localparam int unsigned ZeroLines = 3;  // lines after program bytes that read as zero
   localparam int unsigned LineBytes = 16;
@@ -762,6 +871,7 @@ module tb_top #(
     string option;
     int equals;
     fd = $fopen({"dv/tests/cases/top/", program_name(path), ".s"}, "r");
+    if (fd == 0) fd = $fopen({"dv/tests/cases/cluster/", program_name(path), ".s"}, "r");
     if (fd == 0) fd = $fopen({"dv/tests/cases/jtag/", program_name(path), ".s"}, "r");
     if (fd == 0) return;
     while ($fgets(
@@ -855,9 +965,69 @@ module tb_top #(
       boot_addr = pc_t'(first);
       iss.set_pc(boot_addr);
     end
+    if (bench_option("expect_words", value)) begin
+      int start;
+      start = 0;
+      for (int i = 0; i <= value.len(); i++) begin
+        if (i == value.len() || value[i] == ",") begin
+          if ($sscanf(value.substr(start, i - 1), "%h:%h", first, last) != 2) return 0;
+          expect_words[first] = 16'(last);
+          start = i + 1;
+        end
+      end
+    end
+    if (bench_option("dma_traffic", value)) begin
+      if ($sscanf(value, "%h:%h:%h:%h", traffic[0], traffic[1], traffic[2], traffic[3]) != 4)
+        return 0;
+      traffic_on = 1;
+    end
     if (!u_xmem.options()) return 0;
     return 1;
   endfunction
+
+  // DTCM words and their values at the end, from the program's own specification
+  logic [15:0] expect_words[int unsigned];
+  int unsigned traffic[4];
+  bit traffic_on = 0;
+  bit traffic_done = 0;
+  int unsigned traffic_reads = 0;
+  int unsigned traffic_writes = 0;
+
+  // Empty when every expected word holds its value after the final sweep
+  function automatic string expect_verdict();
+    foreach (expect_words[a]) begin
+      if (!dtcm_seen.exists(a) || dtcm_seen[a] !== expect_words[a])
+        return $sformatf("expect_words: [%04h] holds %04h, the program expects %04h", a,
+                         dtcm_seen.exists(a) ? dtcm_seen[a] : 16'h0000, expect_words[a]);
+    end
+    if (expect_words.size() != 0)
+      $display("expect_words: %0d words hold their values", expect_words.size());
+    return "";
+  endfunction
+
+  // DMA reads and writes beside the program, 16 and 32 bits wide, checked by the slave reference
+  task automatic run_traffic();
+    logic [31:0] data;
+    logic [1:0] resp;
+    while (!finished) begin
+      int unsigned word;
+      if (u_dma.random_below(2) == 0 || traffic[3] == 0) begin
+        word = traffic[0] + u_dma.random_below(traffic[1]);
+        u_dma.read32(SlvDtcmBase + 32'(2 * (word & ~32'd1)), data, resp);
+        traffic_reads++;
+      end else begin
+        word = traffic[2] + u_dma.random_below(traffic[3]);
+        data = {16'(traffic_writes), 16'(word)};
+        if (u_dma.random_below(2) == 0)
+          u_dma.write32(SlvDtcmBase + 32'(2 * (word & ~32'd1)), data, 4'b1111, resp);
+        else
+          u_dma.write32(SlvDtcmBase + 32'(2 * (word & ~32'd1)), data, word[0] ? 4'b1100 : 4'b0011,
+                        resp);
+        traffic_writes++;
+      end
+    end
+    traffic_done = 1;
+  endtask
 
   function automatic void time_block(logic [23:0] pc);
     if (!same_cycles_on) return;
@@ -1139,13 +1309,29 @@ module tb_top #(
     return diffs;
   endfunction
 
+  // Further tries of a packet with the values that the shared reference allows for its reads
+  function automatic bit try_shared(trace_t tr, model_state_t state, ref hii_iss_rec rec);
+    while (share_env.next_choice()) begin
+      restore_model(state, rec);
+      if (!rec.entry) iss.ext.rollback();
+      share_env.begin_try();
+      rec = iss.step();
+      if (packet_diffs(tr, rec) == "") return 1;
+    end
+    return 0;
+  endfunction
+
   // One model step for a retired packet, trying the prefixes of the pending DMA writes
   function automatic hii_iss_rec step_model(trace_t tr, output string diffs);
     hii_iss_rec   first;
     hii_iss_rec   rec;
     model_state_t state;
     int unsigned  beats;
-    if (dtcm_pending.size() == 0) begin
+    if (share_env != null) begin
+      share_env.begin_packet(0, bus_cycle);
+      share_env.begin_try();
+    end
+    if (dtcm_pending.size() == 0 && share_env == null) begin
       rec   = iss.step();
       diffs = packet_diffs(tr, rec);
       take_core_writes(rec);
@@ -1163,6 +1349,7 @@ module tb_top #(
     for (int unsigned n = 1; n <= beats; n++) begin
       restore_model(state, rec);
       apply_pending(n);
+      if (share_env != null) share_env.begin_try();
       rec = iss.step();
       if (packet_diffs(tr, rec) == "") begin
         take_pending(n);
@@ -1172,7 +1359,19 @@ module tb_top #(
         return rec;
       end
     end
+    if (share_env != null) begin
+      restore_model(state, rec);
+      if (!rec.entry) iss.ext.rollback();
+      share_env.begin_try();
+      rec = iss.step();
+      if (try_shared(tr, state, rec)) begin
+        take_core_writes(rec);
+        diffs = "";
+        return rec;
+      end
+    end
     restore_model(state, rec);
+    if (share_env != null) share_env.begin_try();
     rec = iss.step();
     return first;
   endfunction
@@ -1242,6 +1441,10 @@ module tb_top #(
     take_nmi_entry(tr);
     reserved = {reserved, u_irq_check.take_entry(tr, iss, cycle)};
     rec = step_model(tr, diffs);
+    if (share_env != null) begin
+      if (diffs == "") share_env.accept(rec);
+      share_env.retired(0, bus_cycle, tr.entry);
+    end
     u_irq_check.retired(rec, iss, cycle);
     diffs = {diffs, u_xmem.retired(rec)};
     if (!rec.entry && rec.fault == FaultNone) begin
@@ -1263,14 +1466,25 @@ module tb_top #(
       finish_test(0, "mismatch with the reference model");
     end else if (rec.halt) begin
       // stop checking packets; the design keeps branching to itself
-      finished = 1;
-      if (dma_case == "") begin
-        fork
-          final_sweep();
-        join_none
-      end
+      if (CORES > 1 && !peers_halted()) halt_wait = cycle;
+      else end_program();
     end
   endtask
+
+  task automatic end_program();
+    finished = 1;
+    if (dma_case == "") begin
+      fork
+        final_sweep();
+      join_none
+    end
+  endtask
+
+  // Core 0 halted first: the other cores are checked on for a while
+  function automatic bit peers_halted();
+    for (int k = 1; k < CORES; k++) if (!core_held[k] && !share_env.halted[k]) return 0;
+    return 1;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // SLAVE PORT REFERENCE
@@ -1278,11 +1492,12 @@ module tb_top #(
   // Expected responses and data of the slave port, from the AXI4 slave section of the
   // interface specification. Responses are sets (one bit per code) where the specification
   // leaves the choice open.
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TargetNone,
     TargetItcm,
     TargetDtcm,
-    TargetMmr
+    TargetMmr,
+    TargetPeerItcm
   } slave_target_e;
 
   typedef struct {
@@ -1334,6 +1549,7 @@ module tb_top #(
     if (addr - SlvItcmBase < ItcmBytes) return TargetItcm;
     if (addr >= SlvDtcmBase && addr - SlvDtcmBase < 2 * DtcmWords) return TargetDtcm;
     if (addr >= SlvMmrBase && addr - SlvMmrBase < SlvMmrBytes) return TargetMmr;
+    if (CORES > 1 && addr >= SlvItcm1Base && addr - SlvItcm1Base < ItcmBytes) return TargetPeerItcm;
     return TargetNone;
   endfunction
 
@@ -1430,6 +1646,8 @@ module tb_top #(
         entry.write = slave_aw[0].number;
         itcm_pending.push_back(entry);
       end
+    end else if (target == TargetPeerItcm) begin
+      // the bench loads the other cores' ITCM before they start, and their models hold the image
     end else begin
       word = mmr_pair(addr);
       for (int h = 0; h < 2; h++) begin
@@ -1484,6 +1702,9 @@ module tb_top #(
       if (dtcm_pending[i].write == req.number && !dtcm_pending[i].orphan) begin
         dtcm_pending[i].answered = 1;
         dtcm_pending[i].settle   = bus_cycle + SettleCycles;
+        if (share_env != null)
+          share_env.dma_write(dtcm_pending[i].word, dtcm_pending[i].value,
+                              dtcm_pending[i].accepted, bus_cycle, 0);
       end
     end
     for (int i = 0; i < itcm_pending.size();) begin
@@ -1619,6 +1840,8 @@ module tb_top #(
               $sformatf(
               "%s: ITCM byte %06h read %02h, model %02h", where, word + i, data[8*i+:8], expected));
       end
+    end else if (target == TargetPeerItcm) begin
+      // not read back by the cluster programs
     end else begin
       word = mmr_pair(addr);
       for (int h = 0; h < 2; h++) begin
@@ -1759,12 +1982,16 @@ module tb_top #(
 
   task automatic monitor_cycle();
     cycle++;
+    peer_trace = core_trace;
+    take_peer_writes();
     u_irq_check.sample(cycle);
     if (wake_at != 0 && cycle >= wake_at) begin
       irq_line0 <= 1'b1;
       wake_at = 0;
     end
-    if (trace.valid) begin
+    if (halt_wait != 0) begin
+      if (peers_halted() || cycle - halt_wait > PeerHaltLimit) end_program();
+    end else if (trace.valid) begin
       last_retire = cycle;
       check_packet(trace);
     end else if (cycle - last_retire > IdleLimit && !u_jtag_cases.hold_watchdog) begin
@@ -1778,7 +2005,22 @@ module tb_top #(
     if (!finished && u_irq_check.failure != "") finish_test(0, u_irq_check.failure);
     if (!finished && cycle >= max_cycles)
       finish_test(0, $sformatf("cycle limit %0d reached, model pc %06h", max_cycles, iss.pc));
+    if (CORES > 1 && !finished) ->peer_tick;
   endtask
+
+  // DTCM words that the other cores stored, taken into core 0's model
+  function automatic void take_peer_writes();
+    if (share_env == null) return;
+    while (share_env.peer_addr[0].size() != 0) begin
+      int unsigned addr;
+      logic [15:0] value;
+      addr  = share_env.peer_addr[0].pop_front();
+      value = share_env.peer_value[0].pop_front();
+      iss.load_word(addr, value);
+      note_change(addr, value, bus_cycle - 2);
+      if (dtcm_poisoned.exists(addr)) dtcm_poisoned.delete(addr);
+    end
+  endfunction
 
   // A DMA case runs beside the program; the DTCM is compared once both have ended and the
   // model has taken every DMA write
@@ -1831,6 +2073,29 @@ module tb_top #(
     if (name.len() > 5 && name.substr(0, 4) == "jtag_") return name;
     return "";
   endfunction
+
+  // The other cores' ITCMs get the program through the slave port before any core starts
+  task automatic load_peer_itcm();
+    bit [31:0] words[int unsigned];
+    int unsigned tags[$];
+    foreach (image.prog[a]) if (a < ItcmBytes) words[a>>2] = 32'h0;
+    foreach (words[w]) begin
+      for (int i = 0; i < 4; i++)
+        words[w][8*i+:8] = image.prog.exists(4 * w + i) ? image.prog[4*w+i] : 8'h00;
+    end
+    for (int k = 1; k < CORES; k++) begin
+      if (core_held[k]) continue;
+      foreach (words[w]) begin
+        logic [31:0] data[$];
+        logic [3:0] strb[$];
+        data.push_back(words[w]);
+        strb.push_back(4'hF);
+        tags.push_back(u_dma.start_write(0, SlvItcm1Base + 32'(4 * w), 3'd2, 2'b01, data, strb));
+      end
+    end
+    foreach (tags[i]) u_dma.wait_tag(tags[i]);
+    repeat (4) @(negedge clk);
+  endtask
 
   // ---------------------------------------------------------------------------
   // TEST SEQUENCE
@@ -1896,6 +2161,19 @@ module tb_top #(
     foreach (image.data[a]) iss.load_word(a, image.data[a]);
     foreach (shadow_regs[n]) shadow_regs[n] = iss.get_reg(6'(n));
 
+    // shared DTCM reference: always in the cluster build, on request (+share_check) with one core
+    if (CORES > 1 || $test$plusargs("share_check")) begin
+      tb_share_port port;
+      share_env = new(CORES, DtcmWords);
+      share_env.show = $test$plusargs("share_trace");
+      foreach (image.data[a]) if (a < DtcmWords) share_env.image_word[a] = image.data[a];
+      port = new(share_env, 0, iss);
+      iss.share = port;
+      if ($test$plusargs("hold_core1")) core_held = '1;
+      core_held[0] = 1'b0;
+      void'($value$plusargs("boot1=%h", peer_boot_addr));
+    end
+
     // external program and its bench options
     configure_memory();
     load_external();
@@ -1949,8 +2227,14 @@ module tb_top #(
     $asserton;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+    if (CORES > 1) load_peer_itcm();
     fetch_en = 1'b1;
     running  = 1;
+    if (traffic_on && dma_case == "") begin
+      fork
+        run_traffic();
+      join_none
+    end
 
     if (dma_case != "") run_dma_case();
   end

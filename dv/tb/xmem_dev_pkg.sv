@@ -3,6 +3,7 @@ package xmem_dev_pkg;
 
   import hii_iss_pkg::*;
   import axi_mem_hook_pkg::*;
+  import tb_share_pkg::*;
 
   // ---------------------------------------------------------------------------
   // ADDRESSES (AXI byte addresses)
@@ -232,6 +233,7 @@ package xmem_dev_pkg;
   class xmem_bus_dev extends axi_mem_hook;
     xmem_dev dev;
     int unsigned elements[$];  // FIFO element of each device read, in order
+    int unsigned last_fifo[$];  // FIFO of each of those reads, 2 for the other registers
 
     function new();
       dev = new();
@@ -248,6 +250,7 @@ package xmem_dev_pkg;
         int unsigned index;
         index = int'((addr - DevBase) >> 3);
         elements.push_back(index >= RegFifoA && !addr[2] ? dev.pops[index-RegFifoA] : 0);
+        last_fifo.push_back(index >= RegFifoA && !addr[2] ? index - RegFifoA : 2);
       end
       if (size == 3'd2) begin
         value = dev.load(addr & ~32'd3, 1);
@@ -268,6 +271,74 @@ package xmem_dev_pkg;
         end
         for (int h = 2 * j; h < 2 * j + 2; h++)
         if (strb[2*h+:2] == 2'b11) dev.store(base + 32'(2 * h), 0, {16'h0000, data[16*h+:16]});
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // ANOTHER CORE OF THE CLUSTER
+  // ---------------------------------------------------------------------------
+  // Core 1's model shares core 0's memory and START and RESULT pair. Its FIFO loads take the
+  // elements that the bus gave core 1's reads. A kept answer makes the replay take an older
+  // element than a handler's load, so any element not yet taken may be the load's, and the
+  // shared reference tries each in turn.
+  class xmem_peer_dev extends hii_ext_data;
+    xmem_dev shared;
+    tb_share env;
+    int unsigned elements[2][$];  // FIFO elements read on the bus for this core, not taken
+    int unsigned taken_fifo[$];
+    int unsigned taken_element[$];
+    int unsigned taken_slot[$];
+    int unsigned missing;  // FIFO loads of this core with no read on the bus
+
+    function new(xmem_dev shared_i, tb_share env_i);
+      shared = shared_i;
+      env = env_i;
+      missing = 0;
+    endfunction
+
+    virtual function logic [15:0] initial_word(logic [31:0] addr);
+      return shared.initial_word(addr);
+    endfunction
+
+    virtual function logic [31:0] load(logic [31:0] addr, bit wide);
+      int unsigned fifo;
+      int slot;
+      logic [31:0] value;
+      if (!xmem_dev::is_device(addr) || addr[2] || ((addr - DevBase) >> 3) < RegFifoA)
+        return shared.load(addr, wide);
+      fifo = int'((addr - DevBase) >> 3) - RegFifoA;
+      if (elements[fifo].size() == 0) begin
+        missing++;
+        return 32'hDEAD_DEAD;
+      end
+      slot = env.pick(elements[fifo].size(), "FIFO element read on the bus for this core");
+      taken_fifo.push_back(fifo);
+      taken_element.push_back(elements[fifo][slot]);
+      taken_slot.push_back(slot);
+      value = xmem_dev::fifo_element(fifo, elements[fifo][slot]);
+      elements[fifo].delete(slot);
+      shared.pops[fifo]++;
+      if (wide) return value;
+      return addr[1] ? {16'h0000, value[31:16]} : {16'h0000, value[15:0]};
+    endfunction
+
+    virtual function void store(logic [31:0] addr, bit wide, logic [31:0] data);
+      shared.store(addr, wide, data);
+    endfunction
+
+    virtual function void checkpoint();
+      taken_fifo.delete();
+      taken_element.delete();
+      taken_slot.delete();
+    endfunction
+
+    virtual function void rollback();
+      while (taken_fifo.size() != 0) begin
+        int unsigned fifo;
+        fifo = taken_fifo.pop_back();
+        elements[fifo].insert(taken_slot.pop_back(), taken_element.pop_back());
+        shared.pops[fifo]--;
       end
     endfunction
   endclass

@@ -3,7 +3,9 @@ module xmem_monitor
   import hii_pkg::*;
   import hii_iss_pkg::*;
   import xmem_dev_pkg::*;
-(
+#(
+    parameter int unsigned CORES = 1
+) (
     input logic        clk_i,
     input logic        rst_ni,
     input logic [ 3:0] awid_i,
@@ -42,6 +44,7 @@ module xmem_monitor
   localparam logic [3:0] DataCache = 4'b0000;
   localparam longint unsigned DrainLimit = 4000;  // cycles for the write buffer to empty
   localparam int unsigned BufferStores = 4;
+  localparam logic [3:0] PeerIdBit = 4'b0100;  // core 1's IDs in the cluster build
 
   // ---------------------------------------------------------------------------
   // RECORDS
@@ -93,6 +96,18 @@ module xmem_monitor
   string first_error = "";
 
   int unsigned kept_min = 0;
+
+  // CLUSTER BUILD: the traffic of core 1 is set apart from core 0's
+  xmem_peer_dev peer_dev;
+  bit aw_peer[$];  // owner of each write address whose data has not been seen
+  bus_access_t unowned_w[$];  // W beats ahead of their write address
+  bit read_peer[$];  // owner of each device read address, in the device's order
+  int unsigned peer_stores = 0;
+  int unsigned peer_loads = 0;
+
+  function automatic bit is_peer(logic [3:0] id);
+    return CORES > 1 && (id & PeerIdBit) != 4'b0000;
+  endfunction
 
   // rst_ni some cycles after the packet at reset_pc retires
   bit reset_armed = 0;
@@ -165,9 +180,21 @@ module xmem_monitor
   // Pairs addresses with data, the bus stores with retired ones and responses with issued ones
   function automatic void settle();
     // the memory model hands a read address to the device at the clock edge after this sample
+    // in the cluster build the elements of core 1's reads go to its model
+    while (CORES > 1 && read_peer.size() != 0 && bus_dev.elements.size() != 0 && read_peer[0]) begin
+      int unsigned fifo;
+      int unsigned element;
+      void'(read_peer.pop_front());
+      fifo = bus_dev.last_fifo.pop_front();
+      element = bus_dev.elements.pop_front();
+      if (peer_dev != null && fifo < 2) peer_dev.elements[fifo].push_back(element);
+    end
     foreach (log.loads[i]) begin
       if (!log.loads[i].has_element && bus_dev.elements.size() != 0) begin
+        if (CORES > 1 && read_peer.size() != 0 && read_peer[0]) break;
+        if (CORES > 1 && read_peer.size() != 0) void'(read_peer.pop_front());
         log.loads[i].element = bus_dev.elements.pop_front();
+        void'(bus_dev.last_fifo.pop_front());
         log.loads[i].has_element = 1;
       end
     end
@@ -236,7 +263,9 @@ module xmem_monitor
       end
 
       // WRITE RESPONSE
-      if (bvalid_i && bready_i) begin
+      if (bvalid_i && bready_i && is_peer(bid_i)) begin
+        if (bid_i != (StoreId | PeerIdBit)) error($sformatf("write response with BID %0d", bid_i));
+      end else if (bvalid_i && bready_i) begin
         last_response = cycle;
         b_count++;
         if (bid_i != StoreId) error($sformatf("write response with BID %0d", bid_i));
@@ -249,6 +278,10 @@ module xmem_monitor
         ar_since   = cycle;
         ar_waiting = 1;
       end
+      if (CORES > 1 && arvalid_i && arready_i && (arid_i & ~PeerIdBit) == LoadId &&
+          xmem_dev::is_device(araddr_i))
+        read_peer.push_back(is_peer(arid_i));
+      if (arvalid_i && arready_i && arid_i == (LoadId | PeerIdBit) && is_peer(arid_i)) peer_loads++;
       if (arvalid_i && arready_i && arid_i == LoadId) begin
         bus_load_t access;
         access.addr = araddr_i;
@@ -270,15 +303,21 @@ module xmem_monitor
       if (rvalid_i && rready_i && rid_i == LoadId) load_answered = 1;
 
       // WRITE ADDRESS AND DATA OF A POSTED STORE
-      if (awvalid_i && !aw_waiting) begin
+      if (awvalid_i && awready_i && is_peer(awid_i)) begin
+        if (awid_i != (StoreId | PeerIdBit)) error($sformatf("write at %08h with AWID %0d", awaddr_i, awid_i));
+        aw_peer.push_back(1);
+        peer_stores++;
+      end else if (awvalid_i && is_peer(awid_i)) begin
+      end else if (awvalid_i && !aw_waiting) begin
         aw_waiting = 1;
         if (aw_count > b_count)
           error($sformatf(
                 "store to %08h issued before the write response of the previous store", awaddr_i));
         else if (b_count != 0 && last_response == cycle) same_cycle_issues++;
       end
-      if (awvalid_i && awready_i) begin
+      if (awvalid_i && awready_i && !is_peer(awid_i)) begin
         bus_access_t access;
+        if (CORES > 1) aw_peer.push_back(0);
         access.addr  = awaddr_i;
         access.size  = awsize_i;
         access.prot  = awprot_i;
@@ -294,7 +333,14 @@ module xmem_monitor
         beat.data = wdata_i;
         beat.strb = wstrb_i;
         if (!wlast_i) error("W beat of a posted store without WLAST");
-        seen_w.push_back(beat);
+        if (CORES > 1) unowned_w.push_back(beat);
+        else seen_w.push_back(beat);
+      end
+      // W beats follow the order of the write addresses of both cores
+      while (unowned_w.size() != 0 && aw_peer.size() != 0) begin
+        bus_access_t beat;
+        beat = unowned_w.pop_front();
+        if (!aw_peer.pop_front()) seen_w.push_back(beat);
       end
       settle();
     end
@@ -321,6 +367,10 @@ module xmem_monitor
     log.claimed.delete();
     log.depth = 0;
     bus_dev.elements.delete();
+    bus_dev.last_fifo.delete();
+    read_peer.delete();
+    aw_peer.delete();
+    unowned_w.delete();
     seen_aw.delete();
     seen_w.delete();
     seen_stores.delete();
@@ -490,6 +540,16 @@ module xmem_monitor
             log.kept_count,
             kept_min
             ));
+    if (peer_dev != null) begin
+      for (int f = 0; f < 2; f++)
+      if (peer_dev.elements[f].size() != 0)
+        error($sformatf("core 1 read %0d elements of FIFO %s on the bus that no retired load took",
+                        peer_dev.elements[f].size(), f != 0 ? "B" : "A"));
+      if (peer_dev.missing != 0)
+        error($sformatf("core 1 retired %0d FIFO loads that made no read on the bus", peer_dev.missing));
+      $display("xmem: core 1 made %0d loads and %0d stores on the bus (not compared beat by beat)",
+               peer_loads, peer_stores);
+    end
     if (errors != 0) return {"external window: ", first_error};
     return "";
   endfunction
