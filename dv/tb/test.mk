@@ -141,3 +141,59 @@ $(foreach end,small large,$(eval $(call top_end,$(end))))
 
 .PHONY: top-ends-long
 top-ends-long: top-small-long top-large-long
+
+# THE CLUSTER BUILD
+# tb-cluster is the bench with CORES = 2 (TB_CLUSTER hands the parameter to the top), built once
+# and optimized. test-cluster runs on it every program of dv/tests/cases/cluster at each of
+# CLUSTER_SEEDS (the seed shapes memory latency and DMA traffic), then a subset of the
+# top-level programs and random programs with core 1 held by fetch_en_i low (+hold_core1).
+# make test-top-share runs the top-level programs on the default bench with the shared DTCM
+# reference in the path of every core-0 read (+share_check).
+CLUSTER_DIR := $(BUILD)/tb-cluster
+CLUSTER_BENCH := $(CLUSTER_DIR)/obj/Vtb_top
+CLUSTER_SEEDS ?= 1 2 3 4
+CLUSTER_HELD_CASES := alu_* load_store bank_* mac_* addr_* irq_edge_single irq_nest_priority \
+  irq_entry_flushed idle_wake xmem_load_store xmem_fifo_irq xmem_wbuf_full kernel_fir64 \
+  kernel_fft16 dma_race dma_read cache_hit_rate trap_reti
+CLUSTER_HELD_SEEDS ?= 4
+
+.PHONY: tb-cluster tb-cluster-build test-cluster test-top-share
+
+tb-cluster: $(CLUSTER_BENCH)
+
+$(CLUSTER_BENCH): $(RTL_SOURCES) $(TB_SOURCES)
+	@mkdir -p $(CLUSTER_DIR)
+	$(VERILATOR_SIM) $(SIM_SPLIT) -DTB_CLUSTER -GCORES=2 -F dv/tb/files.f --top-module tb_top \
+	  -Mdir $(CLUSTER_DIR)/obj
+
+tb-cluster-build:
+	@mkdir -p $(CLUSTER_DIR)
+	@$(MAKE) --no-print-directory $(CLUSTER_BENCH) >$(CLUSTER_DIR)/build.log 2>&1 || \
+	  { rm -f $(CLUSTER_BENCH); echo "testbench build failed, log in $(CLUSTER_DIR)/build.log"; }
+
+test-cluster: tb-cluster-build
+	@mkdir -p $(BUILD)/cluster
+	@rm -f $(BUILD)/cluster/status
+	@echo "test-cluster: running, log in $(BUILD)/cluster/test.log"
+	@code=0; \
+	{ test -x $(CLUSTER_BENCH) || { tail -n 30 $(CLUSTER_DIR)/build.log; echo "no testbench binary"; false; } && \
+	  CASE_DIR=dv/tests/cases/cluster PROGRAM_SEEDS="$(CLUSTER_SEEDS)" RANDOM_SEEDS=0 \
+	    RANDOM_EXT_SEEDS=0 dv/tb/run_top.sh $(CLUSTER_BENCH) $(CLUSTER_DIR)/cases \
+	    $(TEST_RUN_ARGS) && \
+	  CASES="$(CLUSTER_HELD_CASES)" RANDOM_SEEDS=$(CLUSTER_HELD_SEEDS) RANDOM_EXT_SEEDS=0 \
+	    dv/tb/run_top.sh $(CLUSTER_BENCH) $(CLUSTER_DIR)/held $(TEST_RUN_ARGS) +hold_core1; \
+	} >$(BUILD)/cluster/test.log 2>&1 || code=$$?; \
+	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED|SKIP) |passed, ' $(BUILD)/cluster/test.log || true; \
+	dv/test_result.sh record cluster $$code $(BUILD)/cluster/test.log $(BUILD)/cluster/status
+
+test-top-share: tb-build
+	@mkdir -p $(BUILD)/top-share
+	@rm -f $(BUILD)/top-share/status
+	@echo "test-top-share: running, log in $(BUILD)/top-share/test.log"
+	@code=0; \
+	{ test -x $(TB_BENCH) || { tail -n 30 $(TB_DIR)/build.log; echo "no testbench binary"; false; } && \
+	  RANDOM_SEEDS=4 RANDOM_EXT_SEEDS=2 dv/tb/run_top.sh $(TB_BENCH) $(BUILD)/top-share/cases \
+	    $(TEST_RUN_ARGS) +share_check; \
+	} >$(BUILD)/top-share/test.log 2>&1 || code=$$?; \
+	grep -E '^[a-z0-9_]+ +(FAIL|KNOWN|FIXED) |passed, ' $(BUILD)/top-share/test.log || true; \
+	dv/test_result.sh record top-share $$code $(BUILD)/top-share/test.log $(BUILD)/top-share/status
