@@ -295,6 +295,75 @@ is resident while fetch runs ahead past the end of the routine into lines that m
 design, compares their outputs bit-exact with NumPy integer models and measures the FIR's MACs
 per cycle.
 
+Cluster build
+~~~~~~~~~~~~~
+
+The top-level bench takes a parameter ``CORES``. ``make tb-cluster`` builds it once with
+``CORES`` = 2, and every cluster program and seed runs on that one binary. Each core has an
+instruction-set model of its own, compared packet by packet with that core's retirement trace.
+Core 0 keeps every check of the single-core bench. Core 1 gets the program image in its ITCM
+through its slave window before either core starts, and its checker, interrupt entry checker
+and interrupt source model are instances of their own (``tb_core_check``).
+
+A reference of the shared DTCM (``dv/tb/tb_share_pkg.sv``) keeps every write of a word with the
+cycles in which it can have been written: a core store in its W cycle, a DMA write from its W
+beat to its write response. For every read of a retired packet it lists the values that the
+ordering rules of the interface allow, and the model is stepped with the values in turn until
+one matches the trace. The read is placed in a window of cycles:
+
+- It is made in AC1, so at least four cycles before its own trace record, and after the trace
+  record of the core's sixth older packet.
+- It comes after the latest store of its own core to that word (memory RAW interlock).
+- Reads of one core are made in program order, so it is not earlier than the first cycle in
+  which the core's previous read could have returned the value it did.
+- A write of the other core or of DMA in the window gives the old or the new word. A 32-bit
+  read takes both words in one cycle, so a value half from one store and half from another is
+  refused.
+
+The model's own value is tried first. A read accepted with another value is counted under the
+rule that allowed it, and ``+share_trace`` prints each one. The final DTCM is compared with
+core 0's model, and a word that two cores stored in one cycle may hold either value. The same
+reference holds the cluster registers: CORE_ID, the doorbells and DBCFG, and the semaphores, whose
+reads may return 0 while free only beside an acquire of the other core. An acquire while the
+other core owns the semaphore fails the run, so two owners are never allowed. A doorbell entry
+is accepted when DBCFG enables it, the running level is below its priority, INTM is clear and,
+for an edge doorbell, a rise was written after the last entry.
+
+Core 1's external loads and stores use core 0's memory and device models. Its FIFO loads take
+the elements that the bus returned to core 1's reads (ID 5), each once, so at the end every
+element the device popped has been taken by exactly one load of one core. Core 0's bus traffic
+is compared beat by beat as in the single-core bench.
+
+Programs end with core 0 halting after core 1. A program can name DTCM words and their final
+values from its own specification (``+expect_words``), and background DMA reads and writes over
+a word range (``+dma_traffic``). The programs of ``dv/tests/cases/cluster`` run at seeds 1 to 4:
+
+======================= ===========================================================================
+Program                 Checks
+======================= ===========================================================================
+kernels_separate        both cores run a 16-tap FIR with mac2 at once on banks of their own
+kernels_shared          both cores run the FIR on one sample and coefficient table, outputs in
+                        shared banks
+message_flag            data words then a flag, read by the other core: no stale word (ERRORS 0)
+store_load              store then load on both cores in 32 rounds, both old values allowed
+sem_counter             200 increments under SEM[0], final count exact; the owner reads 0, a write
+                        by the other core does not free
+doorbell                each core rings the other 8 times, every ring entered once
+dr11_pairs              DR-11: 32-bit stores and loads at even and odd addresses of one shared
+                        array with DMA on its banks, no torn value, both cores finish
+dr12_xmem               DR-12: records through slow external memory under SEM[1] and by doorbell,
+                        write responses 2 to 60 cycles late, no stale word
+dr14_fifo               DR-14: both cores read FIFO A with entries flushing their loads, every
+                        element taken once
+======================= ===========================================================================
+
+``make test-cluster`` runs these, then the top-level programs of ``CLUSTER_HELD_CASES`` and 4
+random programs on the cluster build with core 1 held by fetch_en_i low (``+hold_core1``).
+``make test-top-share`` runs the top-level programs on the default bench with the shared
+reference in the path of every core-0 read (``+share_check``), which tests the reference
+against a design with one core. Until the top has ``CORES`` = 2, test-cluster is not in
+``make test`` and the cluster programs have not run (``dv/known_issues.txt``).
+
 Formal proofs
 -------------
 
