@@ -3,3 +3,5 @@
 hii_iss.sv
 ../tb/tb_image_pkg.sv
 test_iss.sv
+../tb/tb_share_pkg.sv
+test_share.sv

@@ -28,6 +28,7 @@ package tb_share_pkg;
     longint unsigned first;
     longint unsigned last;
     int              writer;
+    int unsigned     group;  // writes of one packet or one DMA beat, made in one cycle (0: alone)
   } share_write_t;
 
   // One read of a packet with the values the rules allow, the first being the model's own
@@ -107,6 +108,8 @@ package tb_share_pkg;
     longint unsigned dbell_entry[MaxCores];
     int unsigned dbell_entries[MaxCores];
 
+    int unsigned groups = 0;
+
     // OUTCOME
     bit halted[MaxCores];  // the core's model reached its branch to itself
     int unsigned rule_count[string];
@@ -155,16 +158,18 @@ package tb_share_pkg;
       base.first = 0;
       base.last = 0;
       base.writer = WriterImage;
+      base.group = 0;
       return base;
     endfunction
 
     function void add_write(int unsigned key, logic [15:0] value, longint unsigned first,
-                            longint unsigned last, int writer);
+                            longint unsigned last, int writer, int unsigned group = 0);
       share_write_t entry;
       entry.value = value;
       entry.first = first;
       entry.last = last;
       entry.writer = writer;
+      entry.group = group;
       if (history.exists(key) && history[key].size() == HistoryDepth)
         floor_write[key] = history[key].pop_front();
       history[key].push_back(entry);
@@ -177,8 +182,9 @@ package tb_share_pkg;
     endfunction
 
     // A store of core k committed in the cycle before its trace record
-    function void core_store(int k, int unsigned addr, logic [15:0] value, longint unsigned at);
-      add_write(addr, value, at - 2, at - 1, k);
+    function void core_store(int k, int unsigned addr, logic [15:0] value, longint unsigned at,
+                             int unsigned group);
+      add_write(addr, value, at - 2, at - 1, k, group);
       for (int j = 0; j < int'(cores); j++) begin
         if (j == k) continue;
         peer_addr[j].push_back(addr);
@@ -188,8 +194,8 @@ package tb_share_pkg;
 
     // A DMA write of the slave, written somewhere from its W beat to its response
     function void dma_write(int unsigned addr, logic [15:0] value, longint unsigned first,
-                            longint unsigned last, bit to_core0);
-      add_write(addr, value, first, last, WriterDma);
+                            longint unsigned last, bit to_core0, int unsigned beat);
+      add_write(addr, value, first, last, WriterDma, beat == 0 ? 0 : beat + 32'h8000_0000);
       for (int j = to_core0 ? 0 : 1; j < int'(cores); j++) begin
         peer_addr[j].push_back(addr);
         peer_value[j].push_back(value);
@@ -231,6 +237,14 @@ package tb_share_pkg;
       return $sformatf("store of core %0d in the read window: old or new word", write.writer);
     endfunction
 
+    // The write a chosen w of one word came with wrote the other word too, and the other word's
+    // chosen value is older than that write: half of one store
+    function bit split(share_write_t list[$], int w, share_write_t other[$], int o);
+      if (list[w].group == 0) return 0;
+      foreach (other[m]) if (other[m].group == list[w].group && o < m) return 1;
+      return 0;
+    endfunction
+
     // Cycles at which the writes a read may see change
     function void add_times(ref longint unsigned times[$], input share_write_t write,
                            input longint unsigned from, input longint unsigned to);
@@ -267,6 +281,7 @@ package tb_share_pkg;
           foreach (high_list[j]) begin
             string why;
             if (!possible(high_list, j, times[n])) continue;
+            if (split(low_list, i, high_list, j) || split(high_list, j, low_list, i)) continue;
             why = writer_rule(low_list[i], from);
             if (high_list[j].writer != low_list[i].writer)
               why = {why, " / ", writer_rule(high_list[j], from), ", both words in one cycle"};
@@ -461,9 +476,10 @@ package tb_share_pkg;
           dbcfg[core] = data;
         end
       end
+      groups++;
       foreach (rec.mem_addr[i])
       if (int'(rec.mem_addr[i]) < int'(dtcm_words))
-        core_store(core, int'(rec.mem_addr[i]), rec.mem_data[i], now);
+        core_store(core, int'(rec.mem_addr[i]), rec.mem_data[i], now, groups);
     endfunction
 
     // Every retired packet of core k, also a faulted one or an entry

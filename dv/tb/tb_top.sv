@@ -1704,7 +1704,7 @@ module tb_top #(
         dtcm_pending[i].settle   = bus_cycle + SettleCycles;
         if (share_env != null)
           share_env.dma_write(dtcm_pending[i].word, dtcm_pending[i].value,
-                              dtcm_pending[i].accepted, bus_cycle, 0);
+                              dtcm_pending[i].accepted, bus_cycle, 0, dtcm_pending[i].beat + 1);
       end
     end
     for (int i = 0; i < itcm_pending.size();) begin
