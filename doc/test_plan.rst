@@ -94,6 +94,10 @@ instruction-set model                test-iss              hand-worked cases fro
                                                            entry kinds in cfct, the P byte of
                                                            illegal instructions, MPU regions and
                                                            XPAGE with bad parity
+shared DTCM and cluster register     test-share            read windows of stores, a 32-bit read  runs
+reference of the cluster bench                             never half of a store, program order
+                                                           of reads, two stores in one cycle,
+                                                           semaphore owners, doorbell edges
 assembler                            test-asm              every opcode and field class           runs
 ==================================== ===================== ====================================== ========
 
