@@ -99,6 +99,9 @@ empty:  call write_record
         add #1, t0
         add #-1, t3
         bcc.ne t3, give
+drained:
+        ld *(#STATE), t1                ; core 0 has read the last record
+        bcc.ne t1, drained
         ld #RINGS, t3
         ld #0, t2                       ; doorbell records answered
 ring:   call write_record

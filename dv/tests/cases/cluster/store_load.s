@@ -20,9 +20,9 @@ start:  ld #1, t0                       ; round
 
 ; CORE 0
 round0: st t0, *(#BAR0)
-wait0:  ld *(#BAR1), t2
+wait0:  ld *(#BAR1), t2                 ; wait until core 1 reached this round
         sub t0, t2
-        bcc.ne t2, wait0
+        bcc.lt t2, wait0
         st t0, *(#X)
         ld *(#Y), t2
         st t2, *r1+
@@ -31,14 +31,14 @@ wait0:  ld *(#BAR1), t2
         bcc.ne t3, round0
 done0:  ld *(#BAR1), t2
         sub t0, t2
-        bcc.ne t2, done0
+        bcc.lt t2, done0
 halt:   b halt
 
 ; CORE 1
 round1: st t0, *(#BAR1)
 wait1:  ld *(#BAR0), t2
         sub t0, t2
-        bcc.ne t2, wait1
+        bcc.lt t2, wait1
         st t0, *(#Y)
         ld *(#X), t2
         st t2, *r1+
