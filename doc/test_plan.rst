@@ -361,6 +361,11 @@ dr14_fifo               DR-14: both cores read FIFO A with entries flushing thei
                         element taken once
 ======================= ===========================================================================
 
+``make test-cluster-dry`` (in ``make test``) checks the programs themselves without the design:
+two instruction-set models step in random order over one memory, with the cluster registers and
+entries modelled plainly, at 8 seeds, and each run must halt on both cores without a fault and
+end with the program's expected words. It found three faults in the programs as first written.
+
 ``make test-cluster`` runs these, then the top-level programs of ``CLUSTER_HELD_CASES`` and 4
 random programs on the cluster build with core 1 held by fetch_en_i low (``+hold_core1``).
 ``make test-top-share`` runs the top-level programs on the default bench with the shared

@@ -197,3 +197,41 @@ test-top-share: tb-build
 	} >$(BUILD)/top-share/test.log 2>&1 || code=$$?; \
 	grep -E '^[a-z0-9_]+ +(FAIL|KNOWN|FIXED) |passed, ' $(BUILD)/top-share/test.log || true; \
 	dv/test_result.sh record top-share $$code $(BUILD)/top-share/test.log $(BUILD)/top-share/status
+
+# make test-cluster-dry checks the cluster programs themselves without the design: two models
+# step in random order over one memory (dv/model/cluster_dry_run.sv) at each seed of
+# CLUSTER_DRY_SEEDS, and every run must halt on both cores without a fault and end with the
+# program's expected words.
+CLUSTER_DRY_DIR := $(BUILD)/cluster-dry
+CLUSTER_DRY_SEEDS ?= 1 2 3 4 5 6 7 8
+CLUSTER_DRY_FILES := dv/tb/lint.vlt rtl/hii_pkg.sv dv/model/hii_iss.sv dv/tb/tb_image_pkg.sv \
+  dv/tb/tb_share_pkg.sv dv/tb/axi_mem_model.sv dv/tb/xmem_dev_pkg.sv dv/model/cluster_dry_run.sv
+TESTS += cluster-dry
+
+.PHONY: test-cluster-dry
+test-cluster-dry:
+	@mkdir -p $(CLUSTER_DRY_DIR)
+	@rm -f $(CLUSTER_DRY_DIR)/status
+	@echo "test-cluster-dry: building and running, log in $(CLUSTER_DRY_DIR)/test.log"
+	@code=0; passed=0; failed=0; \
+	{ $(VERILATOR_SIM) $(QUICK_BUILD) $(CLUSTER_DRY_FILES) --top-module cluster_dry_run \
+	    -Mdir $(CLUSTER_DRY_DIR)/obj && \
+	  for source in dv/tests/cases/cluster/*.s; do \
+	    name=$$(basename $$source .s); \
+	    expect=$$(sed -n 's/^; bench: +expect_words=//p' $$source); \
+	    python3 dv/asm/hiias.py $$source -o $(CLUSTER_DRY_DIR)/$$name.img || { failed=$$((failed + 1)); continue; }; \
+	    for seed in $(CLUSTER_DRY_SEEDS); do \
+	      if $(CLUSTER_DRY_DIR)/obj/Vcluster_dry_run +prog=$(CLUSTER_DRY_DIR)/$$name.img +seed=$$seed \
+	          $${expect:++check=$$expect} >$(CLUSTER_DRY_DIR)/$$name.s$$seed.log 2>&1 && \
+	          grep -qx "1 passed, 0 failed" $(CLUSTER_DRY_DIR)/$$name.s$$seed.log; then \
+	        passed=$$((passed + 1)); \
+	      else \
+	        failed=$$((failed + 1)); \
+	        echo "$$name seed $$seed FAIL $$(grep -m1 FAIL $(CLUSTER_DRY_DIR)/$$name.s$$seed.log)"; \
+	      fi; \
+	    done; \
+	  done && \
+	  echo "$$passed passed, $$failed failed" && \
+	  test $$failed -eq 0; \
+	} >$(CLUSTER_DRY_DIR)/test.log 2>&1 || code=$$?; \
+	dv/test_result.sh record cluster-dry $$code $(CLUSTER_DRY_DIR)/test.log $(CLUSTER_DRY_DIR)/status
