@@ -95,11 +95,11 @@ module tb_gate_tcm;
   task automatic itcm_poke(int unsigned word, itcm_code_t code);
     logic [7:0] high;
     high = 8'(code[ItcmWidth-1:32]);
-    tb_top.u_dut.\u_itcm.u_sram.gen_split.gen_banks[0].u_low.gen_8192x32.u_macro .i_SRAM_1P_behavioral.memory[word] = code[31:0];
+    tb_top.u_dut.\gen_tile[0].u_tile.u_itcm.u_sram.gen_split.gen_banks[0].u_low.gen_8192x32.u_macro .i_SRAM_1P_behavioral.memory[word] = code[31:0];
     if (word < HalfWords)
-      tb_top.u_dut.\u_itcm.u_sram.gen_split.gen_banks[0].gen_high[0].u_high.gen_4096x8.u_macro .i_SRAM_1P_behavioral_bm_bist.memory[word] = high;
+      tb_top.u_dut.\gen_tile[0].u_tile.u_itcm.u_sram.gen_split.gen_banks[0].gen_high[0].u_high.gen_4096x8.u_macro .i_SRAM_1P_behavioral_bm_bist.memory[word] = high;
     else
-      tb_top.u_dut.\u_itcm.u_sram.gen_split.gen_banks[0].gen_high[1].u_high.gen_4096x8.u_macro .i_SRAM_1P_behavioral_bm_bist.memory[word - HalfWords] = high;
+      tb_top.u_dut.\gen_tile[0].u_tile.u_itcm.u_sram.gen_split.gen_banks[0].gen_high[1].u_high.gen_4096x8.u_macro .i_SRAM_1P_behavioral_bm_bist.memory[word - HalfWords] = high;
   endtask
 
   task automatic itcm_fill(itcm_code_t code);

@@ -1592,9 +1592,9 @@ module tb_jtag_cases #(
 
     // ITCM word with two flipped bits: both halves answer error, and a write over it is refused
     itcm_word  = EccItcmByte / 4;
-    itcm_clean = tb_top.u_dut.u_itcm.u_sram.peek(ItcmAddrBits'(itcm_word));
+    itcm_clean = tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.peek(ItcmAddrBits'(itcm_word));
     itcm_upset = itcm_clean ^ ItcmWidth'(1 << 3 | 1 << 20);
-    tb_top.u_dut.u_itcm.u_sram.poke(ItcmAddrBits'(itcm_word), itcm_upset);
+    tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.poke(ItcmAddrBits'(itcm_word), itcm_upset);
     expect_error_read(prog_addr(EccItcmByte), "debug read of an uncorrectable ITCM word");
     wait_nmi_entries(3, "debug read of an uncorrectable ITCM word");
     read_unit(CntItcmU, 16'h0001, "CNT_ITCM_U");
@@ -1609,10 +1609,10 @@ module tb_jtag_cases #(
     expect_status(OpWriteMem, prog_addr(EccItcmByte), 16'h1234, StatusError,
                   "debug write over an uncorrectable ITCM word");
     core_cycles(QuietCycles);
-    check(tb_top.u_dut.u_itcm.u_sram.peek(ItcmAddrBits'(itcm_word)) === itcm_upset,
+    check(tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.peek(ItcmAddrBits'(itcm_word)) === itcm_upset,
           "a debug write over an uncorrectable ITCM word changed it");
     for (int unsigned n = 0; n < 4000 && tb_top.err_nmi; n++) core_cycles(1);
-    tb_top.u_dut.u_itcm.u_sram.poke(ItcmAddrBits'(itcm_word), itcm_clean);
+    tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.poke(ItcmAddrBits'(itcm_word), itcm_clean);
     read_itcm(EccItcmByte);
     stop_program();
   endtask
@@ -1733,8 +1733,8 @@ module tb_jtag_cases #(
   function automatic int cache_way(logic [23:0] pc);
     int unsigned row;
     row = (int'(pc) / 4) % (CacheSets * CacheLineWords);
-    if (tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q[row][31:0] == program_word(pc)) return 0;
-    if (tb_top.u_dut.u_icache.gen_way[1].u_data.mem_q[row][31:0] == program_word(pc)) return 1;
+    if (tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[0].u_data.mem_q[row][31:0] == program_word(pc)) return 0;
+    if (tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[1].u_data.mem_q[row][31:0] == program_word(pc)) return 1;
     return -1;
   endfunction
 
@@ -1744,11 +1744,11 @@ module tb_jtag_cases #(
     row = (int'(pc) / 4) % (CacheSets * CacheLineWords);
     way = cache_way(pc);
     if (way == 0)
-      tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q[row][5] =
-          ~tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q[row][5];
+      tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[0].u_data.mem_q[row][5] =
+          ~tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[0].u_data.mem_q[row][5];
     else if (way == 1)
-      tb_top.u_dut.u_icache.gen_way[1].u_data.mem_q[row][5] =
-          ~tb_top.u_dut.u_icache.gen_way[1].u_data.mem_q[row][5];
+      tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[1].u_data.mem_q[row][5] =
+          ~tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[1].u_data.mem_q[row][5];
     return way >= 0;
   endfunction
 
@@ -1758,11 +1758,11 @@ module tb_jtag_cases #(
     int unsigned width;
     int way;
     set = (int'(pc) / 16) % CacheSets;
-    width = $bits(tb_top.u_dut.u_icache.u_tag.mem_q[0]) / 2;
+    width = $bits(tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.mem_q[0]) / 2;
     way = cache_way(pc);
     if (way < 0) return 0;
-    tb_top.u_dut.u_icache.u_tag.mem_q[set][way*width] =
-        ~tb_top.u_dut.u_icache.u_tag.mem_q[set][way*width];
+    tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.mem_q[set][way*width] =
+        ~tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.mem_q[set][way*width];
     return 1;
   endfunction
 

@@ -262,17 +262,23 @@ module tb_cover;
   logic condition;
   logic write_hold;
 
-  assign hold_source = tb_top.u_dut.u_core.u_hazard.hold_src;
-  assign register_d = hold_source[StD] && |(tb_top.u_dut.u_core.u_hazard.d_regs_i.rd_d &
-                                            tb_top.u_dut.u_core.u_hazard.pending_d);
+  assign hold_source = tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.hold_src;
+  assign register_d = hold_source[StD] &&
+      |(tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.d_regs_i.rd_d &
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.pending_d);
   assign register_ad = hold_source[StD] &&
-      |((tb_top.u_dut.u_core.u_hazard.d_regs_i.rd_ad |
-         tb_top.u_dut.u_core.u_hazard.d_regs_i.wr_ad) & tb_top.u_dut.u_core.u_hazard.pending_ad);
-  assign serial_d = hold_source[StD] && tb_top.u_dut.u_core.u_hazard.d_serial;
-  assign alt_block = hold_source[StD] && tb_top.u_dut.u_core.u_hazard.d_alt_block_i;
-  assign memory_raw = hold_source[StAc1] && tb_top.u_dut.u_core.u_hazard.ac1_raw;
-  assign serial_ac1 = hold_source[StAc1] && tb_top.u_dut.u_core.u_hazard.ac1_serial_wait;
-  assign bank_conflict = hold_source[StAc1] && tb_top.u_dut.u_core.u_hazard.dm_ac1_hold_i;
+      |((tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.d_regs_i.rd_ad |
+         tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.d_regs_i.wr_ad) &
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.pending_ad);
+  assign serial_d = hold_source[StD] && tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.d_serial;
+  assign alt_block = hold_source[StD] &&
+      tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.d_alt_block_i;
+  assign memory_raw = hold_source[StAc1] &&
+      tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.ac1_raw;
+  assign serial_ac1 = hold_source[StAc1] &&
+      tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.ac1_serial_wait;
+  assign bank_conflict = hold_source[StAc1] &&
+      tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.dm_ac1_hold_i;
   assign condition = hold_source[StR];
   assign write_hold = hold_source[StW];
 
@@ -320,7 +326,7 @@ module tb_cover;
   // ---------------------------------------------------------------------------
   redirect_t redirect;
 
-  assign redirect = tb_top.u_dut.u_core.redirect;
+  assign redirect = tb_top.u_dut.gen_tile[0].u_tile.u_core.redirect;
 
   covergroup mispredict_cg;
     option.per_instance = 1;

@@ -63,7 +63,7 @@ module tb_reg_upset;
   endfunction
 
   function automatic int unsigned irq_lines();
-    return $bits(tb_top.u_dut.u_intc.enable_q);
+    return $bits(tb_top.u_dut.gen_tile[0].u_tile.u_intc.enable_q);
   endfunction
 
   // Entry upset last, for the model and the campaign
@@ -231,7 +231,7 @@ module tb_reg_upset;
   function automatic void flip_flow(input bit committed, input int unsigned field,
                                     input int unsigned position);
     flow_state_t state;
-    state = committed ? tb_top.u_dut.u_core.u_pfu.com_q[0] : tb_top.u_dut.u_core.u_pfu.spec_q[0];
+    state = committed ? tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.com_q[0] : tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.spec_q[0];
     unique case (field)
       0: state.st1[position] = ~state.st1[position];
       1: state.reta[position] = ~state.reta[position];
@@ -250,8 +250,8 @@ module tb_reg_upset;
         end
       end
     endcase
-    if (committed) tb_top.u_dut.u_core.u_pfu.com_q[0] = state;
-    else tb_top.u_dut.u_core.u_pfu.spec_q[0] = state;
+    if (committed) tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.com_q[0] = state;
+    else tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.spec_q[0] = state;
   endfunction
 
   // ux is the lowest attribute bit of a region, above start and last
@@ -260,7 +260,7 @@ module tb_reg_upset;
   function automatic void flip_mpu(input int unsigned index, input int unsigned position);
     mpu_region_t region;
     int unsigned attr;
-    region = tb_top.u_dut.u_mpu.cfg_q[index/MpuFields];
+    region = tb_top.u_dut.gen_tile[0].u_tile.u_mpu.cfg_q[index/MpuFields];
     unique case (index % MpuFields)
       0: region.start[position] = ~region.start[position];
       1: region.last[position] = ~region.last[position];
@@ -273,28 +273,28 @@ module tb_reg_upset;
         region[attr] = ~region[attr];
       end
     endcase
-    tb_top.u_dut.u_mpu.cfg_q[index/MpuFields] = region;
+    tb_top.u_dut.gen_tile[0].u_tile.u_mpu.cfg_q[index/MpuFields] = region;
   endfunction
 
   function automatic void flip_dbg(input int unsigned index, input int unsigned position);
     int unsigned point;
     int unsigned part;
     if (index == 0) begin
-      tb_top.u_dut.u_dbg.ctrl_q[position] = ~tb_top.u_dut.u_dbg.ctrl_q[position];
+      tb_top.u_dut.gen_tile[0].u_tile.u_dbg.ctrl_q[position] = ~tb_top.u_dut.gen_tile[0].u_tile.u_dbg.ctrl_q[position];
     end else if (index < DbgWp0Part) begin
       point = (index - 1) / 2;
       part  = (index - 1) % 2;
-      tb_top.u_dut.u_dbg.bp_addr_q[point][16*part+position] =
-          ~tb_top.u_dut.u_dbg.bp_addr_q[point][16*part+position];
+      tb_top.u_dut.gen_tile[0].u_tile.u_dbg.bp_addr_q[point][16*part+position] =
+          ~tb_top.u_dut.gen_tile[0].u_tile.u_dbg.bp_addr_q[point][16*part+position];
     end else begin
       point = (index - DbgWp0Part) / 2;
       part  = (index - DbgWp0Part) % 2;
       if (part == 0) begin
-        tb_top.u_dut.u_dbg.wp_addr_q[point][position] =
-            ~tb_top.u_dut.u_dbg.wp_addr_q[point][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_dbg.wp_addr_q[point][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_dbg.wp_addr_q[point][position];
       end else begin
-        tb_top.u_dut.u_dbg.wp_mask_q[point][position] =
-            ~tb_top.u_dut.u_dbg.wp_mask_q[point][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_dbg.wp_mask_q[point][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_dbg.wp_mask_q[point][position];
       end
     end
   endfunction
@@ -303,15 +303,15 @@ module tb_reg_upset;
     int unsigned point;
     int unsigned part;
     if (index == 0) begin
-      tb_top.u_dut.u_dbg.ctrl_par_q = ~tb_top.u_dut.u_dbg.ctrl_par_q;
+      tb_top.u_dut.gen_tile[0].u_tile.u_dbg.ctrl_par_q = ~tb_top.u_dut.gen_tile[0].u_tile.u_dbg.ctrl_par_q;
     end else if (index < DbgWp0Part) begin
       point = (index - 1) / 2;
       part  = (index - 1) % 2;
-      tb_top.u_dut.u_dbg.bp_par_q[point][part] = ~tb_top.u_dut.u_dbg.bp_par_q[point][part];
+      tb_top.u_dut.gen_tile[0].u_tile.u_dbg.bp_par_q[point][part] = ~tb_top.u_dut.gen_tile[0].u_tile.u_dbg.bp_par_q[point][part];
     end else begin
       point = (index - DbgWp0Part) / 2;
       part  = (index - DbgWp0Part) % 2;
-      tb_top.u_dut.u_dbg.wp_par_q[point][part] = ~tb_top.u_dut.u_dbg.wp_par_q[point][part];
+      tb_top.u_dut.gen_tile[0].u_tile.u_dbg.wp_par_q[point][part] = ~tb_top.u_dut.gen_tile[0].u_tile.u_dbg.wp_par_q[point][part];
     end
   endfunction
 
@@ -321,19 +321,19 @@ module tb_reg_upset;
       GroupMpu: flip_mpu(index, position);
       GroupIcfg: begin
         if (position == 0) begin
-          tb_top.u_dut.u_intc.enable_q[index] = ~tb_top.u_dut.u_intc.enable_q[index];
+          tb_top.u_dut.gen_tile[0].u_tile.u_intc.enable_q[index] = ~tb_top.u_dut.gen_tile[0].u_tile.u_intc.enable_q[index];
         end else if (position == 1) begin
-          tb_top.u_dut.u_intc.edge_q[index] = ~tb_top.u_dut.u_intc.edge_q[index];
+          tb_top.u_dut.gen_tile[0].u_tile.u_intc.edge_q[index] = ~tb_top.u_dut.gen_tile[0].u_tile.u_intc.edge_q[index];
         end else begin
-          tb_top.u_dut.u_intc.prio_q[index][position-4] =
-              ~tb_top.u_dut.u_intc.prio_q[index][position-4];
+          tb_top.u_dut.gen_tile[0].u_tile.u_intc.prio_q[index][position-4] =
+              ~tb_top.u_dut.gen_tile[0].u_tile.u_intc.prio_q[index][position-4];
         end
       end
       GroupXpage: begin
-        tb_top.u_dut.u_xmem.page_q[position] = ~tb_top.u_dut.u_xmem.page_q[position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_xmem.page_q[position] = ~tb_top.u_dut.gen_tile[0].u_tile.u_xmem.page_q[position];
       end
       GroupIcctrl: begin
-        tb_top.u_dut.u_icache.ctrl_q[position] = ~tb_top.u_dut.u_icache.ctrl_q[position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_icache.ctrl_q[position] = ~tb_top.u_dut.gen_tile[0].u_tile.u_icache.ctrl_q[position];
       end
       GroupScrub: begin
         if (index == 0) begin
@@ -347,10 +347,10 @@ module tb_reg_upset;
       GroupDbg: flip_dbg(index, position);
       default: begin
         if (index == 0) begin
-          tb_top.u_dut.u_err_unit.wdt_enable_q = ~tb_top.u_dut.u_err_unit.wdt_enable_q;
+          tb_top.u_dut.gen_tile[0].u_tile.u_err_unit.wdt_enable_q = ~tb_top.u_dut.gen_tile[0].u_tile.u_err_unit.wdt_enable_q;
         end else begin
-          tb_top.u_dut.u_err_unit.wdt_load_q[position] =
-              ~tb_top.u_dut.u_err_unit.wdt_load_q[position];
+          tb_top.u_dut.gen_tile[0].u_tile.u_err_unit.wdt_load_q[position] =
+              ~tb_top.u_dut.gen_tile[0].u_tile.u_err_unit.wdt_load_q[position];
         end
       end
     endcase
@@ -359,14 +359,14 @@ module tb_reg_upset;
   function automatic void flip_config_parity(input group_e group, input int unsigned index);
     unique case (group)
       GroupMpu: begin
-        tb_top.u_dut.u_mpu.par_q[index/MpuFields][index%MpuFields] =
-            ~tb_top.u_dut.u_mpu.par_q[index/MpuFields][index%MpuFields];
+        tb_top.u_dut.gen_tile[0].u_tile.u_mpu.par_q[index/MpuFields][index%MpuFields] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_mpu.par_q[index/MpuFields][index%MpuFields];
       end
       GroupIcfg: begin
-        tb_top.u_dut.u_intc.cfg_par_q[index] = ~tb_top.u_dut.u_intc.cfg_par_q[index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_intc.cfg_par_q[index] = ~tb_top.u_dut.gen_tile[0].u_tile.u_intc.cfg_par_q[index];
       end
-      GroupXpage: tb_top.u_dut.u_xmem.page_par_q = ~tb_top.u_dut.u_xmem.page_par_q;
-      GroupIcctrl: tb_top.u_dut.u_icache.ctrl_par_q = ~tb_top.u_dut.u_icache.ctrl_par_q;
+      GroupXpage: tb_top.u_dut.gen_tile[0].u_tile.u_xmem.page_par_q = ~tb_top.u_dut.gen_tile[0].u_tile.u_xmem.page_par_q;
+      GroupIcctrl: tb_top.u_dut.gen_tile[0].u_tile.u_icache.ctrl_par_q = ~tb_top.u_dut.gen_tile[0].u_tile.u_icache.ctrl_par_q;
       GroupScrub: begin
         if (index == 0) begin
           tb_top.u_dut.u_dmem.u_scrub.ctrl_par_q = ~tb_top.u_dut.u_dmem.u_scrub.ctrl_par_q;
@@ -377,9 +377,9 @@ module tb_reg_upset;
       GroupDbg: flip_dbg_parity(index);
       default: begin
         if (index == 0) begin
-          tb_top.u_dut.u_err_unit.wdt_enable_par_q = ~tb_top.u_dut.u_err_unit.wdt_enable_par_q;
+          tb_top.u_dut.gen_tile[0].u_tile.u_err_unit.wdt_enable_par_q = ~tb_top.u_dut.gen_tile[0].u_tile.u_err_unit.wdt_enable_par_q;
         end else begin
-          tb_top.u_dut.u_err_unit.wdt_load_par_q = ~tb_top.u_dut.u_err_unit.wdt_load_par_q;
+          tb_top.u_dut.gen_tile[0].u_tile.u_err_unit.wdt_load_par_q = ~tb_top.u_dut.gen_tile[0].u_tile.u_err_unit.wdt_load_par_q;
         end
       end
     endcase
@@ -393,57 +393,57 @@ module tb_reg_upset;
     end
     unique case (group)
       GroupDuAcc: begin
-        tb_top.u_dut.u_core.u_du.u_regs.acc_q[index][position] =
-            ~tb_top.u_dut.u_core.u_du.u_regs.acc_q[index][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.acc_q[index][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.acc_q[index][position];
       end
       GroupDuT: begin
-        tb_top.u_dut.u_core.u_du.u_regs.t_q[index][position] =
-            ~tb_top.u_dut.u_core.u_du.u_regs.t_q[index][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.t_q[index][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.t_q[index][position];
       end
       GroupDuTrn: begin
-        tb_top.u_dut.u_core.u_du.u_regs.trn_q[index][position] =
-            ~tb_top.u_dut.u_core.u_du.u_regs.trn_q[index][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.trn_q[index][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.trn_q[index][position];
       end
       GroupDuSt0: begin
-        tb_top.u_dut.u_core.u_du.u_regs.st0_q[0][position] =
-            ~tb_top.u_dut.u_core.u_du.u_regs.st0_q[0][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.st0_q[0][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.st0_q[0][position];
       end
       GroupAguSpec: begin
-        tb_top.u_dut.u_core.u_agu.spec_q[index][position] =
-            ~tb_top.u_dut.u_core.u_agu.spec_q[index][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.spec_q[index][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.spec_q[index][position];
       end
       GroupAguCom: begin
-        tb_top.u_dut.u_core.u_agu.com_q[index][position] =
-            ~tb_top.u_dut.u_core.u_agu.com_q[index][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.com_q[index][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.com_q[index][position];
       end
       GroupAguBsa: begin
-        tb_top.u_dut.u_core.u_agu.bsa_q[index][position] =
-            ~tb_top.u_dut.u_core.u_agu.bsa_q[index][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.bsa_q[index][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.bsa_q[index][position];
       end
       GroupAguBk: begin
-        tb_top.u_dut.u_core.u_agu.bk_q[index][position] =
-            ~tb_top.u_dut.u_core.u_agu.bk_q[index][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.bk_q[index][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.bk_q[index][position];
       end
       GroupAguSt2: begin
-        tb_top.u_dut.u_core.u_agu.st2_q[0][position] =
-            ~tb_top.u_dut.u_core.u_agu.st2_q[0][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.st2_q[0][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.st2_q[0][position];
       end
       GroupCopyBsa: begin
-        tb_top.u_dut.u_core.u_regs.bsa_q[index][position] =
-            ~tb_top.u_dut.u_core.u_regs.bsa_q[index][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.bsa_q[index][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.bsa_q[index][position];
       end
       GroupCopyBk: begin
-        tb_top.u_dut.u_core.u_regs.bk_q[index][position] =
-            ~tb_top.u_dut.u_core.u_regs.bk_q[index][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.bk_q[index][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.bk_q[index][position];
       end
       GroupCopySt2: begin
-        tb_top.u_dut.u_core.u_regs.st2_q[0][position] =
-            ~tb_top.u_dut.u_core.u_regs.st2_q[0][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.st2_q[0][position] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.st2_q[0][position];
       end
       GroupPfuSpec: flip_flow(1'b0, index, position);
       GroupPfuCom: flip_flow(1'b1, index, position);
       default: begin
-        tb_top.u_dut.u_core.u_pfu.vbr_q[0][position] = ~tb_top.u_dut.u_core.u_pfu.vbr_q[0][position];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.vbr_q[0][position] = ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.vbr_q[0][position];
       end
     endcase
   endfunction
@@ -455,56 +455,56 @@ module tb_reg_upset;
     end
     unique case (group)
       GroupDuAcc: begin
-        tb_top.u_dut.u_core.u_du.u_regs.acc_par_q[index] =
-            ~tb_top.u_dut.u_core.u_du.u_regs.acc_par_q[index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.acc_par_q[index] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.acc_par_q[index];
       end
       GroupDuT: begin
-        tb_top.u_dut.u_core.u_du.u_regs.t_par_q[index] =
-            ~tb_top.u_dut.u_core.u_du.u_regs.t_par_q[index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.t_par_q[index] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.t_par_q[index];
       end
       GroupDuTrn: begin
-        tb_top.u_dut.u_core.u_du.u_regs.trn_par_q[index] =
-            ~tb_top.u_dut.u_core.u_du.u_regs.trn_par_q[index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.trn_par_q[index] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.trn_par_q[index];
       end
       GroupDuSt0: begin
-        tb_top.u_dut.u_core.u_du.u_regs.st0_par_q[0] =
-            ~tb_top.u_dut.u_core.u_du.u_regs.st0_par_q[0];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.st0_par_q[0] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_du.u_regs.st0_par_q[0];
       end
       GroupAguSpec: begin
-        tb_top.u_dut.u_core.u_agu.spec_par_q[index] =
-            ~tb_top.u_dut.u_core.u_agu.spec_par_q[index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.spec_par_q[index] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.spec_par_q[index];
       end
       GroupAguCom: begin
-        tb_top.u_dut.u_core.u_agu.com_par_q[index] = ~tb_top.u_dut.u_core.u_agu.com_par_q[index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.com_par_q[index] = ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.com_par_q[index];
       end
       GroupAguBsa: begin
-        tb_top.u_dut.u_core.u_agu.bsa_par_q[index] = ~tb_top.u_dut.u_core.u_agu.bsa_par_q[index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.bsa_par_q[index] = ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.bsa_par_q[index];
       end
       GroupAguBk: begin
-        tb_top.u_dut.u_core.u_agu.bk_par_q[index] = ~tb_top.u_dut.u_core.u_agu.bk_par_q[index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.bk_par_q[index] = ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.bk_par_q[index];
       end
       GroupAguSt2: begin
-        tb_top.u_dut.u_core.u_agu.st2_par_q[0] = ~tb_top.u_dut.u_core.u_agu.st2_par_q[0];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.st2_par_q[0] = ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_agu.st2_par_q[0];
       end
       GroupCopyBsa: begin
-        tb_top.u_dut.u_core.u_regs.bsa_par_q[index] = ~tb_top.u_dut.u_core.u_regs.bsa_par_q[index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.bsa_par_q[index] = ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.bsa_par_q[index];
       end
       GroupCopyBk: begin
-        tb_top.u_dut.u_core.u_regs.bk_par_q[index] = ~tb_top.u_dut.u_core.u_regs.bk_par_q[index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.bk_par_q[index] = ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.bk_par_q[index];
       end
       GroupCopySt2: begin
-        tb_top.u_dut.u_core.u_regs.st2_par_q[0] = ~tb_top.u_dut.u_core.u_regs.st2_par_q[0];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.st2_par_q[0] = ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_regs.st2_par_q[0];
       end
       GroupPfuSpec: begin
-        tb_top.u_dut.u_core.u_pfu.spec_par_q[0][index] =
-            ~tb_top.u_dut.u_core.u_pfu.spec_par_q[0][index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.spec_par_q[0][index] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.spec_par_q[0][index];
       end
       GroupPfuCom: begin
-        tb_top.u_dut.u_core.u_pfu.com_par_q[0][index] =
-            ~tb_top.u_dut.u_core.u_pfu.com_par_q[0][index];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.com_par_q[0][index] =
+            ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.com_par_q[0][index];
       end
       default: begin
-        tb_top.u_dut.u_core.u_pfu.vbr_par_q[0] = ~tb_top.u_dut.u_core.u_pfu.vbr_par_q[0];
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.vbr_par_q[0] = ~tb_top.u_dut.gen_tile[0].u_tile.u_core.u_pfu.vbr_par_q[0];
       end
     endcase
   endfunction
@@ -548,9 +548,9 @@ module tb_reg_upset;
   // consumes it faults with slot 10 (Configuration parity)
   function automatic bit slot10_entry_bad();
     unique case (flipped_group)
-      GroupMpu: return tb_top.u_dut.u_mpu.entry_error[flipped_index];
+      GroupMpu: return tb_top.u_dut.gen_tile[0].u_tile.u_mpu.entry_error[flipped_index];
       GroupXpage: begin
-        return config_parity_error(tb_top.u_dut.u_xmem.page_q, tb_top.u_dut.u_xmem.page_par_q);
+        return config_parity_error(tb_top.u_dut.gen_tile[0].u_tile.u_xmem.page_q, tb_top.u_dut.gen_tile[0].u_tile.u_xmem.page_par_q);
       end
       default: return 1'b0;
     endcase

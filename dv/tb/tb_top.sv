@@ -1909,7 +1909,7 @@ module tb_top #(
     // ITCM: zeros, then the program words
     encode_itcm(32'h0, icode);
 `ifndef TB_GATE
-    u_dut.u_itcm.u_sram.fill(icode);
+    u_dut.gen_tile[0].u_tile.u_itcm.u_sram.fill(icode);
 `else
     u_gate_tcm.itcm_fill(icode);
 `endif
@@ -1922,7 +1922,7 @@ module tb_top #(
       end
       encode_itcm(word, icode);
 `ifndef TB_GATE
-      u_dut.u_itcm.u_sram.poke($clog2(ItcmWords)'(w), icode);
+      u_dut.gen_tile[0].u_tile.u_itcm.u_sram.poke($clog2(ItcmWords)'(w), icode);
 `else
       u_gate_tcm.itcm_poke(w, icode);
 `endif

@@ -348,19 +348,19 @@ module tb_upset #(
       if (!tb_top.running) continue;
       if (array_name == "itcm" && due()) begin
         code_t old_code;
-        old_code = code_t'(tb_top.u_dut.u_itcm.u_sram.mem_q[target_addr]);
-        tb_top.u_dut.u_itcm.u_sram.mem_q[target_addr] = ItcmWidth'(old_code ^ flip_mask);
+        old_code = code_t'(tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.mem_q[target_addr]);
+        tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.mem_q[target_addr] = ItcmWidth'(old_code ^ flip_mask);
         note_injection(old_code, old_code ^ flip_mask);
       end
       if (array_name == "itcm" && injected) begin
-        track_word(code_t'(tb_top.u_dut.u_itcm.u_sram.mem_q[target_addr]));
-        if (tb_top.u_dut.u_itcm.u_sram.req_i && !tb_top.u_dut.u_itcm.u_sram.we_i &&
-            int'(tb_top.u_dut.u_itcm.u_sram.addr_i) == target_addr)
+        track_word(code_t'(tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.mem_q[target_addr]));
+        if (tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.req_i && !tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.we_i &&
+            int'(tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.addr_i) == target_addr)
           note_read();
       end
-      if (logging() && tb_top.u_dut.u_itcm.u_sram.req_i)
-        log_access(itcm_log, int'(tb_top.u_dut.u_itcm.u_sram.addr_i),
-                   tb_top.u_dut.u_itcm.u_sram.we_i);
+      if (logging() && tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.req_i)
+        log_access(itcm_log, int'(tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.addr_i),
+                   tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.we_i);
     end
   end
 
@@ -411,23 +411,23 @@ module tb_upset #(
       if (!tb_top.running) continue;
       if (array_name == "ctag" && due()) begin
         code_t old_code;
-        row_code = tb_top.u_dut.u_icache.u_tag.mem_q[target_row];
+        row_code = tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.mem_q[target_row];
         old_code = code_t'(row_code[target_way*CtagWidth+:CtagWidth]);
         row_code[target_way*CtagWidth+:CtagWidth] = CtagWidth'(old_code ^ flip_mask);
-        tb_top.u_dut.u_icache.u_tag.mem_q[target_row] = row_code;
+        tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.mem_q[target_row] = row_code;
         note_injection(old_code, old_code ^ flip_mask);
       end
       if (array_name == "ctag" && injected) begin
-        row_code = tb_top.u_dut.u_icache.u_tag.mem_q[target_row];
+        row_code = tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.mem_q[target_row];
         track_word(code_t'(row_code[target_way*CtagWidth+:CtagWidth]));
-        if (tb_top.u_dut.u_icache.u_tag.req_i && !tb_top.u_dut.u_icache.u_tag.we_i &&
-            int'(tb_top.u_dut.u_icache.u_tag.addr_i) == target_row)
+        if (tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.req_i && !tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.we_i &&
+            int'(tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.addr_i) == target_row)
           note_read();
       end
-      if (logging() && tb_top.u_dut.u_icache.u_tag.req_i) begin
-        set = int'(tb_top.u_dut.u_icache.u_tag.addr_i);
+      if (logging() && tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.req_i) begin
+        set = int'(tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.addr_i);
         for (int unsigned way = 0; way < CacheWays; way++) begin
-          log_access(ctag_log, way * CacheSets + set, tb_top.u_dut.u_icache.u_tag.we_i);
+          log_access(ctag_log, way * CacheSets + set, tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.we_i);
         end
       end
     end
@@ -441,23 +441,23 @@ module tb_upset #(
         if (array_name == "cdata" && target_way == w) begin
           if (due()) begin
             code_t old_code;
-            old_code = code_t'(tb_top.u_dut.u_icache.gen_way[w].u_data.mem_q[target_row]);
-            tb_top.u_dut.u_icache.gen_way[w].u_data.mem_q[target_row] =
+            old_code = code_t'(tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[w].u_data.mem_q[target_row]);
+            tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[w].u_data.mem_q[target_row] =
                 CdataWidth'(old_code ^ flip_mask);
             note_injection(old_code, old_code ^ flip_mask);
           end
           if (injected) begin
-            track_word(code_t'(tb_top.u_dut.u_icache.gen_way[w].u_data.mem_q[target_row]));
-            if (tb_top.u_dut.u_icache.gen_way[w].u_data.req_i &&
-                !tb_top.u_dut.u_icache.gen_way[w].u_data.we_i &&
-                int'(tb_top.u_dut.u_icache.gen_way[w].u_data.addr_i) == target_row)
+            track_word(code_t'(tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[w].u_data.mem_q[target_row]));
+            if (tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[w].u_data.req_i &&
+                !tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[w].u_data.we_i &&
+                int'(tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[w].u_data.addr_i) == target_row)
               note_read();
           end
         end
-        if (logging() && tb_top.u_dut.u_icache.gen_way[w].u_data.req_i)
+        if (logging() && tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[w].u_data.req_i)
           log_access(cdata_log,
-                     w * CdataRows + int'(tb_top.u_dut.u_icache.gen_way[w].u_data.addr_i),
-                     tb_top.u_dut.u_icache.gen_way[w].u_data.we_i);
+                     w * CdataRows + int'(tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[w].u_data.addr_i),
+                     tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[w].u_data.we_i);
       end
     end
   end
@@ -549,14 +549,14 @@ module tb_upset #(
           u_reg.bits(),
           $sformatf("cfg_bits=%0d", u_reg.config_bits())
       );
-    itcm_size = $size(tb_top.u_dut.u_itcm.u_sram.mem_q);
+    itcm_size = $size(tb_top.u_dut.gen_tile[0].u_tile.u_itcm.u_sram.mem_q);
     bank_size = $size(tb_top.u_dut.u_dmem.gen_bank[0].u_sram.mem_q);
     if (verbose && (itcm_size != ItcmWords || bank_size != BankRows))
       plan_error("the SRAM models do not have the sizes of the top's parameters");
-    tag_rows  = $size(tb_top.u_dut.u_icache.u_tag.mem_q);
-    tag_bits  = $bits(tb_top.u_dut.u_icache.u_tag.mem_q[0]);
-    data_rows = $size(tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q);
-    data_bits = $bits(tb_top.u_dut.u_icache.gen_way[0].u_data.mem_q[0]);
+    tag_rows  = $size(tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.mem_q);
+    tag_bits  = $bits(tb_top.u_dut.gen_tile[0].u_tile.u_icache.u_tag.mem_q[0]);
+    data_rows = $size(tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[0].u_data.mem_q);
+    data_bits = $bits(tb_top.u_dut.gen_tile[0].u_tile.u_icache.gen_way[0].u_data.mem_q[0]);
     if (verbose && (tag_rows != CacheSets || tag_bits != CacheWays * CtagWidth ||
                     data_rows != CdataRows || data_bits != CdataWidth))
       plan_error($sformatf(

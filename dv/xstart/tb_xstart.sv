@@ -267,17 +267,17 @@ module tb_xstart;
     #1ps;
     high = 8'(itcm_code[ImemCheckWidth+31:32]);
 `ifndef TB_GATE
-    u_dut.u_itcm.u_sram.gen_split.gen_banks[0].u_low.gen_8192x32.u_macro.i_SRAM_1P_behavioral.memory[word] = data;
+    u_dut.gen_tile[0].u_tile.u_itcm.u_sram.gen_split.gen_banks[0].u_low.gen_8192x32.u_macro.i_SRAM_1P_behavioral.memory[word] = data;
     if (word < HalfWords)
-      u_dut.u_itcm.u_sram.gen_split.gen_banks[0].gen_high[0].u_high.gen_4096x8.u_macro.i_SRAM_1P_behavioral_bm_bist.memory[word] = high;
+      u_dut.gen_tile[0].u_tile.u_itcm.u_sram.gen_split.gen_banks[0].gen_high[0].u_high.gen_4096x8.u_macro.i_SRAM_1P_behavioral_bm_bist.memory[word] = high;
     else
-      u_dut.u_itcm.u_sram.gen_split.gen_banks[0].gen_high[1].u_high.gen_4096x8.u_macro.i_SRAM_1P_behavioral_bm_bist.memory[word-HalfWords] = high;
+      u_dut.gen_tile[0].u_tile.u_itcm.u_sram.gen_split.gen_banks[0].gen_high[1].u_high.gen_4096x8.u_macro.i_SRAM_1P_behavioral_bm_bist.memory[word-HalfWords] = high;
 `else
-    u_dut.\u_itcm.u_sram.gen_split.gen_banks[0].u_low.gen_8192x32.u_macro .i_SRAM_1P_behavioral.memory[word] = data;
+    u_dut.\gen_tile[0].u_tile.u_itcm.u_sram.gen_split.gen_banks[0].u_low.gen_8192x32.u_macro .i_SRAM_1P_behavioral.memory[word] = data;
     if (word < HalfWords)
-      u_dut.\u_itcm.u_sram.gen_split.gen_banks[0].gen_high[0].u_high.gen_4096x8.u_macro .i_SRAM_1P_behavioral_bm_bist.memory[word] = high;
+      u_dut.\gen_tile[0].u_tile.u_itcm.u_sram.gen_split.gen_banks[0].gen_high[0].u_high.gen_4096x8.u_macro .i_SRAM_1P_behavioral_bm_bist.memory[word] = high;
     else
-      u_dut.\u_itcm.u_sram.gen_split.gen_banks[0].gen_high[1].u_high.gen_4096x8.u_macro .i_SRAM_1P_behavioral_bm_bist.memory[word-HalfWords] = high;
+      u_dut.\gen_tile[0].u_tile.u_itcm.u_sram.gen_split.gen_banks[0].gen_high[1].u_high.gen_4096x8.u_macro .i_SRAM_1P_behavioral_bm_bist.memory[word-HalfWords] = high;
 `endif
   endtask
 

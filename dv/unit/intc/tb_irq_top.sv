@@ -226,11 +226,11 @@ module tb_irq_top;
     end
     data_word = '0;
     #1;
-    u_dut.u_itcm.u_sram.fill(code_word);
+    u_dut.gen_tile[0].u_tile.u_itcm.u_sram.fill(code_word);
     foreach (words[w]) begin
       data_word = words[w];
       #1;
-      u_dut.u_itcm.u_sram.poke(13'(w), code_word);
+      u_dut.gen_tile[0].u_tile.u_itcm.u_sram.poke(13'(w), code_word);
     end
   endtask
 
@@ -280,21 +280,21 @@ module tb_irq_top;
   function automatic string stage_text();
     string text;
     text = "";
-    if (u_dut.u_core.pkt_q[StAc1].valid) begin
-      text = $sformatf(" AC1 %06h", u_dut.u_core.pkt_q[StAc1].pc);
-      if (u_dut.u_core.ac1_keep) text = {text, " kept"};
+    if (u_dut.gen_tile[0].u_tile.u_core.pkt_q[StAc1].valid) begin
+      text = $sformatf(" AC1 %06h", u_dut.gen_tile[0].u_tile.u_core.pkt_q[StAc1].pc);
+      if (u_dut.gen_tile[0].u_tile.u_core.ac1_keep) text = {text, " kept"};
     end
-    if (u_dut.u_core.pkt_q[StAd].valid) begin
-      text = {text, $sformatf(" AD %06h", u_dut.u_core.pkt_q[StAd].pc)};
+    if (u_dut.gen_tile[0].u_tile.u_core.pkt_q[StAd].valid) begin
+      text = {text, $sformatf(" AD %06h", u_dut.gen_tile[0].u_tile.u_core.pkt_q[StAd].pc)};
     end
-    if (u_dut.u_core.u_pfu.spec.rpt_active) begin
-      text = {text, $sformatf(" rptc %0d", u_dut.u_core.u_pfu.spec.rptc)};
+    if (u_dut.gen_tile[0].u_tile.u_core.u_pfu.spec.rpt_active) begin
+      text = {text, $sformatf(" rptc %0d", u_dut.gen_tile[0].u_tile.u_core.u_pfu.spec.rptc)};
     end
     text = {
       text,
       $sformatf(
-          " levels %0d%0d", u_dut.u_core.u_pfu.spec.level[1].active,
-          u_dut.u_core.u_pfu.spec.level[0].active
+          " levels %0d%0d", u_dut.gen_tile[0].u_tile.u_core.u_pfu.spec.level[1].active,
+          u_dut.gen_tile[0].u_tile.u_core.u_pfu.spec.level[0].active
       )
     };
     return text;
@@ -305,16 +305,16 @@ module tb_irq_top;
       cycle++;
 
       // the take of the interrupt, to report where it happened
-      if (u_dut.u_core.preempt) begin
-        take_pc = u_dut.u_core.u_pfu.take_pc;
+      if (u_dut.gen_tile[0].u_tile.u_core.preempt) begin
+        take_pc = u_dut.gen_tile[0].u_tile.u_core.u_pfu.take_pc;
         take_where = stage_text();
-        if (u_dut.u_core.pkt_q[StAc1].valid || u_dut.u_core.pkt_q[StAd].valid) flushed_takes++;
-        if (u_dut.u_core.pkt_q[StAc1].valid && u_dut.u_core.ac1_keep) kept_takes++;
+        if (u_dut.gen_tile[0].u_tile.u_core.pkt_q[StAc1].valid || u_dut.gen_tile[0].u_tile.u_core.pkt_q[StAd].valid) flushed_takes++;
+        if (u_dut.gen_tile[0].u_tile.u_core.pkt_q[StAc1].valid && u_dut.gen_tile[0].u_tile.u_core.ac1_keep) kept_takes++;
       end
 
       // the handler's first packet leaves D
-      if (u_dut.u_core.d_dispatch && u_dut.u_core.d_pkt.pc == HandlerPc &&
-          !u_dut.u_core.d_side.entry[1] && !u_dut.u_core.d_side.entry[0]) begin
+      if (u_dut.gen_tile[0].u_tile.u_core.d_dispatch && u_dut.gen_tile[0].u_tile.u_core.d_pkt.pc == HandlerPc &&
+          !u_dut.gen_tile[0].u_tile.u_core.d_side.entry[1] && !u_dut.gen_tile[0].u_tile.u_core.d_side.entry[0]) begin
         handlers++;
         if (waiting) begin
           int unsigned latency;
@@ -335,16 +335,16 @@ module tb_irq_top;
       end
 
       // handlers of the nesting part
-      if (u_dut.u_core.d_dispatch && u_dut.u_core.d_side.entry == EntryNone) begin
-        if (u_dut.u_core.d_pkt.pc == Line1Pc) line1_runs++;
-        if (u_dut.u_core.d_pkt.pc == Line2Pc) line2_runs++;
-        if (u_dut.u_core.d_pkt.pc == Line2WaitPc) line2_waits++;
+      if (u_dut.gen_tile[0].u_tile.u_core.d_dispatch && u_dut.gen_tile[0].u_tile.u_core.d_side.entry == EntryNone) begin
+        if (u_dut.gen_tile[0].u_tile.u_core.d_pkt.pc == Line1Pc) line1_runs++;
+        if (u_dut.gen_tile[0].u_tile.u_core.d_pkt.pc == Line2Pc) line2_runs++;
+        if (u_dut.gen_tile[0].u_tile.u_core.d_pkt.pc == Line2WaitPc) line2_waits++;
       end
 
       // sleep: the core's clock stands still until the wake opens the gate
-      if (u_dut.core_asleep && !u_dut.irq_wake) begin
+      if (u_dut.gen_tile[0].u_tile.core_asleep && !u_dut.gen_tile[0].u_tile.irq_wake) begin
         asleep_cycles++;
-        if (u_dut.core_clk) asleep_core_edges++;
+        if (u_dut.gen_tile[0].u_tile.core_clk) asleep_core_edges++;
       end
 
       if (trace.valid) begin
@@ -414,7 +414,7 @@ module tb_irq_top;
 
     // a line raised as the first idle leaves D is taken while that idle is in
     // AC2 to W: it is entered after the idle, which does not sleep
-    while (!(u_dut.u_core.d_dispatch && u_dut.u_core.d_pkt.pc == IdlePc) && cycle < CycleLimit) begin
+    while (!(u_dut.gen_tile[0].u_tile.u_core.d_dispatch && u_dut.gen_tile[0].u_tile.u_core.d_pkt.pc == IdlePc) && cycle < CycleLimit) begin
       @(negedge clk);
     end
     pulse_line();
@@ -461,7 +461,7 @@ module tb_irq_top;
                                                      final_value(RegT2)));
     check(final_value(RegA2) == '0, $sformatf("IRUN after every return %04h",
                                               final_value(RegA2)));
-    check(u_dut.u_intc.run_q == '0, "no running level left");
+    check(u_dut.gen_tile[0].u_tile.u_intc.run_q == '0, "no running level left");
     check(asleep_cycles >= SleepBeforeWake, $sformatf("asleep %0d cycles", asleep_cycles));
     check(asleep_core_edges == 0, $sformatf("%0d core clock edges asleep", asleep_core_edges));
     check(rpt_takes > 0, "no interrupt taken on the repeated last packet");

@@ -302,11 +302,11 @@ module tb_irq_xmem;
     end
     data_word = '0;
     #1;
-    u_dut.u_itcm.u_sram.fill(code_word);
+    u_dut.gen_tile[0].u_tile.u_itcm.u_sram.fill(code_word);
     foreach (words[w]) begin
       data_word = words[w];
       #1;
-      u_dut.u_itcm.u_sram.poke(13'(w), code_word);
+      u_dut.gen_tile[0].u_tile.u_itcm.u_sram.poke(13'(w), code_word);
     end
   endtask
 
@@ -434,9 +434,10 @@ module tb_irq_xmem;
   endfunction
 
   function automatic take_e wait_kind();
-    if (u_dut.u_core.u_xload.wait_in_w) return TakeStoreSpace;
-    if (u_dut.u_xmem.rsp_q.valid) return TakeLoadAnswer;
-    if (u_dut.u_xmem.ld_busy_q && !u_dut.u_xmem.ld_orphan_q) return TakeLoadOnBus;
+    if (u_dut.gen_tile[0].u_tile.u_core.u_xload.wait_in_w) return TakeStoreSpace;
+    if (u_dut.gen_tile[0].u_tile.u_xmem.rsp_q.valid) return TakeLoadAnswer;
+    if (u_dut.gen_tile[0].u_tile.u_xmem.ld_busy_q && !u_dut.gen_tile[0].u_tile.u_xmem.ld_orphan_q)
+      return TakeLoadOnBus;
     return TakeLoadToIssue;
   endfunction
 
@@ -445,18 +446,18 @@ module tb_irq_xmem;
       cycle++;
 
       // the take, and what it flushed
-      if (u_dut.u_core.irq_offer_i.nmi &&
-          (u_dut.u_core.entry_wait_flush || u_dut.u_core.preempt)) begin
+      if (u_dut.gen_tile[0].u_tile.u_core.irq_offer_i.nmi &&
+          (u_dut.gen_tile[0].u_tile.u_core.entry_wait_flush || u_dut.gen_tile[0].u_tile.u_core.preempt)) begin
         nmi_takes++;
         nmi_busy = 1'b1;
-      end else if (u_dut.u_core.entry_wait_flush) begin
+      end else if (u_dut.gen_tile[0].u_tile.u_core.entry_wait_flush) begin
         if (take_kind != TakeNone && waiting) retakes++;
         take_kind = wait_kind();
-        take_pc   = u_dut.u_core.wait_pc;
+        take_pc   = u_dut.gen_tile[0].u_tile.u_core.wait_pc;
         take_count[take_kind]++;
-      end else if (u_dut.u_core.preempt) begin
+      end else if (u_dut.gen_tile[0].u_tile.u_core.preempt) begin
         take_kind = TakeNear;
-        take_pc   = u_dut.u_core.u_pfu.take_pc;
+        take_pc   = u_dut.gen_tile[0].u_tile.u_core.u_pfu.take_pc;
         take_count[take_kind]++;
       end
 
@@ -464,12 +465,12 @@ module tb_irq_xmem;
       if (waiting && nmi_busy) behind_nmi = 1'b1;
 
       // an answer kept for the error NMI's level
-      if (u_dut.u_core.xld_keep_o && u_dut.u_core.xld_keep_level_o == kept_level_t'(NmiLevel) &&
-          (u_dut.u_xmem.ld_busy_q && !u_dut.u_xmem.ld_orphan_q || u_dut.u_xmem.rsp_q.valid)) begin
+      if (u_dut.gen_tile[0].u_tile.u_core.xld_keep_o && u_dut.gen_tile[0].u_tile.u_core.xld_keep_level_o == kept_level_t'(NmiLevel) &&
+          (u_dut.gen_tile[0].u_tile.u_xmem.ld_busy_q && !u_dut.gen_tile[0].u_tile.u_xmem.ld_orphan_q || u_dut.gen_tile[0].u_tile.u_xmem.rsp_q.valid)) begin
         nmi_keeps++;
       end
 
-      if (u_dut.u_xmem.kept_take) kept_answers++;
+      if (u_dut.gen_tile[0].u_tile.u_xmem.kept_take) kept_answers++;
 
       // external reads as the memory sees them
       if (m_axi_arvalid && m_axi_arready && m_axi_arid == LoadId) begin
@@ -479,8 +480,8 @@ module tb_irq_xmem;
       end
 
       // the handler's first packet leaves D, which an NMI entry can flush and dispatch again
-      if (u_dut.u_core.d_dispatch && u_dut.u_core.d_pkt.pc == HandlerPc &&
-          u_dut.u_core.d_side.entry == EntryNone) begin
+      if (u_dut.gen_tile[0].u_tile.u_core.d_dispatch && u_dut.gen_tile[0].u_tile.u_core.d_pkt.pc == HandlerPc &&
+          u_dut.gen_tile[0].u_tile.u_core.d_side.entry == EntryNone) begin
         if (waiting && behind_nmi) begin
           waiting = 1'b0;
           behind_nmi = 1'b0;
@@ -546,11 +547,13 @@ module tb_irq_xmem;
       u_axi_mem.r_valid_pct = 100;
     end
     while (spent < 400 && cycle < CycleLimit) begin
-      if (mode == 1 && u_dut.u_xmem.bus_req_q.valid) break;
-      if (mode == 2 && u_dut.u_core.w_space_wait) break;
-      if (mode == 3 && u_dut.u_core.r_ext_wait && !u_dut.u_xmem.idle_o) break;
+      if (mode == 1 && u_dut.gen_tile[0].u_tile.u_xmem.bus_req_q.valid) break;
+      if (mode == 2 && u_dut.gen_tile[0].u_tile.u_core.w_space_wait) break;
+      if (mode == 3 && u_dut.gen_tile[0].u_tile.u_core.r_ext_wait && !u_dut.gen_tile[0].u_tile.u_xmem.idle_o)
+        break;
       if (mode == 4 && m_axi_arvalid && m_axi_arready && m_axi_arid == LoadId) break;
-      if (mode == 5 && u_dut.u_core.d_dispatch && u_dut.u_core.d_pkt.pc == LoopPc) break;
+      if (mode == 5 && u_dut.gen_tile[0].u_tile.u_core.d_dispatch && u_dut.gen_tile[0].u_tile.u_core.d_pkt.pc == LoopPc)
+        break;
       if (mode == 0) break;
       @(negedge clk);
       spent++;
@@ -591,7 +594,7 @@ module tb_irq_xmem;
       while ((waiting || returns != pulses) && cycle < CycleLimit) @(negedge clk);
     end
     while (!halt_seen && cycle < CycleLimit) @(negedge clk);
-    while (!u_dut.u_xmem.idle_o && cycle < CycleLimit) @(negedge clk);
+    while (!u_dut.gen_tile[0].u_tile.u_xmem.idle_o && cycle < CycleLimit) @(negedge clk);
     repeat (20) @(negedge clk);
 
     begin
@@ -658,7 +661,8 @@ module tb_irq_xmem;
       check(load_reads_total == 2 * Passes, $sformatf(
             "%0d external reads for %0d loads", load_reads_total, 2 * Passes));
       for (int level = 0; level < KeptLevels; level++) begin
-        check(!u_dut.u_xmem.kept_q[level].valid, $sformatf("kept answer left at level %0d", level));
+        check(!u_dut.gen_tile[0].u_tile.u_xmem.kept_q[level].valid, $sformatf(
+              "kept answer left at level %0d", level));
       end
       check(u_axi_mem.protocol_errors == 0, "AXI protocol errors in the memory model");
       check(take_count[TakeLoadOnBus] > 0, "no take with a load on the bus");
