@@ -3,40 +3,43 @@
 
 module hii_dmem #(
     parameter int unsigned DTCM_WORDS = 32768,
-    parameter int unsigned BANKS      = 16
+    parameter int unsigned BANKS      = 16,
+    parameter int unsigned CORES      = 1
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // AC1 to R
-    input  hii_pkg::dm_read_t   rd_b_i,
-    input  hii_pkg::dm_read_t   rd_c_i,
-    input  hii_pkg::dm_read_t   rd_d_i,
-    input  logic                ac1_valid_i,      // the packet in AC1 may read in this cycle
-    input  logic                ac1_advance_i,
-    output logic                ac1_hold_o,
-    input  logic                ac2_advance_i,
-    input  logic                r_advance_i,
-    input  logic                flush_i,
-    output hii_pkg::dm_rdata_t  rdata_b_o,
-    output hii_pkg::dm_rdata_t  rdata_c_o,
-    output hii_pkg::dm_rdata_t  rdata_d_o,
+    input  hii_pkg::dm_read_t   [CORES-1:0] rd_b_i,
+    input  hii_pkg::dm_read_t   [CORES-1:0] rd_c_i,
+    input  hii_pkg::dm_read_t   [CORES-1:0] rd_d_i,
+    input  logic                [CORES-1:0] ac1_valid_i,      // AC1 may read in this cycle
+    input  logic                [CORES-1:0] ac1_advance_i,
+    output logic                [CORES-1:0] ac1_hold_o,
+    input  logic                [CORES-1:0] ac2_advance_i,
+    input  logic                [CORES-1:0] r_advance_i,
+    input  logic                [CORES-1:0] flush_i,
+    output hii_pkg::dm_rdata_t  [CORES-1:0] rdata_b_o,
+    output hii_pkg::dm_rdata_t  [CORES-1:0] rdata_c_o,
+    output hii_pkg::dm_rdata_t  [CORES-1:0] rdata_d_o,
     // W
-    input  hii_pkg::dm_write_t  wr_e_i,
-    input  hii_pkg::dm_write_t  wr_f_i,
-    output logic                w_hold_o,
-    output logic                w_force_o,        // a forced request holds W in this cycle
+    input  hii_pkg::dm_write_t  [CORES-1:0] wr_e_i,
+    input  hii_pkg::dm_write_t  [CORES-1:0] wr_f_i,
+    output logic                [CORES-1:0] w_hold_o,
+    output logic                [CORES-1:0] w_force_o,        // a forced request holds W
+    // registered banks of AC1 and W, cluster build only
+    input  hii_pkg::dm_banks_t  [CORES-1:0] banks_i = '0,
     // DMA and debug
-    input  hii_pkg::tcm_req_t   ext_req_i,
-    output logic                ext_ready_o,
-    output hii_pkg::tcm_rsp_t   ext_rsp_o,
-    input  logic                ext_keep_i,       // a request waits behind the one taken
+    input  hii_pkg::tcm_req_t               ext_req_i,
+    output logic                            ext_ready_o,
+    output hii_pkg::tcm_rsp_t               ext_rsp_o,
+    input  logic                            ext_keep_i,       // a request waits behind
     // scrub registers
-    input  hii_pkg::mmr_req_t   mmr_req_i,
-    output hii_pkg::mmr_rsp_t   mmr_rsp_o,
-    output logic                itcm_scrub_en_o,
+    input  hii_pkg::mmr_req_t   [CORES-1:0] mmr_req_i,
+    output hii_pkg::mmr_rsp_t   [CORES-1:0] mmr_rsp_o,
+    output logic                            itcm_scrub_en_o,
     // errors
-    output hii_pkg::err_event_t err_event_o,
-    output hii_pkg::err_event_t cfg_event_o
+    output hii_pkg::err_event_t [CORES-1:0] err_event_o,
+    output hii_pkg::err_event_t             cfg_event_o
 );
 
   localparam int unsigned Words = DTCM_WORDS / BANKS;
@@ -47,27 +50,49 @@ module hii_dmem #(
   localparam int unsigned CheckWidth = hii_pkg::DmemCheckWidth;
   localparam int unsigned CodeWidth = DataWidth + CheckWidth;
   localparam int unsigned ReadPorts = 3;
+  localparam int unsigned Reads = CORES * ReadPorts;
+  localparam int unsigned Stores = CORES * 2;
   localparam int unsigned WbDepth = 4;
 
-  // Every word read counts against the event queue until its check, so a read starts only
-  // when the queue could take an error from every word that may still be in flight: three
-  // core packets of six words (AC1, AC2, first cycle of R), three DMA beats of two words and
-  // the scrubber's word.
+  // Every word read counts against the event queue of its core until its check, so a read
+  // starts only when the queue could take an error from every word that may still be in
+  // flight: three core packets of six words (AC1, AC2, first cycle of R), and in core 0's
+  // queue also three DMA beats of two words and the scrubber's word.
   localparam int unsigned EventReserve = 3 * 2 * ReadPorts + 3 * 2 + 1;
   localparam int unsigned EventDepth = EventReserve + 3;
   localparam int unsigned EventSources = 2 * ReadPorts + 2 + 1;
+  localparam int unsigned CoreEventReserve = 3 * 2 * ReadPorts;
+  localparam int unsigned CoreEventDepth = CoreEventReserve + 3;
+  localparam int unsigned CoreEventSources = 2 * ReadPorts;
   localparam int unsigned KindWidth = $bits(hii_pkg::err_kind_e);
   localparam int unsigned EventWidth = KindWidth + BankWidth + RowWidth + CheckWidth;
 
-  // Arbiter requesters in priority order
+  // Arbiter requesters in priority order: E and F of each core, then B, C and D of each core
   localparam int unsigned ReqExtForced = 0;
   localparam int unsigned ReqE = 1;
   localparam int unsigned ReqF = 2;
-  localparam int unsigned ReqRead = 3;
-  localparam int unsigned ReqWb = ReqRead + ReadPorts;
+  localparam int unsigned ReqRead = ReqE + Stores;
+  localparam int unsigned ReqWb = ReqRead + Reads;
   localparam int unsigned ReqScrub = ReqWb + WbDepth;
   localparam int unsigned ReqExt = ReqScrub + 1;
   localparam int unsigned Requesters = ReqExt + 1;
+
+  function automatic logic [Requesters-1:0] core_requesters(input int unsigned core);
+    logic [Requesters-1:0] mask;
+    mask = '0;
+    for (int unsigned store = 0; store < 2; store++) begin
+      mask[ReqE+2*core+store] = 1'b1;
+    end
+    for (int unsigned port = 0; port < ReadPorts; port++) begin
+      mask[ReqRead+ReadPorts*core+port] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [Requesters-1:0] FirstRequesters = core_requesters(0);
+  localparam logic [Requesters-1:0] SecondRequesters = CORES == 1 ? '0 : core_requesters(1);
+  localparam logic [Requesters-1:0] SharedRequesters =
+      CORES == 1 ? '1 : ~(FirstRequesters | SecondRequesters);
 
   // ---------------------------------------------------------------------------
   // BANKS
@@ -105,7 +130,7 @@ module hii_dmem #(
   logic [Requesters-1:0][1:0][CodeWidth-1:0] req_code;
   logic [Requesters-1:0] req_block;
   logic [Requesters-1:0] grant;
-  logic read_gate;
+  logic [CORES-1:0] read_gate;  // the event queue of the core has room for its reads
   logic read_hold;  // core and scrubber reads wait for a starved DMA or debug request
   logic ext_force;
 
@@ -113,7 +138,9 @@ module hii_dmem #(
       .BANKS     (BANKS),
       .ROW_WIDTH (RowWidth),
       .REQUESTERS(Requesters),
-      .CODE_WIDTH(CodeWidth)
+      .CODE_WIDTH(CodeWidth),
+      .SHARED    (SharedRequesters),
+      .SECOND    (SecondRequesters)
   ) u_arb (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -137,24 +164,33 @@ module hii_dmem #(
   // that cycle. The hold follows the starvation count alone, so the core can decide it from
   // flops. Otherwise E goes first and F waits a cycle when the two share a bank, so the second
   // store of a packet lands last on a shared word. F waits even when a forced write has
-  // already taken E's store of the shared bank, which keeps the split at two cycles.
-  hii_pkg::dm_write_t [1:0] wr;
-  logic [1:0][1:0] wr_word;  // [port][half]
-  logic [1:0][1:0] wr_done_q;
-  logic [1:0][1:0] wr_pending;
-  logic [1:0][1:0] wr_drop;  // overwritten by a forced DMA write in this cycle
-  logic [1:0][1:0] wr_taken;
-  logic [1:0][1:0][CodeWidth-1:0] wr_code;
+  // already taken E's store of the shared bank, which keeps the split at two cycles. In the
+  // cluster build a cycle in which the other core takes a bank of a W store does not count
+  // as the first cycle of a split.
+  hii_pkg::dm_write_t [Stores-1:0] wr;
+  logic [Stores-1:0][1:0] wr_word;  // [port][half]
+  logic [Stores-1:0][1:0] wr_done_q;
+  logic [Stores-1:0][1:0] wr_pending;
+  logic [Stores-1:0][1:0] wr_drop;  // overwritten by a forced DMA write in this cycle
+  logic [Stores-1:0][1:0] wr_taken;
+  logic [Stores-1:0][1:0][CodeWidth-1:0] wr_code;
   logic [BANKS-1:0] wr_banks;
-  logic w_meet;
-  logic w_force_hold;
-  logic w_split_hold;
-  logic w_split_done_q;
+  logic [CORES-1:0] w_meet;
+  logic [CORES-1:0] w_force_hold;
+  logic [CORES-1:0] w_split_hold;
+  logic [CORES-1:0] w_split_done_q;
+  logic [CORES-1:0] w_store_lost;  // the other core takes a bank of a W store
+  logic [CORES-1:0][BANKS-1:0] cross_block;  // banks the other core takes in this cycle
+  logic [Stores-1:0][1:0][BANKS-1:0] wr_need;
 
-  assign wr[0] = wr_e_i;
-  assign wr[1] = wr_f_i;
+  for (genvar core = 0; core < CORES; core++) begin : gen_core_wr
+    assign wr[2*core]   = wr_e_i[core];
+    assign wr[2*core+1] = wr_f_i[core];
+  end
 
-  for (genvar port = 0; port < 2; port++) begin : gen_wr
+  for (genvar port = 0; port < Stores; port++) begin : gen_wr
+    localparam int unsigned Core = port / 2;
+
     logic [AddrWidth-1:0] addr;
     logic [1:0][DataWidth-1:0] word;
 
@@ -175,27 +211,39 @@ module hii_dmem #(
       );
     end
 
+    always_comb begin
+      wr_need[port] = '0;
+      for (int unsigned half = 0; half < 2; half++) begin
+        if (req_valid[ReqE+port][half]) begin
+          wr_need[port][half][req_bank[ReqE+port][half]] = 1'b1;
+        end
+      end
+    end
+
     assign req_valid[ReqE+port] = wr_pending[port];
     assign req_bank[ReqE+port][0] = {addr[AddrWidth-1:RowWidth+1], addr[0] && !wr[port].wide};
     assign req_bank[ReqE+port][1] = {addr[AddrWidth-1:RowWidth+1], 1'b1};
     assign req_row[ReqE+port] = addr[RowWidth:1];
     assign req_write[ReqE+port] = 1'b1;
     assign req_code[ReqE+port] = wr_code[port];
-    assign req_block[ReqE+port] = port == 0 ? ext_force : ext_force || w_split_hold;
+    assign req_block[ReqE+port] = (port % 2 == 0 ? ext_force : ext_force || w_split_hold[Core]) ||
+        |((wr_need[port][0] | wr_need[port][1]) & cross_block[Core]);
   end
 
   always_comb begin
-    w_meet   = 1'b0;
+    w_meet   = '0;
     wr_banks = '0;
-    for (int unsigned first = 0; first < 2; first++) begin
-      for (int unsigned second = 0; second < 2; second++) begin
-        if (wr_word[0][first] && wr_word[1][second] &&
-            req_bank[ReqE][first] == req_bank[ReqF][second]) begin
-          w_meet = 1'b1;
+    for (int unsigned core = 0; core < CORES; core++) begin
+      for (int unsigned first = 0; first < 2; first++) begin
+        for (int unsigned second = 0; second < 2; second++) begin
+          if (wr_word[2*core][first] && wr_word[2*core+1][second] &&
+              req_bank[ReqE+2*core][first] == req_bank[ReqF+2*core][second]) begin
+            w_meet[core] = 1'b1;
+          end
         end
       end
     end
-    for (int unsigned port = 0; port < 2; port++) begin
+    for (int unsigned port = 0; port < Stores; port++) begin
       for (int unsigned half = 0; half < 2; half++) begin
         if (wr_word[port][half]) begin
           wr_banks[req_bank[ReqE+port][half]] = 1'b1;
@@ -204,21 +252,23 @@ module hii_dmem #(
     end
   end
 
-  assign w_force_hold = ext_force && (wr[0].valid || wr[1].valid);
-  assign w_split_hold = !ext_force && w_meet && !w_split_done_q;
-  assign w_hold_o     = w_force_hold || w_split_hold;
-  assign w_force_o    = ext_force;
+  for (genvar core = 0; core < CORES; core++) begin : gen_w_hold
+    assign w_force_hold[core] = ext_force && (wr_e_i[core].valid || wr_f_i[core].valid);
+    assign w_split_hold[core] = !ext_force && w_meet[core] && !w_split_done_q[core];
+    assign w_hold_o[core] = w_force_hold[core] || w_split_hold[core] || w_store_lost[core];
+    assign w_force_o[core] = ext_force;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_done_q      <= '0;
-      w_split_done_q <= 1'b0;
-    end else if (w_hold_o) begin
-      wr_done_q      <= wr_done_q | wr_taken;
-      w_split_done_q <= w_split_done_q || w_split_hold;
-    end else begin
-      wr_done_q      <= '0;
-      w_split_done_q <= 1'b0;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_done_q[2*core+:2] <= '0;
+        w_split_done_q[core] <= 1'b0;
+      end else if (w_hold_o[core]) begin
+        wr_done_q[2*core+:2] <= wr_done_q[2*core+:2] | wr_taken[2*core+:2];
+        w_split_done_q[core] <= w_split_done_q[core] || w_split_hold[core] && !w_store_lost[core];
+      end else begin
+        wr_done_q[2*core+:2] <= '0;
+        w_split_done_q[core] <= 1'b0;
+      end
     end
   end
 
@@ -250,24 +300,30 @@ module hii_dmem #(
   // ---------------------------------------------------------------------------
   // READ PORTS
   // ---------------------------------------------------------------------------
-  hii_pkg::dm_read_t [ReadPorts-1:0] rd;
-  hii_pkg::dm_rdata_t [ReadPorts-1:0] rdata;
-  logic [ReadPorts-1:0] rd_pending;
-  logic [ReadPorts-1:0][1:0] rd_err_valid;
-  logic [ReadPorts-1:0][1:0] rd_err_uncorr;
-  logic [ReadPorts-1:0][1:0][BankWidth-1:0] rd_err_bank;
-  logic [ReadPorts-1:0][RowWidth-1:0] rd_err_row;
-  logic [ReadPorts-1:0][1:0][CheckWidth-1:0] rd_err_syndrome;
-  logic [ReadPorts-1:0][1:0] rd_wb_valid;
-  logic [ReadPorts-1:0][1:0][DataWidth-1:0] rd_wb_data;
-  logic [ReadPorts-1:0][1:0] rd_write_hit;
-  logic [ReadPorts-1:0][1:0] rd_checks;
+  hii_pkg::dm_read_t [Reads-1:0] rd;
+  hii_pkg::dm_rdata_t [Reads-1:0] rdata;
+  logic [Reads-1:0] rd_pending;
+  logic [Reads-1:0] rd_done;
+  logic [Reads-1:0][1:0] rd_err_valid;
+  logic [Reads-1:0][1:0] rd_err_uncorr;
+  logic [Reads-1:0][1:0][BankWidth-1:0] rd_err_bank;
+  logic [Reads-1:0][RowWidth-1:0] rd_err_row;
+  logic [Reads-1:0][1:0][CheckWidth-1:0] rd_err_syndrome;
+  logic [Reads-1:0][1:0] rd_wb_valid;
+  logic [Reads-1:0][1:0][DataWidth-1:0] rd_wb_data;
+  logic [Reads-1:0][1:0] rd_write_hit;
+  logic [Reads-1:0][1:0] rd_checks;
+  logic [Reads-1:0][BANKS-1:0] rd_need;
 
-  assign rd[0] = rd_b_i;
-  assign rd[1] = rd_c_i;
-  assign rd[2] = rd_d_i;
+  for (genvar core = 0; core < CORES; core++) begin : gen_core_rd
+    assign rd[ReadPorts*core]   = rd_b_i[core];
+    assign rd[ReadPorts*core+1] = rd_c_i[core];
+    assign rd[ReadPorts*core+2] = rd_d_i[core];
+  end
 
-  for (genvar port = 0; port < ReadPorts; port++) begin : gen_rd
+  for (genvar port = 0; port < Reads; port++) begin : gen_rd
+    localparam int unsigned Core = port / ReadPorts;
+
     logic [RowWidth-1:0] row;
 
     hii_dmem_port #(
@@ -277,11 +333,11 @@ module hii_dmem #(
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .rd_i          (rd[port]),
-        .ac1_valid_i   (ac1_valid_i),
-        .ac1_advance_i (ac1_advance_i),
-        .ac2_advance_i (ac2_advance_i),
-        .r_advance_i   (r_advance_i),
-        .flush_i       (flush_i),
+        .ac1_valid_i   (ac1_valid_i[Core]),
+        .ac1_advance_i (ac1_advance_i[Core]),
+        .ac2_advance_i (ac2_advance_i[Core]),
+        .r_advance_i   (r_advance_i[Core]),
+        .flush_i       (flush_i[Core]),
         .req_valid_o   (req_valid[ReqRead+port]),
         .req_bank_o    (req_bank[ReqRead+port]),
         .req_row_o     (row),
@@ -298,7 +354,8 @@ module hii_dmem #(
         .err_syndrome_o(rd_err_syndrome[port]),
         .wb_valid_o    (rd_wb_valid[port]),
         .wb_data_o     (rd_wb_data[port]),
-        .checks_o      (rd_checks[port])
+        .checks_o      (rd_checks[port]),
+        .done_o        (rd_done[port])
     );
 
     for (genvar half = 0; half < 2; half++) begin : gen_write_hit
@@ -307,18 +364,108 @@ module hii_dmem #(
       ));
     end
 
+    always_comb begin
+      rd_need[port] = '0;
+      for (int unsigned half = 0; half < 2; half++) begin
+        if (req_valid[ReqRead+port][half]) begin
+          rd_need[port][req_bank[ReqRead+port][half]] = 1'b1;
+        end
+      end
+    end
+
     assign rd_pending[port] = |req_valid[ReqRead+port];
     assign req_row[ReqRead+port] = row;
     assign req_write[ReqRead+port] = 1'b0;
     assign req_code[ReqRead+port] = '0;
-    assign req_block[ReqRead+port] = !read_gate || read_hold;
+    assign req_block[ReqRead+port] = !read_gate[Core] || read_hold ||
+        |(rd_need[port] & cross_block[Core]);
   end
 
-  assign rdata_b_o  = rdata[0];
-  assign rdata_c_o  = rdata[1];
-  assign rdata_d_o  = rdata[2];
-  assign ac1_hold_o = |(rd_pending & ~grant[ReqRead+:ReadPorts]);
+  for (genvar core = 0; core < CORES; core++) begin : gen_ac1_hold
+    assign rdata_b_o[core] = rdata[ReadPorts*core];
+    assign rdata_c_o[core] = rdata[ReadPorts*core+1];
+    assign rdata_d_o[core] = rdata[ReadPorts*core+2];
+    assign ac1_hold_o[core] = |(rd_pending[ReadPorts*core+:ReadPorts] &
+                                ~grant[ReqRead+ReadPorts*core+:ReadPorts]);
+  end
 
+  // ---------------------------------------------------------------------------
+  // CROSS-CORE ORDER
+  // ---------------------------------------------------------------------------
+  // The other core's part of each hold comes from the registered bank vectors of AC1 and W,
+  // the port and store flops of this unit and the flops of the cross-core order, never from
+  // the other core's request ports.
+  if (CORES == 1) begin : gen_one_core
+    logic unused_banks;
+
+    assign unused_banks = ^{banks_i, rd_done};
+    assign cross_block  = '0;
+    assign w_store_lost = '0;
+  end else begin : gen_cross
+    logic [CORES-1:0][BANKS-1:0] read_banks;
+    logic [CORES-1:0][BANKS-1:0] store_banks;
+    logic [CORES-1:0] read_lost;
+    logic [CORES-1:0] forced;
+    logic [CORES-1:0] unused_banks;
+    logic unused_checks;
+
+    always_comb begin
+      for (int unsigned core = 0; core < CORES; core++) begin
+        read_banks[core]  = '0;
+        store_banks[core] = '0;
+        for (int unsigned port = 0; port < ReadPorts; port++) begin
+          if (!rd_done[ReadPorts*core+port]) begin
+            read_banks[core] = read_banks[core] | banks_i[core].rd[port][BANKS-1:0];
+          end
+        end
+        for (int unsigned port = 0; port < 2; port++) begin
+          for (int unsigned half = 0; half < 2; half++) begin
+            if (!wr_done_q[2*core+port][half]) begin
+              store_banks[core] = store_banks[core] | banks_i[core].wr[port][half][BANKS-1:0];
+            end
+          end
+        end
+      end
+    end
+
+    hii_dmem_cross #(
+        .BANKS(BANKS)
+    ) u_cross (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .read_banks_i (read_banks),
+        .store_banks_i(store_banks),
+        .read_clear_i (ac1_advance_i | flush_i),
+        .block_o      (cross_block),
+        .read_lost_o  (read_lost),
+        .store_lost_o (w_store_lost),
+        .forced_o     (forced)
+    );
+
+    // Bits above the bank count
+    for (genvar core = 0; core < CORES; core++) begin : gen_unused
+      assign unused_banks[core] = ^{banks_i[core], read_lost[core], forced[core]};
+    end
+
+    // Only core 0's reads share the event queue with DMA and debug
+    assign unused_checks = ^rd_checks[Reads-1:ReadPorts];
+
+    // Every request of a core is in its bank vectors
+    for (genvar core = 0; core < CORES; core++) begin : gen_vector_check
+      for (genvar port = 0; port < ReadPorts; port++) begin : gen_read
+        `HII_ASSUME(ReadInBanks_A,
+                    (rd_need[ReadPorts*core+port] & ~banks_i[core].rd[port][BANKS-1:0]) == '0,
+                    clk_i, rst_ni)
+      end
+      for (genvar port = 0; port < 2; port++) begin : gen_store
+        for (genvar half = 0; half < 2; half++) begin : gen_half
+          `HII_ASSUME(StoreInBanks_A,
+                      (wr_need[2*core+port][half] & ~banks_i[core].wr[port][half][BANKS-1:0]) == '0,
+                      clk_i, rst_ni)
+        end
+      end
+    end
+  end
   // ---------------------------------------------------------------------------
   // DMA AND DEBUG
   // ---------------------------------------------------------------------------
@@ -346,6 +493,7 @@ module hii_dmem #(
       .BANKS        (BANKS),
       .ADDR_WIDTH   (AddrWidth),
       .READ_PORTS   (ReadPorts),
+      .STORES       (Stores),
       .EVENT_DEPTH  (EventDepth),
       .EVENT_RESERVE(EventReserve)
   ) u_dma (
@@ -357,7 +505,7 @@ module hii_dmem #(
       .ext_keep_i     (ext_keep_i),
       .force_o        (ext_force),
       .read_hold_o    (read_hold),
-      .read_gate_i    (read_gate),
+      .read_gate_i    (read_gate[0]),
       .req_valid_o    (ext_valid),
       .req_bank_o     (ext_bank),
       .req_row_o      (ext_row),
@@ -367,8 +515,8 @@ module hii_dmem #(
       .grant_i        ({grant[ReqExt], grant[ReqExtForced]}),
       .w_banks_i      (wr_banks),
       .w_pending_i    (wr_pending),
-      .w_bank_i       ({req_bank[ReqF], req_bank[ReqE]}),
-      .w_row_i        ({req_row[ReqF], req_row[ReqE]}),
+      .w_bank_i       (req_bank[ReqE+:Stores]),
+      .w_row_i        (req_row[ReqE+:Stores]),
       .w_drop_o       (wr_drop),
       .write_en_i     (write_en),
       .write_row_i    (sram_addr),
@@ -381,7 +529,7 @@ module hii_dmem #(
       .err_syndrome_o (ext_err_syndrome),
       .wb_valid_o     (ext_wb_valid),
       .wb_data_o      (ext_wb_data),
-      .read_checks_i  (rd_checks),
+      .read_checks_i  (rd_checks[ReadPorts-1:0]),
       .scrub_reading_i(scrub_reading),
       .event_free_i   (ev_free),
       .event_valid_i  (ev_valid)
@@ -407,7 +555,7 @@ module hii_dmem #(
   // ---------------------------------------------------------------------------
   // WRITE-BACK
   // ---------------------------------------------------------------------------
-  localparam int unsigned WbSources = 2 * ReadPorts + 2;
+  localparam int unsigned WbSources = 2 * Reads + 2;
 
   logic [WbSources-1:0] wb_push;
   logic [WbSources-1:0][BankWidth-1:0] wb_push_bank;
@@ -420,7 +568,7 @@ module hii_dmem #(
   logic wb_drop;
 
   always_comb begin
-    for (int unsigned port = 0; port < ReadPorts; port++) begin
+    for (int unsigned port = 0; port < Reads; port++) begin
       for (int unsigned half = 0; half < 2; half++) begin
         wb_push[2*port+half]      = rd_wb_valid[port][half];
         wb_push_bank[2*port+half] = rd_err_bank[port][half];
@@ -429,10 +577,10 @@ module hii_dmem #(
       end
     end
     for (int unsigned half = 0; half < 2; half++) begin
-      wb_push[2*ReadPorts+half]      = ext_wb_valid[half];
-      wb_push_bank[2*ReadPorts+half] = ext_err_bank[half];
-      wb_push_row[2*ReadPorts+half]  = ext_err_row;
-      wb_push_data[2*ReadPorts+half] = ext_wb_data[half];
+      wb_push[2*Reads+half]      = ext_wb_valid[half];
+      wb_push_bank[2*Reads+half] = ext_err_bank[half];
+      wb_push_row[2*Reads+half]  = ext_err_row;
+      wb_push_data[2*Reads+half] = ext_wb_data[half];
     end
   end
 
@@ -483,14 +631,15 @@ module hii_dmem #(
 
   hii_dmem_scrub #(
       .BANKS     (BANKS),
-      .ADDR_WIDTH(AddrWidth)
+      .ADDR_WIDTH(AddrWidth),
+      .CORES     (CORES)
   ) u_scrub (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .mmr_req_i      (mmr_req_i),
       .mmr_rsp_o      (mmr_rsp_o),
       .itcm_scrub_en_o(itcm_scrub_en_o),
-      .read_gate_i    (read_gate && !read_hold),
+      .read_gate_i    (read_gate[0] && !read_hold),
       .req_valid_o    (scrub_valid),
       .req_write_o    (scrub_write),
       .req_bank_o     (scrub_bank),
@@ -520,7 +669,8 @@ module hii_dmem #(
   // ERROR EVENTS
   // ---------------------------------------------------------------------------
   // Events of one cycle enter the queue together in source order (B, C, D, DMA, scrubber)
-  // and leave one per cycle, so none is merged or lost. The kind names the reader.
+  // and leave one per cycle, so none is merged or lost. The kind names the reader. Core 0's
+  // queue also takes the DMA, debug and scrubber events, and core 1's only its own reads.
   logic [EventSources-1:0] ev_push;
   logic [EventSources-1:0][EventWidth-1:0] ev_data;
   logic [EventWidth-1:0] ev_head;
@@ -569,21 +719,68 @@ module hii_dmem #(
       .free_o (ev_free)
   );
 
-  assign read_gate = 32'(ev_free) >= EventReserve;
+  assign read_gate[0] = 32'(ev_free) >= EventReserve;
 
-  always_comb begin
-    hii_pkg::err_kind_e kind;
-    logic [BankWidth-1:0] bank;
-    logic [RowWidth-1:0] row;
-    logic [CheckWidth-1:0] syndrome;
-    {kind, bank, row, syndrome} = ev_head;
-    err_event_o                 = '0;
-    err_event_o.valid           = ev_valid;
-    err_event_o.array           = hii_pkg::ArrDtcm;
-    err_event_o.kind            = kind;
-    err_event_o.bank            = 5'(bank);
-    err_event_o.addr            = 24'({bank[BankWidth-1:1], row, bank[0]});
-    err_event_o.syndrome        = 7'(syndrome);
+  logic [CORES-1:0] core_ev_valid;
+  logic [CORES-1:0][EventWidth-1:0] core_ev_head;
+
+  assign core_ev_valid[0] = ev_valid;
+  assign core_ev_head[0]  = ev_head;
+
+  for (genvar core = 1; core < CORES; core++) begin : gen_core_events
+    localparam int unsigned CoreFreeWidth = $clog2(CoreEventDepth + 1);
+
+    logic [CoreEventSources-1:0] push;
+    logic [CoreEventSources-1:0][EventWidth-1:0] data;
+    logic [CoreFreeWidth-1:0] free;
+
+    always_comb begin
+      for (int unsigned port = 0; port < ReadPorts; port++) begin
+        for (int unsigned half = 0; half < 2; half++) begin
+          push[2*port+half] = rd_err_valid[ReadPorts*core+port][half];
+          data[2*port+half] = {
+            rd_err_uncorr[ReadPorts*core+port][half] ? hii_pkg::ErrUncorrected :
+                hii_pkg::ErrCorrected,
+            rd_err_bank[ReadPorts*core+port][half],
+            rd_err_row[ReadPorts*core+port],
+            rd_err_syndrome[ReadPorts*core+port][half]
+          };
+        end
+      end
+    end
+
+    hii_ecc_queue #(
+        .WIDTH  (EventWidth),
+        .DEPTH  (CoreEventDepth),
+        .SOURCES(CoreEventSources)
+    ) u_events (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (push),
+        .data_i (data),
+        .valid_o(core_ev_valid[core]),
+        .data_o (core_ev_head[core]),
+        .free_o (free)
+    );
+
+    assign read_gate[core] = 32'(free) >= CoreEventReserve;
+  end
+
+  for (genvar core = 0; core < CORES; core++) begin : gen_err_event
+    always_comb begin
+      hii_pkg::err_kind_e kind;
+      logic [BankWidth-1:0] bank;
+      logic [RowWidth-1:0] row;
+      logic [CheckWidth-1:0] syndrome;
+      {kind, bank, row, syndrome} = core_ev_head[core];
+      err_event_o[core]           = '0;
+      err_event_o[core].valid     = core_ev_valid[core];
+      err_event_o[core].array     = hii_pkg::ArrDtcm;
+      err_event_o[core].kind      = kind;
+      err_event_o[core].bank      = 5'(bank);
+      err_event_o[core].addr      = 24'({bank[BankWidth-1:1], row, bank[0]});
+      err_event_o[core].syndrome  = 7'(syndrome);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -593,19 +790,27 @@ module hii_dmem #(
   `HII_ASSERT_INIT(
       SizeSupported_A,
       DTCM_WORDS >= 8192 && DTCM_WORDS <= 32768 && (DTCM_WORDS & (DTCM_WORDS - 1)) == 0)
-  `HII_ASSERT(SplitTakesTwoCycles_A, w_split_hold |=> !w_split_hold, clk_i, rst_ni)
-  `HII_ASSERT(WritesStableWhileHeld_A, w_hold_o |=> $stable(wr_e_i) && $stable(wr_f_i), clk_i,
-              rst_ni)
+  for (genvar core = 0; core < CORES; core++) begin : gen_w_check
+    `HII_ASSERT(SplitTakesTwoCycles_A,
+                w_split_hold[core] && !w_store_lost[core] |=> !w_split_hold[core], clk_i, rst_ni)
+    `HII_ASSERT(WritesStableWhileHeld_A,
+                w_hold_o[core] |=> $stable(wr_e_i[core]) && $stable(wr_f_i[core]), clk_i, rst_ni)
 `ifndef SYNTHESIS
-  `HII_ASSERT(WritesDoneOnLeave_A, !w_hold_o |-> (wr_pending & ~wr_taken) == '0, clk_i, rst_ni)
-  `HII_ASSERT(NoStoreWhileForced_A, w_force_hold |-> wr_taken == wr_drop, clk_i, rst_ni)
+    `HII_ASSERT(WritesDoneOnLeave_A,
+                !w_hold_o[core] |-> (wr_pending[2*core+:2] & ~wr_taken[2*core+:2]) == '0, clk_i,
+                rst_ni)
+    `HII_ASSERT(NoStoreWhileForced_A,
+                w_force_hold[core] |-> wr_taken[2*core+:2] == wr_drop[2*core+:2], clk_i, rst_ni)
+`endif
+  end
 
+`ifndef SYNTHESIS
   // write checks by requester agree with the banks
-  logic [ReadPorts-1:0][1:0] rd_bank_hit;
+  logic [Reads-1:0][1:0] rd_bank_hit;
   logic [1:0] ext_bank_hit;
 
   for (genvar half = 0; half < 2; half++) begin : gen_hit_check
-    for (genvar port = 0; port < ReadPorts; port++) begin : gen_port
+    for (genvar port = 0; port < Reads; port++) begin : gen_port
       assign rd_bank_hit[port][half] = write_en[rd_err_bank[port][half]] &&
           sram_addr[rd_err_bank[port][half]] == rd_err_row[port];
     end

@@ -2,11 +2,15 @@
 `include "hii_assert.svh"
 
 module hii_dmem_arb #(
-    parameter  int unsigned BANKS      = 16,
-    parameter  int unsigned ROW_WIDTH  = 11,
-    parameter  int unsigned REQUESTERS = 12,
-    parameter  int unsigned CODE_WIDTH = 22,
-    localparam int unsigned BankWidth  = $clog2(BANKS)
+    parameter int unsigned BANKS = 16,
+    parameter int unsigned ROW_WIDTH = 11,
+    parameter int unsigned REQUESTERS = 12,
+    parameter int unsigned CODE_WIDTH = 22,
+    // Requesters of a core see only the banks taken by shared requesters and by their own
+    // core, since the cross-core order keeps the cores off each other's banks already.
+    parameter logic [REQUESTERS-1:0] SHARED = '1,
+    parameter logic [REQUESTERS-1:0] SECOND = '0,  // of core 1, the rest of core 0
+    localparam int unsigned BankWidth = $clog2(BANKS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -43,13 +47,21 @@ module hii_dmem_arb #(
 
   // PRIORITY CHAIN
   always_comb begin
-    logic [BANKS-1:0] taken;
-    taken = '0;
+    logic [BANKS-1:0] taken_shared;
+    logic [1:0][BANKS-1:0] taken_core;
+    taken_shared = '0;
+    taken_core   = '0;
     for (int unsigned req = 0; req < REQUESTERS; req++) begin
-      taken_before[req] = taken;
-      grant_o[req] = (|need[req]) && !req_block_i[req] && !(|(need[req] & taken));
-      if (grant_o[req]) begin
-        taken = taken | need[req];
+      if (SHARED[req]) begin
+        taken_before[req] = taken_shared | taken_core[0] | taken_core[1];
+      end else begin
+        taken_before[req] = taken_shared | taken_core[SECOND[req]];
+      end
+      grant_o[req] = (|need[req]) && !req_block_i[req] && !(|(need[req] & taken_before[req]));
+      if (grant_o[req] && SHARED[req]) begin
+        taken_shared = taken_shared | need[req];
+      end else if (grant_o[req]) begin
+        taken_core[SECOND[req]] = taken_core[SECOND[req]] | need[req];
       end
     end
   end

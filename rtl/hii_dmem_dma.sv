@@ -5,6 +5,7 @@ module hii_dmem_dma #(
     parameter int unsigned BANKS = 16,
     parameter int unsigned ADDR_WIDTH = 15,
     parameter int unsigned READ_PORTS = 3,
+    parameter int unsigned STORES = 2,  // W store ports of every core, E and F of each
     parameter int unsigned EVENT_DEPTH = 28,
     parameter int unsigned EVENT_RESERVE = 25,
     localparam int unsigned BankWidth = $clog2(BANKS),
@@ -31,12 +32,12 @@ module hii_dmem_dma #(
     output logic [1:0][CodeWidth-1:0] req_code_o,
     output logic [1:0] req_block_o,
     input logic [1:0] grant_i,
-    // W stores, E and F
+    // W stores
     input logic [BANKS-1:0] w_banks_i,
-    input logic [1:0][1:0] w_pending_i,
-    input logic [1:0][1:0][BankWidth-1:0] w_bank_i,
-    input logic [1:0][RowWidth-1:0] w_row_i,
-    output logic [1:0][1:0] w_drop_o,  // overwritten by a forced write in this cycle
+    input logic [STORES-1:0][1:0] w_pending_i,
+    input logic [STORES-1:0][1:0][BankWidth-1:0] w_bank_i,
+    input logic [STORES-1:0][RowWidth-1:0] w_row_i,
+    output logic [STORES-1:0][1:0] w_drop_o,  // overwritten by a forced write in this cycle
     // banks
     input logic [BANKS-1:0] write_en_i,
     input logic [BANKS-1:0][RowWidth-1:0] write_row_i,
@@ -161,7 +162,7 @@ module hii_dmem_dma #(
 
   // A forced write counts as written right after the W stores of its words, which are then
   // not written again, so the DMA value is kept.
-  for (genvar port = 0; port < 2; port++) begin : gen_drop
+  for (genvar port = 0; port < STORES; port++) begin : gen_drop
     for (genvar half = 0; half < 2; half++) begin : gen_half
       assign w_drop_o[port][half] = grant_i[0] && ext_req_i.write &&
           w_pending_i[port][half] && w_row_i[port] == ext_new.row &&

@@ -38,7 +38,8 @@ module hii_dmem_port #(
     output logic [1:0][hii_pkg::DmemCheckWidth-1:0] err_syndrome_o,
     output logic [1:0] wb_valid_o,
     output logic [1:0][hii_pkg::WordWidth-1:0] wb_data_o,
-    output logic [1:0] checks_o  // granted reads not yet checked
+    output logic [1:0] checks_o,  // granted reads not yet checked
+    output logic done_o  // the read of the packet in AC1 is made
 );
 
   typedef struct packed {
@@ -236,6 +237,7 @@ module hii_dmem_port #(
   end
 
   assign checks_o       = 2'(done_q) + 2'(ac2_valid_q) + 2'(r_first_q);
+  assign done_o         = done_q;
 
   assign err_bank_o     = r_q.bank;
   assign err_row_o      = r_q.row;

@@ -4,6 +4,7 @@
 module hii_dmem_scrub #(
     parameter  int unsigned BANKS      = 16,
     parameter  int unsigned ADDR_WIDTH = 15,
+    parameter  int unsigned CORES      = 1,
     localparam int unsigned BankWidth  = $clog2(BANKS),
     localparam int unsigned RowWidth   = ADDR_WIDTH - BankWidth,
     localparam int unsigned CodeWidth  = hii_pkg::WordWidth + hii_pkg::DmemCheckWidth
@@ -11,8 +12,8 @@ module hii_dmem_scrub #(
     input  logic                                                             clk_i,
     input  logic                                                             rst_ni,
     // registers
-    input  hii_pkg::mmr_req_t                                                mmr_req_i,
-    output hii_pkg::mmr_rsp_t                                                mmr_rsp_o,
+    input  hii_pkg::mmr_req_t   [                  CORES-1:0]                mmr_req_i,
+    output hii_pkg::mmr_rsp_t   [                  CORES-1:0]                mmr_rsp_o,
     output logic                                                             itcm_scrub_en_o,
     // arbiter
     input  logic                                                             read_gate_i,
@@ -67,22 +68,19 @@ module hii_dmem_scrub #(
   hii_pkg::word_t rate_q;
   hii_pkg::word_t fixed_q;
   logic [ADDR_WIDTH-1:0] addr_q;
-  logic selected;
-  logic [3:0] offset;
-  logic reg_write;
+  logic [CORES-1:0] selected;
+  logic [CORES-1:0][3:0] offset;
+  logic [CORES-1:0] reg_write;
+  logic [CORES-1:0] ctrl_port_write;
+  logic [CORES-1:0] rate_port_write;
+  logic [CORES-1:0] fixed_port_write;
+  hii_pkg::word_t [CORES-1:0] rate_port_wdata;
   logic ctrl_write;
   logic rate_write;
+  logic [CtrlWidth-1:0] ctrl_wdata;
   hii_pkg::word_t rate_wdata;
   logic fixed_inc;
-  logic unused_user;
-  hii_pkg::word_t [1:0] rdata;
-
-  // Privilege is checked by the MPU
-  assign unused_user = mmr_req_i.user;
-
-  assign selected  = mmr_req_i.valid && mmr_req_i.addr[15:4] == hii_pkg::MmrDmemBase[15:4];
-  assign offset    = mmr_req_i.addr[3:0];
-  assign reg_write = selected && mmr_req_i.write;
+  logic [CORES-1:0] unused_user;
 
   function automatic logic reg_hit(input logic [3:0] at, input logic pair,
                                    input int unsigned reg_offset);
@@ -90,28 +88,66 @@ module hii_dmem_scrub #(
   endfunction
 
   // A pair reads and writes the even register and the odd one above it
-  always_comb begin
-    for (int unsigned half = 0; half < 2; half++) begin
-      unique case (32'(offset | 4'(half)))
-        RegCtrl:  rdata[half] = hii_pkg::word_t'(ctrl_q);
-        RegRate:  rdata[half] = rate_q;
-        RegAddr:  rdata[half] = hii_pkg::word_t'(addr_q);
-        RegFixed: rdata[half] = fixed_q;
-        default:  rdata[half] = '0;
-      endcase
+  for (genvar core = 0; core < CORES; core++) begin : gen_port
+    hii_pkg::word_t [1:0] rdata;
+
+    // Privilege is checked by the MPU
+    assign unused_user[core] = mmr_req_i[core].user;
+
+    assign selected[core] = mmr_req_i[core].valid &&
+        mmr_req_i[core].addr[15:4] == hii_pkg::MmrDmemBase[15:4];
+    assign offset[core] = mmr_req_i[core].addr[3:0];
+    assign reg_write[core] = selected[core] && mmr_req_i[core].write;
+
+    always_comb begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        unique case (32'(offset[core] | 4'(half)))
+          RegCtrl:  rdata[half] = hii_pkg::word_t'(ctrl_q);
+          RegRate:  rdata[half] = rate_q;
+          RegAddr:  rdata[half] = hii_pkg::word_t'(addr_q);
+          RegFixed: rdata[half] = fixed_q;
+          default:  rdata[half] = '0;
+        endcase
+      end
+      mmr_rsp_o[core] = '0;
+      if (selected[core]) begin
+        mmr_rsp_o[core].rdata = rdata[0];
+        if (mmr_req_i[core].pair) begin
+          mmr_rsp_o[core].rdata_hi = rdata[1];
+        end
+      end
     end
-    mmr_rsp_o = '0;
-    if (selected) begin
-      mmr_rsp_o.rdata = rdata[0];
-      if (mmr_req_i.pair) begin
-        mmr_rsp_o.rdata_hi = rdata[1];
+
+    assign ctrl_port_write[core] = reg_write[core] && reg_hit(
+        offset[core], mmr_req_i[core].pair, RegCtrl
+    );
+    assign rate_port_write[core] = reg_write[core] && reg_hit(
+        offset[core], mmr_req_i[core].pair, RegRate
+    );
+    assign fixed_port_write[core] = reg_write[core] && reg_hit(
+        offset[core], mmr_req_i[core].pair, RegFixed
+    );
+    assign rate_port_wdata[core] = mmr_req_i[core].pair ? mmr_req_i[core].wdata_hi :
+        mmr_req_i[core].wdata;
+  end
+
+  // Writes of both cores in one cycle take effect in core order, so the higher core's value
+  // stands
+  always_comb begin
+    ctrl_wdata = mmr_req_i[0].wdata[CtrlWidth-1:0];
+    rate_wdata = rate_port_wdata[0];
+    for (int unsigned core = 1; core < CORES; core++) begin
+      if (ctrl_port_write[core]) begin
+        ctrl_wdata = mmr_req_i[core].wdata[CtrlWidth-1:0];
+      end
+      if (rate_port_write[core]) begin
+        rate_wdata = rate_port_wdata[core];
       end
     end
   end
 
-  assign ctrl_write = reg_write && reg_hit(offset, mmr_req_i.pair, RegCtrl);
-  assign rate_write = reg_write && reg_hit(offset, mmr_req_i.pair, RegRate);
-  assign rate_wdata = mmr_req_i.pair ? mmr_req_i.wdata_hi : mmr_req_i.wdata;
+  assign ctrl_write = |ctrl_port_write;
+  assign rate_write = |rate_port_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,12 +156,12 @@ module hii_dmem_scrub #(
       fixed_q <= '0;
     end else begin
       if (ctrl_write) begin
-        ctrl_q <= mmr_req_i.wdata[CtrlWidth-1:0];
+        ctrl_q <= ctrl_wdata;
       end
       if (rate_write) begin
         rate_q <= rate_wdata;
       end
-      if (reg_write && reg_hit(offset, mmr_req_i.pair, RegFixed)) begin
+      if (|fixed_port_write) begin
         fixed_q <= '0;
       end else if (fixed_inc && fixed_q != '1) begin
         fixed_q <= fixed_q + 1'b1;
@@ -156,7 +192,7 @@ module hii_dmem_scrub #(
       rate_par_q <= ^RateReset;
     end else begin
       if (ctrl_write) begin
-        ctrl_par_q <= ^mmr_req_i.wdata[CtrlWidth-1:0];
+        ctrl_par_q <= ^ctrl_wdata;
       end
       if (rate_write) begin
         rate_par_q <= ^rate_wdata;

@@ -692,6 +692,17 @@ package hii_pkg;
     logic [31:0] data;
   } dm_write_t;
 
+  // Banks of a core's DTCM requests, one-hot, for the cross-core order of the cluster build.
+  // Each vector is decoded a stage ahead and registered with its packet: the AC1 reads in AD,
+  // the W stores in X. A vector is zero for a request that is not to the DTCM and for an empty
+  // stage, and bits at and above the bank count are zero.
+  localparam int unsigned MaxDtcmBanks = 16;
+
+  typedef struct packed {
+    logic [2:0][MaxDtcmBanks-1:0]      rd;  // B, C, D, both banks of a 32-bit read
+    logic [1:0][1:0][MaxDtcmBanks-1:0] wr;  // E, F by word: the addressed word, the odd word
+  } dm_banks_t;
+
   // DMA and debug word access to the DTCM or ITCM
   typedef struct packed {
     logic        valid;
