@@ -180,7 +180,7 @@ module hii_dmem #(
   logic [CORES-1:0] w_split_hold;
   logic [CORES-1:0] w_split_done_q;
   logic [CORES-1:0] w_store_lost;  // the other core takes a bank of a W store
-  logic [CORES-1:0][BANKS-1:0] cross_block;  // banks the other core takes in this cycle
+  logic [CORES-1:0][BANKS-1:0] cross_block;  // banks kept for the other core in this cycle
   logic [Stores-1:0][1:0][BANKS-1:0] wr_need;
 
   for (genvar core = 0; core < CORES; core++) begin : gen_core_wr
@@ -435,6 +435,7 @@ module hii_dmem #(
         .rst_ni       (rst_ni),
         .read_banks_i (read_banks),
         .store_banks_i(store_banks),
+        .read_valid_i (ac1_valid_i),
         .read_clear_i (ac1_advance_i | flush_i),
         .block_o      (cross_block),
         .read_lost_o  (read_lost),

@@ -9,8 +9,9 @@ module hii_dmem_cross #(
     input  logic                  rst_ni,
     input  logic [1:0][BANKS-1:0] read_banks_i,   // AC1 reads not yet granted
     input  logic [1:0][BANKS-1:0] store_banks_i,  // W store words not yet written
+    input  logic [1:0]            read_valid_i,   // AC1 may read in this cycle
     input  logic [1:0]            read_clear_i,   // AC1 advances or is flushed
-    output logic [1:0][BANKS-1:0] block_o,        // banks the other core takes in this cycle
+    output logic [1:0][BANKS-1:0] block_o,        // banks the core may not take in this cycle
     output logic [1:0]            read_lost_o,
     output logic [1:0]            store_lost_o,
     output logic [1:0]            forced_o
@@ -20,6 +21,11 @@ module hii_dmem_cross #(
 
   logic [Pairs-1:0] favoured_q, favoured_d;  // core that wins a contest of the pair
   logic [1:0][1:0] wait_q, wait_d;
+  logic [1:0] live_q, live_d;  // AC1 read in the cycle before, or a new packet
+  logic lead_q, lead_d;  // the core forced first
+  logic tie_q, tie_d;  // the core that leads when both are forced in one cycle
+  logic [1:0][BANKS-1:0] live_reads;
+  logic [1:0][BANKS-1:0] able;  // banks a request of the core may take
   logic [1:0][BANKS-1:0] wanted;
   logic [1:0][BANKS-1:0] forced_banks;
   logic [BANKS-1:0] contested;
@@ -28,12 +34,17 @@ module hii_dmem_cross #(
   // ---------------------------------------------------------------------------
   // OWNER OF EACH BANK
   // ---------------------------------------------------------------------------
-  // A forced read goes first, then a store, then the favoured core of the pair. Two forced
-  // reads on one bank fall back to the favoured core, which is the only case in which a
-  // forced read waits on the other core.
+  // Reads of a packet that waits in AC1 for its own older store (memory RAW, serializing
+  // access) take part in the contest again one cycle after they ask again, so that such a
+  // packet does not keep banks from the other core. A forced read goes first, then a store,
+  // then the favoured core of the pair. When both cores are forced, the one forced first keeps
+  // its banks until its reads are made, and reads forced in the same cycle take turns by the
+  // tie bit.
   for (genvar core = 0; core < 2; core++) begin : gen_core
-    assign wanted[core] = read_banks_i[core] | store_banks_i[core];
-    assign forced_banks[core] = forced_o[core] ? read_banks_i[core] : '0;
+    assign live_reads[core] = live_q[core] ? read_banks_i[core] : '0;
+    assign wanted[core] = live_reads[core] | store_banks_i[core];
+    assign able[core] = read_banks_i[core] | store_banks_i[core];
+    assign forced_banks[core] = forced_o[core] ? live_reads[core] : '0;
     assign forced_o[core] = 32'(wait_q[core]) >= ForceAfter;
   end
 
@@ -41,9 +52,11 @@ module hii_dmem_cross #(
 
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (forced_banks[0][bank] != forced_banks[1][bank]) begin
+      if (forced_banks[0][bank] && forced_banks[1][bank]) begin
+        owner[bank] = lead_q;
+      end else if (forced_banks[0][bank] || forced_banks[1][bank]) begin
         owner[bank] = forced_banks[1][bank];
-      end else if (!forced_banks[0][bank] && store_banks_i[0][bank] != store_banks_i[1][bank]) begin
+      end else if (store_banks_i[0][bank] != store_banks_i[1][bank]) begin
         owner[bank] = store_banks_i[1][bank];
       end else begin
         owner[bank] = favoured_q[bank/2];
@@ -51,8 +64,16 @@ module hii_dmem_cross #(
     end
   end
 
+  // A core keeps off every bank the other core may use, unless it wants the bank itself and
+  // the other core does not or loses it. A request that is not wanted in this cycle therefore
+  // waits wherever the other core may ask.
   for (genvar core = 0; core < 2; core++) begin : gen_block
-    assign block_o[core] = contested & (core == 0 ? owner : ~owner);
+    localparam int unsigned Other = 1 - core;
+
+    logic [BANKS-1:0] kept;
+
+    assign kept = wanted[core] & (~wanted[Other] | (core == 0 ? ~owner : owner));
+    assign block_o[core] = able[Other] & ~kept;
     assign read_lost_o[core] = |(read_banks_i[core] & block_o[core]);
     assign store_lost_o[core] = |(store_banks_i[core] & block_o[core]);
   end
@@ -78,10 +99,12 @@ module hii_dmem_cross #(
   // ---------------------------------------------------------------------------
   // READ WAIT
   // ---------------------------------------------------------------------------
-  // Every cycle lost to the other core counts, and cycles lost to the own stores keep the
-  // count. The count ends with the reads of the packet.
+  // Every cycle in which the other core keeps a bank of a read counts, also while the read
+  // waits for its own core, and cycles lost to the own stores keep the count. The count ends
+  // with the reads of the packet.
   always_comb begin
     for (int unsigned core = 0; core < 2; core++) begin
+      live_d[core] = read_clear_i[core] || read_valid_i[core];
       if (read_clear_i[core] || read_banks_i[core] == '0) begin
         wait_d[core] = '0;
       end else if (read_lost_o[core] && !forced_o[core]) begin
@@ -92,13 +115,30 @@ module hii_dmem_cross #(
     end
   end
 
+  // A core forced alone leads into the next cycle, and a tie passes the lead for the next tie
+  always_comb begin
+    unique case (forced_o)
+      2'b01:   lead_d = 1'b0;
+      2'b10:   lead_d = 1'b1;
+      2'b11:   lead_d = lead_q;
+      default: lead_d = tie_q;
+    endcase
+    tie_d = &forced_o ? !lead_q : tie_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       favoured_q <= '0;
       wait_q     <= '0;
+      live_q     <= '1;
+      lead_q     <= 1'b0;
+      tie_q      <= 1'b0;
     end else begin
       favoured_q <= favoured_d;
       wait_q     <= wait_d;
+      live_q     <= live_d;
+      lead_q     <= lead_d;
+      tie_q      <= tie_d;
     end
   end
 
@@ -106,11 +146,12 @@ module hii_dmem_cross #(
   // INVARIANTS
   // ---------------------------------------------------------------------------
   `HII_ASSERT_INIT(PairsOfBanks_A, BANKS % 2 == 0)
-  `HII_ASSERT(OneOwner_A, (block_o[0] & block_o[1]) == '0, clk_i, rst_ni)
-  `HII_ASSERT(ContestDecided_A, (block_o[0] | block_o[1]) == contested, clk_i, rst_ni)
+  `HII_ASSERT(OneOwner_A, (~block_o[0] & ~block_o[1] & able[0] & able[1]) == '0, clk_i, rst_ni)
+  `HII_ASSERT(ContestDecided_A, (block_o[0] & block_o[1] & contested) == '0, clk_i, rst_ni)
   `HII_ASSERT(WaitBounded_A, 32'(wait_q[0]) <= ForceAfter && 32'(wait_q[1]) <= ForceAfter, clk_i,
               rst_ni)
   `HII_COVER(BothForced_C, &forced_o && |(forced_banks[0] & forced_banks[1]), clk_i, rst_ni)
   `HII_COVER(ForcedOverStore_C, forced_o[0] && |(forced_banks[0] & store_banks_i[1]), clk_i, rst_ni)
+  `HII_COVER(NotLive_C, !live_q[0] && read_banks_i[0] != '0, clk_i, rst_ni)
 
 endmodule

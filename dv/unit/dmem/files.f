@@ -9,3 +9,6 @@ tb_lint.vlt
 ../../../rtl/hii_dmem_dma.sv
 ../../../rtl/hii_dmem.sv
 tb_dmem.sv
+../../../rtl/hii_dmem_cross.sv
+dmem_model.sv
+tb_dmem_cluster.sv
