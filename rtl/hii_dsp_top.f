@@ -58,4 +58,5 @@ hii_dbg_arb.sv
 hii_dbg.sv
 hii_xmem.sv
 hii_intc.sv
+hii_cluster_regs.sv
 hii_dsp_top.sv

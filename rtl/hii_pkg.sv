@@ -753,7 +753,8 @@ package hii_pkg;
     ArrIcctrl = 4'd11,
     ArrWdt    = 4'd12,
     ArrScrub  = 4'd13,
-    ArrDbg    = 4'd14
+    ArrDbg    = 4'd14,
+    ArrCluster = 4'd15  // cluster registers, cluster build only
   } array_e;
 
   typedef enum logic [2:0] {
@@ -780,7 +781,7 @@ package hii_pkg;
   } err_event_t;
 
   // Event inputs of the error unit, one event per source and cycle
-  localparam int unsigned ErrSources = 11;
+  localparam int unsigned ErrSources = 12;
   localparam int unsigned ErrSrcItcm = 0;
   localparam int unsigned ErrSrcDtcm = 1;
   localparam int unsigned ErrSrcCore = 2;
@@ -792,10 +793,12 @@ package hii_pkg;
   localparam int unsigned ErrSrcIcctrl = 8;
   localparam int unsigned ErrSrcScrub = 9;
   localparam int unsigned ErrSrcDbg = 10;
+  localparam int unsigned ErrSrcCluster = 11;  // tied off in the default build
 
   // Configuration register sources report register parity only
   function automatic logic err_config(array_e array);
-    return array inside {ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt, ArrScrub, ArrDbg};
+    return array inside {ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt, ArrScrub, ArrDbg,
+                         ArrCluster};
   endfunction
 
   // Odd number of ones in a stored entry and its parity bit
