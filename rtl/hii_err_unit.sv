@@ -472,10 +472,8 @@ module hii_err_unit
 
   for (genvar source = 0; source < ErrSources; source++) begin : gen_event_check
     `HII_ASSERT_KNOWN(EventValidKnown_A, event_i[source].valid, clk_i, rst_ni)
-    `HII_ASSERT(EventArray_A,
-                event_i[source].valid |-> event_i[source].array != ArrWdt && event_i[source].array
-                    <= ArrDbg,
-                clk_i, rst_ni)
+    `HII_ASSERT(EventArray_A, event_i[source].valid |-> event_i[source].array != ArrWdt, clk_i,
+                rst_ni)
     `HII_ASSERT(
         ConfigSource_A,
         event_i[source].valid |-> err_config(event_i[source].array) == (source >= ErrSrcMpu), clk_i,

@@ -198,7 +198,8 @@ package cluster_regs_model_pkg;
           end else if (offset >= OffSem) begin
             int sem;
             sem = offset - OffSem;
-            if (from_bus || sem_parity_bad(sem) || !n_owned[sem] || n_owner[sem] == (core == 1)) begin
+            if (from_bus || sem_parity_bad(sem) || !n_owned[sem] ||
+                n_owner[sem] == (core == 1)) begin
               n_owned[sem] = 0;
               n_owner[sem] = 0;
               n_sem_par[sem] = 0;

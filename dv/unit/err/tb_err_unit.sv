@@ -153,7 +153,8 @@ module tb_err_unit #(
       ArrDtcm: return (event_in.kind == ErrCorrected ? CntDtcmC : CntDtcmU) + int'(event_in.bank);
       ArrTag: return CntTag;
       ArrData: return CntData;
-      ArrRegDu, ArrRegAgu, ArrRegPfu, ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt, ArrScrub, ArrDbg:
+      ArrRegDu, ArrRegAgu, ArrRegPfu, ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt, ArrScrub,
+          ArrDbg, ArrCluster:
       return CntReg;
       ArrAxi: return CntAxi;
       default: return -1;
@@ -460,7 +461,9 @@ module tb_err_unit #(
     err_kind_e kind;
     int bank;
     err_kind_e tcm_kinds[4] = '{ErrCorrected, ErrUncorrected, ErrDma, ErrScrub};
-    array_e config_arrays[6] = '{ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrScrub, ArrDbg};
+    array_e config_arrays[7] = '{
+        ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrScrub, ArrDbg, ArrCluster
+    };
     bank = 0;
     // the configuration sources send register parity of their own registers only
     if (source >= DataSources) begin
@@ -1111,11 +1114,11 @@ module tb_err_unit #(
   // NMI_STATUS bit 3 and the request; then the scrub setup and debug inputs in one cycle
   task automatic test_config_sources();
     logic [15:0] value;
-    array_e arrays[6] = '{ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrScrub, ArrDbg};
-    logic [23:0] addresses[6] = '{24'h008185, 24'h008102, 24'h008300, 24'h008310, 24'h008321,
-                                  24'h00003D};
+    array_e arrays[7] = '{ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrScrub, ArrDbg, ArrCluster};
+    logic [23:0] addresses[7] = '{24'h008185, 24'h008102, 24'h008300, 24'h008310, 24'h008321,
+                                  24'h00003D, 24'h008339};
     begin_test("configuration sources");
-    for (int index = 0; index < 6; index++) begin
+    for (int index = 0; index < 7; index++) begin
       int source;
       source = ErrSrcMpu + index;
       write_reg(FeClear, 16'h0001);
