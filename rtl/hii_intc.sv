@@ -4,18 +4,20 @@
 module hii_intc
   import hii_pkg::*;
 #(
-    parameter int unsigned IRQ_LINES = 32
+    parameter int unsigned IRQ_LINES = 32,
+    parameter bit          DOORBELL  = 1'b0  // doorbell line of the cluster build
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic        [IRQ_LINES-1:0] irq_i,       // asynchronous lines
-    input  logic                        nmi_req_i,   // error NMI request of the error unit
-    input  mmr_req_t                    mmr_req_i,   // decoded for 0x8100..0x817F
-    output mmr_rsp_t                    mmr_rsp_o,
-    output irq_offer_t                  offer_o,
-    input  irq_answer_t                 answer_i,
-    output logic                        wake_o,      // a line or the NMI wants the core awake
-    output err_event_t                  cfg_event_o  // ICFG parity
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [IRQ_LINES-1:0] irq_i,  // asynchronous lines
+    input logic doorbell_i = 1'b0,  // synchronous, used with DOORBELL
+    input logic nmi_req_i,  // error NMI request of the error unit
+    input mmr_req_t mmr_req_i,  // decoded for 0x8100..0x817F
+    output mmr_rsp_t mmr_rsp_o,
+    output irq_offer_t offer_o,
+    input irq_answer_t answer_i,
+    output logic wake_o,  // a line or the NMI wants the core awake
+    output err_event_t cfg_event_o  // ICFG parity
 );
 
   localparam int unsigned LineWidth = 6;  // up to 64 lines
@@ -27,6 +29,8 @@ module hii_intc
   // register offsets in the block
   localparam logic [OffsetWidth-1:0] OffPend = 7'h40;
   localparam logic [OffsetWidth-1:0] OffRun = 7'h44;  // ICTRL at 0x45 reads as zero
+  localparam logic [OffsetWidth-1:0] OffDbCfg = OffsetWidth'(MmrDbCfg - MmrIntcBase);
+  localparam logic [OffsetWidth-1:0] OffDbPend = OffsetWidth'(MmrDbPend - MmrIntcBase);
 
   // ICFG fields
   localparam int unsigned CfgEnable = 0;
@@ -73,6 +77,8 @@ module hii_intc
   word_t  [            1:0] half_wdata;  // data for an even and an odd offset
   lines_t                   cfg_write;
   logic   [  PendWords-1:0] pend_write;
+  logic                     db_cfg_write;
+  logic                     db_pend_write;
 
   function automatic logic reg_hit(input logic [OffsetWidth-1:0] at, input logic pair,
                                    input logic [OffsetWidth-1:0] reg_offset);
@@ -94,6 +100,9 @@ module hii_intc
         offset, mmr_req_i.pair, OffPend + OffsetWidth'(word)
     );
   end
+
+  assign db_cfg_write  = DOORBELL && reg_write && reg_hit(offset, mmr_req_i.pair, OffDbCfg);
+  assign db_pend_write = DOORBELL && reg_write && reg_hit(offset, mmr_req_i.pair, OffDbPend);
 
   // ---------------------------------------------------------------------------
   // LINE CONFIGURATION
@@ -129,17 +138,84 @@ module hii_intc
     assign cfg_error[line] = ^{enable_q[line], edge_q[line], prio_q[line], cfg_par_q[line]};
   end
 
+  // ---------------------------------------------------------------------------
+  // DOORBELL CONFIGURATION
+  // ---------------------------------------------------------------------------
+  // DBCFG has the fields and the parity of an ICFG register
+  logic  db_enable_q;
+  logic  db_edge_q;
+  prio_t db_prio_q;
+  logic  db_par_q;
+  logic  db_cfg_error;
+  logic  db_cfg_bad;
+  word_t db_wdata;
+  logic  db_clear_bit;
+
+  assign db_wdata = half_wdata[OffDbCfg[0]];
+  assign db_clear_bit = half_wdata[OffDbPend[0]][0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      db_enable_q <= 1'b0;
+      db_edge_q   <= 1'b0;
+      db_prio_q   <= '0;
+      db_par_q    <= 1'b0;
+    end else if (db_cfg_write) begin
+      db_enable_q <= db_wdata[CfgEnable];
+      db_edge_q   <= db_wdata[CfgEdge];
+      db_prio_q   <= db_wdata[CfgPrioLsb+:3];
+      db_par_q    <= ^{db_wdata[CfgEnable], db_wdata[CfgEdge], db_wdata[CfgPrioLsb+:3]};
+    end
+  end
+
+  assign db_cfg_error = ^{db_enable_q, db_edge_q, db_prio_q, db_par_q};
+
+  // ---------------------------------------------------------------------------
+  // CONFIGURATION PARITY
+  // ---------------------------------------------------------------------------
+  // DBCFG is checked as the entry after the last line, and its event takes its own address,
+  // which lies above every ICFG register, so the lowest address still goes first.
+  localparam int unsigned CheckEntries = IRQ_LINES + 32'(DOORBELL);
+
+  logic       [CheckEntries-1:0] check_error;
+  logic       [CheckEntries-1:0] check_write;
+  logic       [CheckEntries-1:0] check_bad;
+  err_event_t                    check_event;
+
+  assign check_error[IRQ_LINES-1:0] = cfg_error;
+  assign check_write[IRQ_LINES-1:0] = cfg_write;
+  assign cfg_bad = check_bad[IRQ_LINES-1:0];
+
+  if (DOORBELL) begin : gen_db_check
+    assign check_error[IRQ_LINES] = db_cfg_error;
+    assign check_write[IRQ_LINES] = db_cfg_write;
+    assign db_cfg_bad = check_bad[IRQ_LINES];
+
+    always_comb begin
+      cfg_event_o = check_event;
+      if (check_event.addr == 24'(MmrIntcBase) + 24'(IRQ_LINES)) begin
+        cfg_event_o.addr = 24'(MmrDbCfg);
+      end
+    end
+  end else begin : gen_no_db_check
+    logic unused_db;
+
+    assign unused_db   = db_cfg_error;
+    assign db_cfg_bad  = 1'b1;
+    assign cfg_event_o = check_event;
+  end
+
   hii_cfg_check #(
-      .ENTRIES(IRQ_LINES),
+      .ENTRIES(CheckEntries),
       .ARRAY  (ArrIcfg),
       .BASE   (MmrIntcBase)
   ) u_cfg_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .parity_error_i(cfg_error),
-      .write_i       (cfg_write),
-      .bad_o         (cfg_bad),
-      .event_o       (cfg_event_o)
+      .parity_error_i(check_error),
+      .write_i       (check_write),
+      .bad_o         (check_bad),
+      .event_o       (check_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -170,6 +246,34 @@ module hii_intc
       pend_q <= '0;
     end else begin
       pend_q <= pend_d;
+    end
+  end
+
+  // The doorbell comes from a flop of the cluster registers in this clock domain, so it is
+  // sampled once, without a synchronizer
+  logic db_prev_q;
+  logic db_pend_q;
+  logic db_pend_d;
+  logic db_ack;
+
+  assign db_ack = line_ack && 32'(answer_i.slot) == DoorbellSlot;
+
+  always_comb begin
+    if (db_edge_q) begin
+      db_pend_d = db_pend_q && !(db_pend_write && db_clear_bit) && !db_ack ||
+          doorbell_i && !db_prev_q;
+    end else begin
+      db_pend_d = doorbell_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      db_prev_q <= 1'b0;
+      db_pend_q <= 1'b0;
+    end else if (DOORBELL) begin
+      db_prev_q <= doorbell_i;
+      db_pend_q <= db_pend_d;
     end
   end
 
@@ -229,6 +333,8 @@ module hii_intc
   // group is found. Both steps fit the cycle for 64 lines.
   lines_t                 ready;
   lines_t [IrqLevels-1:0] by_level;
+  logic                   db_ready;
+  logic   [IrqLevels-1:0] db_level;  // the doorbell is ready at this level
   logic   [IrqLevels-1:0] level_hit;
   logic   [IrqLevels-1:0] level_open;  // above every running level
   prio_t                  best_level;
@@ -237,14 +343,16 @@ module hii_intc
   logic   [LineWidth-1:0] best_line;
 
   assign ready = pend_q & enable_q & ~cfg_bad;
+  assign db_ready = db_pend_q && db_enable_q && !db_cfg_bad;
 
   always_comb begin
     for (int unsigned level = 0; level < IrqLevels; level++) begin
       for (int unsigned line = 0; line < IRQ_LINES; line++) begin
         by_level[level][line] = ready[line] && prio_q[line] == prio_t'(level);
       end
+      db_level[level]   = db_ready && db_prio_q == prio_t'(level);
       level_open[level] = !(|(run_q >> level));
-      level_hit[level]  = |by_level[level] && level_open[level];
+      level_hit[level]  = (|by_level[level] || db_level[level]) && level_open[level];
     end
   end
 
@@ -289,8 +397,10 @@ module hii_intc
       offer_d.slot  = 8'(FaultNmi);
       offer_d.level = prio_t'(IrqLevels - 1);
     end else if (best_valid) begin
+      // the doorbell ranks after every line of its level
       offer_d.valid = 1'b1;
-      offer_d.slot  = 8'(SlotFirstLine) + 8'(best_line);
+      offer_d.slot  = DOORBELL && !(|best_lines) ? 8'(DoorbellSlot) :
+          8'(SlotFirstLine) + 8'(best_line);
       offer_d.level = best_level;
     end
   end
@@ -301,7 +411,7 @@ module hii_intc
       wake_q  <= 1'b0;
     end else begin
       offer_q <= offer_d;
-      wake_q  <= |ready || nmi_req_i;
+      wake_q  <= |ready || db_ready || nmi_req_i;
     end
   end
 
@@ -332,6 +442,12 @@ module hii_intc
         rdata[half] = pend_words[16*at[1:0]+:16];
       end else if (at == OffRun) begin
         rdata[half] = {7'h00, nmi_active_q, run_q};
+      end else if (DOORBELL && at == OffDbCfg) begin
+        rdata[half][CfgEnable] = db_enable_q;
+        rdata[half][CfgEdge] = db_edge_q;
+        rdata[half][CfgPrioLsb+:3] = db_prio_q;
+      end else if (DOORBELL && at == OffDbPend) begin
+        rdata[half][0] = db_pend_q;
       end
     end
   end
@@ -361,9 +477,11 @@ module hii_intc
   logic ack_line_ok;
 
   assign offer_line_ok = 32'(offer_q.slot) >= SlotFirstLine &&
-      32'(offer_q.slot) < SlotFirstLine + IRQ_LINES;
+      32'(offer_q.slot) < SlotFirstLine + IRQ_LINES ||
+      DOORBELL && 32'(offer_q.slot) == DoorbellSlot;
   assign ack_line_ok = 32'(answer_i.slot) >= SlotFirstLine &&
-      32'(answer_i.slot) < SlotFirstLine + IRQ_LINES;
+      32'(answer_i.slot) < SlotFirstLine + IRQ_LINES ||
+      DOORBELL && 32'(answer_i.slot) == DoorbellSlot;
 
   `HII_ASSERT(OfferedLineExists_A, offer_q.valid && !offer_q.nmi |-> offer_line_ok, clk_i, rst_ni)
   `HII_ASSERT(OfferAboveRunning_A, offer_q.valid && !offer_q.nmi |-> !(|(run_q >> offer_q.level)),
@@ -380,5 +498,10 @@ module hii_intc
   `HII_COVER(NestedLevels_C, $countones(run_q) >= 2, clk_i, rst_ni)
   `HII_COVER(NmiOverLine_C, offer_q.nmi && best_valid, clk_i, rst_ni)
   `HII_COVER(BadLinePending_C, |(pend_q & enable_q & cfg_bad), clk_i, rst_ni)
+
+  if (DOORBELL) begin : gen_db_cover
+    `HII_COVER(DoorbellAfterLine_C, db_ready && |by_level[db_prio_q], clk_i, rst_ni)
+    `HII_COVER(DoorbellOffered_C, offer_q.valid && 32'(offer_q.slot) == DoorbellSlot, clk_i, rst_ni)
+  end
 
 endmodule

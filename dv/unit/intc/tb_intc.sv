@@ -1,6 +1,7 @@
 // Interrupt controller test against a cycle model of the interface rules, with a core model.
 module tb_intc #(
-    parameter int unsigned IRQ_LINES = 32
+    parameter int unsigned IRQ_LINES = 32,
+    parameter bit          DOORBELL  = 1'b0
 );
 
   import hii_pkg::*;
@@ -11,6 +12,8 @@ module tb_intc #(
   localparam int OffPend = 'h40;
   localparam int OffRun = 'h44;
   localparam int OffCtrl = 'h45;
+  localparam int OffDbCfg = 'h46;
+  localparam int OffDbPend = 'h47;
   localparam int BlockWords = 128;
 
   typedef logic [IRQ_LINES-1:0] lines_t;
@@ -28,15 +31,18 @@ module tb_intc #(
   irq_answer_t answer = '0;
   logic        wake;
   err_event_t  cfg_event;
+  logic        doorbell = 1'b0;
 
   always #5 clk = ~clk;
 
   hii_intc #(
-      .IRQ_LINES(IRQ_LINES)
+      .IRQ_LINES(IRQ_LINES),
+      .DOORBELL (DOORBELL)
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .irq_i      (irq),
+      .doorbell_i (doorbell),
       .nmi_req_i  (nmi_req),
       .mmr_req_i  (mmr_req),
       .mmr_rsp_o  (mmr_rsp),
@@ -72,6 +78,10 @@ module tb_intc #(
   logic m_nmi_active;
   irq_offer_t m_offer;
   logic m_wake;
+  // The doorbell is a synchronous line: no synchronizer, and slot 80 after every line of its
+  // priority
+  logic m_db_prev, m_db_pend, m_db_en, m_db_edge;
+  int unsigned m_db_prio;
 
   function automatic int top_level(input logic [RunBits-1:0] run);
     int level;
@@ -97,6 +107,12 @@ module tb_intc #(
         best.level = 3'(m_prio[line]);
       end
     end
+    if (DOORBELL && m_db_pend && m_db_en && int'(m_db_prio) > threshold &&
+        (!best.valid || m_db_prio > best.level)) begin
+      best.valid = 1'b1;
+      best.slot  = 8'(DoorbellSlot);
+      best.level = 3'(m_db_prio);
+    end
     return best;
   endfunction
 
@@ -115,6 +131,12 @@ module tb_intc #(
       end
     end else if (offset == OffRun) begin
       value = {7'h00, m_nmi_active, m_run};
+    end else if (DOORBELL && offset == OffDbCfg) begin
+      value[0]   = m_db_en;
+      value[1]   = m_db_edge;
+      value[6:4] = 3'(m_db_prio);
+    end else if (DOORBELL && offset == OffDbPend) begin
+      value[0] = m_db_pend;
     end
     return value;
   endfunction
@@ -133,6 +155,11 @@ module tb_intc #(
     m_nmi_active = 1'b0;
     m_offer = '0;
     m_wake = 1'b0;
+    m_db_prev = 1'b0;
+    m_db_pend = 1'b0;
+    m_db_en = 1'b0;
+    m_db_edge = 1'b0;
+    m_db_prio = 0;
   endtask
 
   // One clock edge with the inputs driven in the cycle before it
@@ -140,6 +167,8 @@ module tb_intc #(
     lines_t rise;
     lines_t clear;
     lines_t next_pend;
+    logic db_clear;
+    logic next_db_pend;
     int offset;
     irq_offer_t next_offer;
     logic write;
@@ -162,12 +191,19 @@ module tb_intc #(
         end
       end
     end
+    db_clear = 1'b0;
+    for (int half = 0; half < halves; half++) begin
+      if (offsets[half] == OffDbPend && datas[half][0]) db_clear = 1'b1;
+    end
     if (answer.ack && !answer.nmi) begin
-      clear[int'(answer.slot)-SlotFirstLine] = 1'b1;
+      if (int'(answer.slot) == DoorbellSlot) db_clear = 1'b1;
+      else clear[int'(answer.slot)-SlotFirstLine] = 1'b1;
     end
     for (int line = 0; line < IRQ_LINES; line++) begin
       next_pend[line] = m_edge[line] ? (m_pend[line] && !clear[line]) || rise[line] : m_sync[line];
     end
+    next_db_pend = m_db_edge ? (m_db_pend && !db_clear) || (doorbell && !m_db_prev) : doorbell;
+    if (!DOORBELL) next_db_pend = 1'b0;
 
     // offer and wake from the state before the edge
     next_offer = '0;
@@ -185,6 +221,7 @@ module tb_intc #(
     for (int line = 0; line < IRQ_LINES; line++) begin
       if (m_pend[line] && m_en[line]) m_wake = 1'b1;
     end
+    if (m_db_pend && m_db_en) m_wake = 1'b1;
     m_offer = next_offer;
 
     // running levels
@@ -204,9 +241,16 @@ module tb_intc #(
         m_edge[offsets[half]] = datas[half][1];
         m_prio[offsets[half]] = int'(datas[half][6:4]);
       end
+      if (DOORBELL && offsets[half] == OffDbCfg) begin
+        m_db_en   = datas[half][0];
+        m_db_edge = datas[half][1];
+        m_db_prio = int'(datas[half][6:4]);
+      end
     end
 
     m_pend = next_pend;
+    m_db_pend = next_db_pend;
+    m_db_prev = DOORBELL && doorbell;
     m_prev = m_sync;
     m_sync = m_meta;
     m_meta = irq;
@@ -249,6 +293,11 @@ module tb_intc #(
   int unsigned pair_reads = 0;
   int unsigned pair_writes = 0;
   int unsigned pair_rate = 30;  // percent of register accesses made as pairs
+  bit lines_quiet = 0;  // the doorbell's own phase
+  int unsigned db_acks = 0;
+  int unsigned db_after_line = 0;  // a line offered over the doorbell at equal priority
+  int unsigned db_clear_races = 0;
+  int unsigned db_ack_races = 0;
 
   task automatic check(input logic ok, input string what);
     if (ok) begin
@@ -270,7 +319,11 @@ module tb_intc #(
     mmr_req.wdata[1] = 1'($urandom_range(1));
     mmr_req.wdata[6:4] = 3'($urandom_range(7));
     mmr_req.wdata[15:7] = 9'($urandom);  // reserved bits
-    if ($urandom_range(99) < pair_rate) begin
+    if (DOORBELL && $urandom_range(9) == 0) begin
+      // the doorbell mostly high, so that it wins often enough
+      mmr_req.addr = MmrDbCfg;
+      mmr_req.wdata[6:4] = 3'($urandom_range(3, 7));
+    end else if ($urandom_range(99) < pair_rate) begin
       // two lines in one access
       mmr_req.pair = 1'b1;
       mmr_req.addr[0] = 1'b0;
@@ -295,13 +348,18 @@ module tb_intc #(
     lines_t rise_next;
     irq_offer_t best;
     int unsigned taken_line;
+    logic taken_db;
     mmr_req = '0;
     answer  = '0;
 
+    // the doorbell toggles like a line
+    if (DOORBELL && $urandom_range(999) < 3 * line_rate) doorbell = ~doorbell;
+
     // lines: edge lines pulse, level lines stay a while
     for (int line = 0; line < IRQ_LINES; line++) begin
-      if ($urandom_range(999) < line_rate) irq[line] = ~irq[line];
+      if (!lines_quiet && $urandom_range(999) < line_rate) irq[line] = ~irq[line];
     end
+    if (lines_quiet) irq = '0;
 
     // error NMI source
     if ($urandom_range(999) < nmi_event_rate) nmi_req = 1'b1;
@@ -310,8 +368,9 @@ module tb_intc #(
     // new edge of the line arrives, to meet the two in one cycle.
     rise_next = m_sync & ~m_prev;
     if (flight != 0) begin
-      taken_line = taken.nmi ? 0 : int'(taken.slot) - SlotFirstLine;
-      if (!taken.nmi && m_edge[taken_line] && rise_next[taken_line]) flight = 1;
+      taken_db = !taken.nmi && int'(taken.slot) == DoorbellSlot;
+      taken_line = taken.nmi || taken_db ? 0 : int'(taken.slot) - SlotFirstLine;
+      if (!taken.nmi && !taken_db && m_edge[taken_line] && rise_next[taken_line]) flight = 1;
       flight--;
       if (flight == 0) begin
         answer.ack   = 1'b1;
@@ -320,6 +379,14 @@ module tb_intc #(
         answer.level = taken.level;
         if (taken.nmi) begin
           nmi_acks++;
+        end else if (taken_db) begin
+          // a new doorbell edge in the cycle of the acknowledge now and then
+          db_acks++;
+          if (m_run != '0) nested++;
+          if (m_db_edge && !m_db_prev && $urandom_range(1) == 0) begin
+            doorbell = 1'b1;
+            db_ack_races++;
+          end
         end else begin
           acks++;
           if (!m_pend[taken_line]) dropped++;
@@ -350,7 +417,15 @@ module tb_intc #(
     end
 
     // register bus
-    if ((rise_next & m_pend) != '0 && $urandom_range(1) == 0) begin
+    if (DOORBELL && m_db_edge && m_db_pend && doorbell && !m_db_prev && !answer.ack &&
+        $urandom_range(1) == 0) begin
+      // write-1-clear of the doorbell in the cycle of its new edge
+      mmr_req.valid = 1'b1;
+      mmr_req.write = 1'b1;
+      mmr_req.addr  = MmrDbPend;
+      mmr_req.wdata = 16'h0001;
+      db_clear_races++;
+    end else if ((rise_next & m_pend) != '0 && $urandom_range(1) == 0) begin
       // write-1-clear in the cycle of a new edge
       for (int line = 0; line < IRQ_LINES; line++) begin
         if (rise_next[line] && m_edge[line]) begin
@@ -456,6 +531,41 @@ module tb_intc #(
     irq = '0;
   endtask
 
+  // DBCFG has its own parity: an upset withdraws the doorbell and reports 0x8146
+  task automatic test_db_parity();
+    int unsigned count_before;
+    icfg_write(3, 16'h0000);
+    icfg_write(5, 16'h0000);
+    @(negedge clk);
+    mmr_req = '0;
+    mmr_req.valid = 1'b1;
+    mmr_req.write = 1'b1;
+    mmr_req.addr = MmrDbCfg;
+    mmr_req.wdata = 16'h0061;  // level, priority 6
+    doorbell = 1'b1;
+    @(negedge clk);
+    mmr_req = '0;
+    repeat (3) @(negedge clk);
+    check(offer.valid && int'(offer.slot) == DoorbellSlot && offer.level == 3'd6 && wake,
+          $sformatf("doorbell offer %0d slot %0d", offer.valid, offer.slot));
+    count_before = cfg_events;
+    u_dut.db_par_q = ~u_dut.db_par_q;
+    repeat (3) @(negedge clk);
+    check(cfg_events == count_before + 1 && cfg_event_addr == MmrDbCfg, $sformatf(
+          "upset of DBCFG: %0d events, address %04h", cfg_events - count_before, cfg_event_addr));
+    check(!offer.valid && !wake, "doorbell offered with bad parity");
+    @(negedge clk);
+    mmr_req.valid = 1'b1;
+    mmr_req.write = 1'b1;
+    mmr_req.addr = MmrDbCfg;
+    mmr_req.wdata = 16'h0061;
+    @(negedge clk);
+    mmr_req = '0;
+    repeat (3) @(negedge clk);
+    check(offer.valid && int'(offer.slot) == DoorbellSlot, "doorbell not offered after rewrite");
+    doorbell = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // RUN
   // ---------------------------------------------------------------------------
@@ -476,6 +586,13 @@ module tb_intc #(
       @(posedge clk);
       model_step();
     end
+    if (DOORBELL) begin
+      @(negedge clk);
+      mmr_req.addr  = MmrDbCfg;
+      mmr_req.wdata = 16'h0033;  // edge, priority 3
+      @(posedge clk);
+      model_step();
+    end
 
     for (cycle = 0; cycle < Cycles; cycle++) begin
       // phases change the load: quiet lines, busy lines, frequent NMIs
@@ -483,6 +600,7 @@ module tb_intc #(
       line_rate = phase % 3 == 0 ? 5 : phase % 3 == 1 ? 30 : 2;
       nmi_event_rate = phase % 4 == 3 ? 20 : 2;
       take_rate = phase % 2 == 0 ? 60 : 15;
+      lines_quiet = DOORBELL && phase == Cycles / 5000 - 1;
       @(negedge clk);
       check(offer == m_offer, $sformatf(
             "offer %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
@@ -496,6 +614,10 @@ module tb_intc #(
             m_offer.level
             ));
       check(wake == m_wake, $sformatf("wake %0d, expected %0d", wake, m_wake));
+      if (m_offer.valid && !m_offer.nmi && int'(m_offer.slot) != DoorbellSlot && m_db_pend &&
+          m_db_en && int'(m_db_prio) == int'(m_offer.level)) begin
+        db_after_line++;
+      end
       drive_cycle();
       #1;
       if (mmr_req.valid && !mmr_req.write) begin
@@ -544,7 +666,15 @@ module tb_intc #(
     check(dropped > 0, "no line dropped before its acknowledge");
     check(pair_reads > 100 && pair_writes > 100, "too few pair accesses");
     check(cfg_events == 0, "parity event in the random run");
+    if (DOORBELL) begin
+      $display("doorbell acks %0d, after a line %0d, clear races %0d, acknowledge races %0d",
+               db_acks, db_after_line, db_clear_races, db_ack_races);
+      check(db_acks > 20, "too few doorbell acknowledges");
+      check(db_after_line > 0, "doorbell never met a line of its priority");
+      check(db_clear_races > 0 && db_ack_races > 0, "no doorbell race");
+    end
     test_parity();
+    if (DOORBELL) test_db_parity();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_intc failed");
     $finish;
