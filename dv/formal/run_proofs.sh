@@ -49,6 +49,8 @@ proofs=(
   "dbg_order dbg.sby order unbounded"
   "dbg_bounds dbg.sby bounds unbounded"
   "dbg_covers dbg.sby covers cover:24"
+  "cluster cluster.sby prove unbounded"
+  "cluster_covers cluster.sby covers cover:12"
 )
 
 known_reason() {

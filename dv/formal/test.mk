@@ -1,9 +1,10 @@
-# SymbiYosys proofs of the DTCM bank arbiter and its DMA and debug port, the repeat counters and
-# the interlocks, and simulation runs of the same properties written as concurrent assertions
+# SymbiYosys proofs of the DTCM bank arbiter and its DMA and debug port, the repeat counters,
+# the interlocks and the cluster semaphores, and simulation runs of the same properties written
+# as concurrent assertions
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SVA_DIR := $(BUILD)/formal-sva
 FORMAL_SVA_BENCHES := arb dmem_stores dmem_reads dbg_stores dbg_reads hazard repeat restore restore_return \
-  restore_return_seed2
+  restore_return_seed2 cluster
 TESTS += formal formal-sva
 
 .PHONY: formal test-formal formal-sva test-formal-sva
@@ -39,6 +40,7 @@ formal-sva test-formal-sva:
 	@$(call formal_sva_bench,restore,files_repeat.f,tb_sva_restore,RETURNS=0)
 	@$(call formal_sva_bench,restore_return,files_repeat.f,tb_sva_restore,RETURNS=1)
 	@$(call formal_sva_bench,restore_return_seed2,files_repeat.f,tb_sva_restore,RETURNS=1,2)
+	@$(call formal_sva_bench,cluster,files_cluster.f,tb_sva_cluster,)
 	@code=0; \
 	dv/formal/sva_results.sh $(FORMAL_SVA_DIR) $(FORMAL_SVA_BENCHES) \
 	  >$(FORMAL_SVA_DIR)/test.log 2>&1 || code=$$?; \
