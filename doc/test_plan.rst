@@ -53,6 +53,13 @@ instruction cache                    test-icache,          hits, misses, line-cr
                                                            reset in a refill, ICCTRL parity
 AXI master                           test-axi              three sources, IDs, errors, posted     runs
                                                            store errors, backpressure
+AXI master, two tiles                test-axi-cluster      both tiles' sources, IDs {core,        runs
+                                                           source}, routing of R and B by ID,
+                                                           errors and store events per tile,
+                                                           loads past the other tile's
+                                                           unanswered store, at most one grant
+                                                           of the other tile while a tile waits
+                                                           for AR or AW
 external data unit                   test-xmem             XPAGE, posted stores in order with     runs
                                                            one response each, loads behind
                                                            stores, kept answers for replays,

@@ -1,5 +1,7 @@
-// AXI master unit test: three random sources against the AXI memory model.
-module tb_axi;
+// AXI master unit test: the three random sources of every tile against the AXI memory model.
+module tb_axi #(
+    parameter int unsigned CORES = 1
+);
 
   import hii_pkg::*;
   import hii_axi_pkg::*;
@@ -12,16 +14,16 @@ module tb_axi;
 
   always #5 clk = ~clk;
 
-  axi_refill_req_t refill_req = '0;
-  logic refill_ready;
-  axi_refill_rsp_t refill_rsp;
-  axi_load_req_t load_req = '0;
-  logic load_ready;
-  axi_load_rsp_t load_rsp;
-  axi_store_req_t store_req = '0;
-  logic store_ready;
-  axi_store_rsp_t store_rsp;
-  err_event_t err_event;
+  axi_refill_req_t [CORES-1:0] refill_req = '0;
+  logic [CORES-1:0] refill_ready;
+  axi_refill_rsp_t [CORES-1:0] refill_rsp;
+  axi_load_req_t [CORES-1:0] load_req = '0;
+  logic [CORES-1:0] load_ready;
+  axi_load_rsp_t [CORES-1:0] load_rsp;
+  axi_store_req_t [CORES-1:0] store_req = '0;
+  logic [CORES-1:0] store_ready;
+  axi_store_rsp_t [CORES-1:0] store_rsp;
+  err_event_t [CORES-1:0] err_event;
 
   axi_id_t awid, bid, arid, rid;
   axi_addr_t awaddr, araddr;
@@ -34,7 +36,9 @@ module tb_axi;
   axi_data_t wdata, rdata;
   axi_strb_t wstrb;
 
-  hii_axi_master u_dut (
+  hii_axi_master #(
+      .CORES(CORES)
+  ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .refill_req_i   (refill_req),
@@ -149,11 +153,12 @@ module tb_axi;
   // ---------------------------------------------------------------------------
   // SOURCES
   // ---------------------------------------------------------------------------
-  // Refills, loads and stores use separate regions, so each beat's record in the
-  // memory model belongs to one source.
+  // Refills, loads and stores of each tile use separate regions, so each beat's record in
+  // the memory model belongs to one source.
   localparam axi_addr_t RefillBase = 32'h8010_0000;
   localparam axi_addr_t LoadBase = 32'h4000_0000;
   localparam axi_addr_t StoreBase = 32'h4004_0000;
+  localparam axi_addr_t TileStride = 32'h0001_0000;
   localparam int unsigned RegionBytes = 32'h4000;
 
   typedef struct {
@@ -166,50 +171,62 @@ module tb_axi;
     bit          data_seen;
   } txn_t;
 
-  txn_t refill_exp[$];
-  txn_t load_exp[$];
-  txn_t store_exp[$];
+  txn_t refill_exp[CORES][$];
+  txn_t load_exp[CORES][$];
+  txn_t store_exp[CORES][$];
 
   bit drive = 1'b0;
+  bit [CORES-1:0] drive_refill = '1;
+  bit [CORES-1:0] drive_load = '1;
+  bit [CORES-1:0] drive_store = '1;
   int unsigned p_refill = 40;
   int unsigned p_load = 40;
   int unsigned p_store = 40;
-  int unsigned refills_done = 0;
-  int unsigned loads_done = 0;
-  int unsigned stores_done = 0;
-  int unsigned refill_errors = 0;
-  int unsigned load_errors = 0;
-  int unsigned store_errors = 0;
+  int unsigned tile_pct[CORES];  // a further chance per tile, 100 leaves it out
+  int unsigned refills_done[CORES];
+  int unsigned loads_done[CORES];
+  int unsigned stores_done[CORES];
+  int unsigned refill_errors[CORES];
+  int unsigned load_errors[CORES];
+  int unsigned store_errors[CORES];
   int unsigned both_reads_cycles = 0;
+
+  function automatic axi_id_t tile_id(int unsigned tile, axi_id_t source);
+    return axi_id_t'(tile << 2) | source;
+  endfunction
 
   function automatic bit chance(int unsigned pct);
     return $urandom_range(99) < pct;
   endfunction
 
-  function automatic axi_refill_req_t random_refill();
+  function automatic bit thin(int unsigned tile);
+    return tile_pct[tile] >= 100 || chance(tile_pct[tile]);
+  endfunction
+
+  function automatic axi_refill_req_t random_refill(int unsigned tile);
     axi_refill_req_t req;
     req.valid = 1'b1;
-    req.addr  = RefillBase + ($urandom_range(RegionBytes / 8 - 1) * 8);
+    req.addr  = RefillBase + tile * TileStride + ($urandom_range(RegionBytes / 8 - 1) * 8);
     req.user  = 1'($urandom_range(1));
     return req;
   endfunction
 
-  function automatic axi_load_req_t random_load();
+  function automatic axi_load_req_t random_load(int unsigned tile);
     axi_load_req_t req;
     req.valid = 1'b1;
     req.wide = 1'($urandom_range(1));
-    req.addr = LoadBase + (req.wide ? $urandom_range(RegionBytes / 4 - 1) * 4 :
-                           $urandom_range(RegionBytes / 2 - 1) * 2);
+    req.addr = LoadBase + tile * TileStride + (req.wide ? $urandom_range(RegionBytes / 4 - 1) * 4 :
+                                                $urandom_range(RegionBytes / 2 - 1) * 2);
     req.user = 1'($urandom_range(1));
     return req;
   endfunction
 
-  function automatic axi_store_req_t random_store();
+  function automatic axi_store_req_t random_store(int unsigned tile);
     axi_store_req_t req;
     req.valid = 1'b1;
     req.wide = 1'($urandom_range(1));
-    req.addr = StoreBase + (req.wide ? $urandom_range(RegionBytes / 4 - 1) * 4 :
-                            $urandom_range(RegionBytes / 2 - 1) * 2);
+    req.addr = StoreBase + tile * TileStride + (req.wide ? $urandom_range(RegionBytes / 4 - 1) * 4 :
+                                                 $urandom_range(RegionBytes / 2 - 1) * 2);
     req.data = $urandom();
     req.user = 1'($urandom_range(1));
     return req;
@@ -221,39 +238,51 @@ module tb_axi;
       refill_req <= '0;
       load_req   <= '0;
       store_req  <= '0;
-      refill_exp.delete();
-      load_exp.delete();
-      store_exp.delete();
+      for (int tile = 0; tile < CORES; tile++) begin
+        refill_exp[tile].delete();
+        load_exp[tile].delete();
+        store_exp[tile].delete();
+      end
     end else begin
-      axi_refill_req_t next_refill;
-      axi_load_req_t   next_load;
-      axi_store_req_t  next_store;
-      next_refill = refill_req;
-      next_load   = load_req;
-      next_store  = store_req;
+      for (int tile = 0; tile < CORES; tile++) begin
+        axi_refill_req_t next_refill;
+        axi_load_req_t   next_load;
+        axi_store_req_t  next_store;
+        next_refill = refill_req[tile];
+        next_load   = load_req[tile];
+        next_store  = store_req[tile];
 
-      if (refill_req.valid && refill_ready) begin
-        refill_exp.push_back('{addr: refill_req.addr, user: refill_req.user, wide: 0, data: 0,
-                             beats: 0, addr_seen: 0, data_seen: 0});
-        next_refill.valid = 1'b0;
-      end
-      if (load_req.valid && load_ready) begin
-        load_exp.push_back('{addr: load_req.addr, user: load_req.user, wide: load_req.wide,
-                           data: 0, beats: 0, addr_seen: 0, data_seen: 0});
-        next_load.valid = 1'b0;
-      end
-      if (store_req.valid && store_ready) begin
-        store_exp.push_back('{addr: store_req.addr, user: store_req.user, wide: store_req.wide,
-                            data: store_req.data, beats: 0, addr_seen: 0, data_seen: 0});
-        next_store.valid = 1'b0;
-      end
+        if (refill_req[tile].valid && refill_ready[tile]) begin
+          refill_exp[tile].push_back('{addr: refill_req[tile].addr, user: refill_req[tile].user,
+                                     wide: 0, data: 0, beats: 0, addr_seen: 0, data_seen: 0});
+          next_refill.valid = 1'b0;
+        end
+        if (load_req[tile].valid && load_ready[tile]) begin
+          load_exp[tile].push_back('{addr: load_req[tile].addr, user: load_req[tile].user,
+                                   wide: load_req[tile].wide, data: 0, beats: 0, addr_seen: 0,
+                                   data_seen: 0});
+          next_load.valid = 1'b0;
+        end
+        if (store_req[tile].valid && store_ready[tile]) begin
+          store_exp[tile].push_back('{addr: store_req[tile].addr, user: store_req[tile].user,
+                                    wide: store_req[tile].wide, data: store_req[tile].data,
+                                    beats: 0, addr_seen: 0, data_seen: 0});
+          next_store.valid = 1'b0;
+        end
 
-      if (!next_refill.valid && drive && chance(p_refill)) next_refill = random_refill();
-      if (!next_load.valid && drive && chance(p_load)) next_load = random_load();
-      if (!next_store.valid && drive && chance(p_store)) next_store = random_store();
-      refill_req <= next_refill;
-      load_req   <= next_load;
-      store_req  <= next_store;
+        if (!next_refill.valid && drive && drive_refill[tile] && chance(p_refill) && thin(tile)) begin
+          next_refill = random_refill(tile);
+        end
+        if (!next_load.valid && drive && drive_load[tile] && chance(p_load) && thin(tile)) begin
+          next_load = random_load(tile);
+        end
+        if (!next_store.valid && drive && drive_store[tile] && chance(p_store) && thin(tile)) begin
+          next_store = random_store(tile);
+        end
+        refill_req[tile] <= next_refill;
+        load_req[tile]   <= next_load;
+        store_req[tile]  <= next_store;
+      end
     end
   end
 
@@ -264,27 +293,41 @@ module tb_axi;
     return {instruction, 1'b0, !user};
   endfunction
 
+  // Tile of an ID, or -1 for an ID no source uses
+  function automatic int id_tile(axi_id_t id, axi_id_t source);
+    for (int tile = 0; tile < CORES; tile++) begin
+      if (id == tile_id(tile, source)) return tile;
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (arvalid && arready) begin
-        if (arid == IdRefill) begin
-          check(refill_exp.size() == 1 && !refill_exp[0].addr_seen, "refill AR without request");
-          if (refill_exp.size() != 0) begin
-            check(araddr == refill_exp[0].addr, $sformatf(
-                  "refill ARADDR %h, expected %h", araddr, refill_exp[0].addr));
-            check(arprot == expected_prot(refill_exp[0].user, 1'b1), "refill ARPROT");
-            refill_exp[0].addr_seen = 1;
+        int refill_tile;
+        int load_tile;
+        refill_tile = id_tile(arid, IdRefill);
+        load_tile   = id_tile(arid, IdLoad);
+        if (refill_tile >= 0) begin
+          check(refill_exp[refill_tile].size() == 1 && !refill_exp[refill_tile][0].addr_seen,
+                $sformatf("refill AR of tile %0d without request", refill_tile));
+          if (refill_exp[refill_tile].size() != 0) begin
+            check(araddr == refill_exp[refill_tile][0].addr, $sformatf(
+                  "refill ARADDR %h, expected %h", araddr, refill_exp[refill_tile][0].addr));
+            check(arprot == expected_prot(refill_exp[refill_tile][0].user, 1'b1), "refill ARPROT");
+            refill_exp[refill_tile][0].addr_seen = 1;
           end
           check(arlen == 8'd1 && arsize == 3'd3 && arburst == 2'b10, $sformatf(
                 "refill burst len %0d size %0d burst %0d", arlen, arsize, arburst));
           check(arcache == 4'b0010, "refill ARCACHE");
-        end else if (arid == IdLoad) begin
-          check(load_exp.size() == 1 && !load_exp[0].addr_seen, "load AR without request");
-          if (load_exp.size() != 0) begin
-            check(araddr == load_exp[0].addr, "load ARADDR");
-            check(arprot == expected_prot(load_exp[0].user, 1'b0), "load ARPROT");
-            check(arsize == (load_exp[0].wide ? 3'd2 : 3'd1), "load ARSIZE");
-            load_exp[0].addr_seen = 1;
+        end else if (load_tile >= 0) begin
+          check(load_exp[load_tile].size() == 1 && !load_exp[load_tile][0].addr_seen,
+                $sformatf("load AR of tile %0d without request", load_tile));
+          if (load_exp[load_tile].size() != 0) begin
+            check(araddr == load_exp[load_tile][0].addr, "load ARADDR");
+            check(arprot == expected_prot(load_exp[load_tile][0].user, 1'b0), "load ARPROT");
+            check(arsize == (load_exp[load_tile][0].wide ? 3'd2 : 3'd1), "load ARSIZE");
+            load_exp[load_tile][0].addr_seen = 1;
           end
           check(arlen == 8'd0 && arburst == 2'b01 && arcache == 4'b0000, "load AR fields");
         end else begin
@@ -293,36 +336,158 @@ module tb_axi;
       end
 
       if (awvalid && awready) begin
-        check(awid == IdStore, "store AWID");
-        check(store_exp.size() == 1 && !store_exp[0].addr_seen, "AW without a store");
-        if (store_exp.size() != 0) begin
-          check(awaddr == store_exp[0].addr, "store AWADDR");
-          check(awsize == (store_exp[0].wide ? 3'd2 : 3'd1), "store AWSIZE");
-          check(awprot == expected_prot(store_exp[0].user, 1'b0), "store AWPROT");
-          store_exp[0].addr_seen = 1;
+        int tile;
+        tile = id_tile(awid, IdStore);
+        check(tile >= 0, $sformatf("AW with ID %0d", awid));
+        if (tile >= 0) begin
+          check(store_exp[tile].size() == 1 && !store_exp[tile][0].addr_seen,
+                $sformatf("AW without a store of tile %0d", tile));
+          if (store_exp[tile].size() != 0) begin
+            check(awaddr == store_exp[tile][0].addr, "store AWADDR");
+            check(awsize == (store_exp[tile][0].wide ? 3'd2 : 3'd1), "store AWSIZE");
+            check(awprot == expected_prot(store_exp[tile][0].user, 1'b0), "store AWPROT");
+            store_exp[tile][0].addr_seen = 1;
+          end
         end
         check(awlen == 8'd0 && awburst == 2'b01 && awcache == 4'b0000, "store AW fields");
       end
 
+      // W carries no ID: it belongs to the tile whose AW is on the bus or was last accepted
       if (wvalid && wready) begin
-        check(store_exp.size() == 1 && !store_exp[0].data_seen, "W without a store");
-        if (store_exp.size() != 0) begin
+        int tile;
+        tile = w_owner();
+        check(tile >= 0, "W without a store");
+        if (tile >= 0) begin
           axi_strb_t strb;
           logic [31:0] lanes;
-          strb = store_exp[0].wide ? (store_exp[0].addr[2] ? 8'hF0 : 8'h0F) :
-              (8'h03 << (2 * store_exp[0].addr[2:1]));
-          lanes = store_exp[0].wide ? wdata[32*store_exp[0].addr[2]+:32] :
-              32'(wdata[16*store_exp[0].addr[2:1]+:16]);
+          txn_t store;
+          store = store_exp[tile][0];
+          strb = store.wide ? (store.addr[2] ? 8'hF0 : 8'h0F) : (8'h03 << (2 * store.addr[2:1]));
+          lanes = store.wide ? wdata[32*store.addr[2]+:32] : 32'(wdata[16*store.addr[2:1]+:16]);
           check(wstrb == strb, $sformatf("WSTRB %h, expected %h", wstrb, strb));
-          check(lanes == (store_exp[0].wide ? store_exp[0].data : 32'(store_exp[0].data[15:0])),
+          check(lanes == (store.wide ? store.data : 32'(store.data[15:0])),
                 "W data on the strobed lanes");
           check(wlast, "WLAST");
-          store_exp[0].data_seen = 1;
+          store_exp[tile][0].data_seen = 1;
         end
       end
-      if (u_dut.refill_busy_q && u_dut.load_busy_q) both_reads_cycles++;
+      for (int tile = 0; tile < CORES; tile++) begin
+        if (u_dut.refill_busy_q[tile] && u_dut.load_busy_q[tile]) both_reads_cycles++;
+      end
     end
   end
+
+  // The store whose data is due: one whose address was shown first, else the one on AW now
+  function automatic int w_owner();
+    for (int tile = 0; tile < CORES; tile++) begin
+      if (store_exp[tile].size() == 1 && store_exp[tile][0].addr_seen &&
+          !store_exp[tile][0].data_seen) begin
+        return tile;
+      end
+    end
+    if (awvalid) begin
+      int tile;
+      tile = id_tile(awid, IdStore);
+      if (tile >= 0 && store_exp[tile].size() == 1 && !store_exp[tile][0].data_seen) return tile;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // FAIRNESS
+  // ---------------------------------------------------------------------------
+  // A tile waits for AR while one of its idle read sources has a request the master does not
+  // take, and for AW from the take of its store until its AW handshake. The other tile may
+  // win each channel at most once during one wait.
+  int unsigned ar_wait_cycles[CORES];
+  int unsigned ar_wait_grants[CORES];
+  int unsigned aw_wait_cycles[CORES];
+  int unsigned aw_wait_grants[CORES];
+  int unsigned ar_wait_max[CORES];
+  int unsigned ar_grants_max[CORES];
+  int unsigned aw_wait_max[CORES];
+  int unsigned aw_grants_max[CORES];
+  int unsigned ar_contended = 0;  // cycles in which both tiles wait for AR
+  int unsigned aw_contended = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int tile = 0; tile < CORES; tile++) begin
+        ar_wait_cycles[tile] = 0;
+        ar_wait_grants[tile] = 0;
+        aw_wait_cycles[tile] = 0;
+        aw_wait_grants[tile] = 0;
+      end
+    end else begin
+      bit [CORES-1:0] ar_take;
+      bit [CORES-1:0] ar_wait;
+      bit [CORES-1:0] aw_take;
+      bit [CORES-1:0] aw_wait;
+      for (int tile = 0; tile < CORES; tile++) begin
+        ar_take[tile] = (refill_req[tile].valid && refill_ready[tile]) ||
+            (load_req[tile].valid && load_ready[tile]);
+        ar_wait[tile] = !ar_take[tile] &&
+            ((refill_req[tile].valid && refill_exp[tile].size() == 0) ||
+             (load_req[tile].valid && load_exp[tile].size() == 0));
+        aw_take[tile] = awvalid && awready && awid == tile_id(tile, IdStore);
+        aw_wait[tile] = !aw_take[tile] && store_exp[tile].size() != 0 &&
+            !store_exp[tile][0].addr_seen;
+      end
+      if (&ar_wait && CORES > 1) ar_contended++;
+      if (&aw_wait && CORES > 1) aw_contended++;
+      for (int tile = 0; tile < CORES; tile++) begin
+        if (ar_wait[tile]) begin
+          ar_wait_cycles[tile]++;
+          for (int other = 0; other < CORES; other++) begin
+            if (other != tile && ar_take[other]) ar_wait_grants[tile]++;
+          end
+          if (ar_wait_cycles[tile] > ar_wait_max[tile]) ar_wait_max[tile] = ar_wait_cycles[tile];
+          if (ar_wait_grants[tile] > ar_grants_max[tile]) begin
+            ar_grants_max[tile] = ar_wait_grants[tile];
+          end
+        end else begin
+          ar_wait_cycles[tile] = 0;
+          ar_wait_grants[tile] = 0;
+        end
+        if (aw_wait[tile]) begin
+          aw_wait_cycles[tile]++;
+          for (int other = 0; other < CORES; other++) begin
+            if (other != tile && awvalid && awready && awid == tile_id(other, IdStore)) begin
+              aw_wait_grants[tile]++;
+            end
+          end
+          if (aw_wait_cycles[tile] > aw_wait_max[tile]) aw_wait_max[tile] = aw_wait_cycles[tile];
+          if (aw_wait_grants[tile] > aw_grants_max[tile]) begin
+            aw_grants_max[tile] = aw_wait_grants[tile];
+          end
+        end else begin
+          aw_wait_cycles[tile] = 0;
+          aw_wait_grants[tile] = 0;
+        end
+        check(ar_wait_grants[tile] <= 1, $sformatf(
+              "tile %0d passed over %0d times on AR", tile, ar_wait_grants[tile]));
+        check(aw_wait_grants[tile] <= 1, $sformatf(
+              "tile %0d passed over %0d times on AW", tile, aw_wait_grants[tile]));
+      end
+    end
+  end
+
+  function automatic void clear_wait_figures();
+    for (int tile = 0; tile < CORES; tile++) begin
+      ar_wait_max[tile]   = 0;
+      ar_grants_max[tile] = 0;
+      aw_wait_max[tile]   = 0;
+      aw_grants_max[tile] = 0;
+    end
+  endfunction
+
+  function automatic void show_wait_figures();
+    for (int tile = 0; tile < CORES; tile++) begin
+      $display("tile %0d: AR wait at most %0d cycles and %0d grants of another tile, AW %0d and %0d",
+               tile, ar_wait_max[tile], ar_grants_max[tile], aw_wait_max[tile],
+               aw_grants_max[tile]);
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // RESPONSE CHECKS
@@ -334,90 +499,114 @@ module tb_axi;
     return u_mem.beat_resp[beat];
   endfunction
 
+  // Latest completed write of an ID in the memory model's log
+  function automatic int last_write(axi_id_t id);
+    for (int index = u_mem.write_log.size() - 1; index >= 0; index--) begin
+      if (u_mem.write_log[index].id == id) return index;
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (refill_rsp.valid) begin
-        check(refill_exp.size() != 0 && refill_exp[0].addr_seen, "refill beat without request");
-        if (refill_exp.size() != 0) begin
-          axi_addr_t beat_addr;
-          logic [1:0] resp;
-          beat_addr = refill_exp[0].beats == 0 ? refill_exp[0].addr : refill_exp[0].addr ^ 8;
-          resp = beat_response(beat_addr);
-          check(refill_rsp.err == (resp != 2'b00), $sformatf(
-                "refill beat at %h: err %0d, memory answered %0d", beat_addr, refill_rsp.err, resp
-                ));
-          if (resp == 2'b00) begin
-            check(refill_rsp.data == u_mem.read_beat(beat_addr), $sformatf(
-                  "refill beat %0d at %h: data %h, memory holds %h",
-                  refill_exp[0].beats,
+      for (int tile = 0; tile < CORES; tile++) begin
+        if (refill_rsp[tile].valid) begin
+          check(refill_exp[tile].size() != 0 && refill_exp[tile][0].addr_seen,
+                "refill beat without request");
+          if (refill_exp[tile].size() != 0) begin
+            axi_addr_t beat_addr;
+            logic [1:0] resp;
+            beat_addr = refill_exp[tile][0].beats == 0 ? refill_exp[tile][0].addr :
+                refill_exp[tile][0].addr ^ 8;
+            resp = beat_response(beat_addr);
+            check(refill_rsp[tile].err == (resp != 2'b00), $sformatf(
+                  "refill beat at %h: err %0d, memory answered %0d",
                   beat_addr,
-                  refill_rsp.data,
-                  u_mem.read_beat(
-                      beat_addr
-                  )
+                  refill_rsp[tile].err,
+                  resp
                   ));
-          end else begin
-            refill_errors++;
-          end
-          check(refill_rsp.last == (refill_exp[0].beats == 1), "refill RLAST");
-          refill_exp[0].beats++;
-          if (refill_exp[0].beats == 2) begin
-            void'(refill_exp.pop_front());
-            refills_done++;
+            if (resp == 2'b00) begin
+              check(refill_rsp[tile].data == u_mem.read_beat(beat_addr), $sformatf(
+                    "refill beat %0d at %h: data %h, memory holds %h",
+                    refill_exp[tile][0].beats,
+                    beat_addr,
+                    refill_rsp[tile].data,
+                    u_mem.read_beat(
+                        beat_addr
+                    )
+                    ));
+            end else begin
+              refill_errors[tile]++;
+            end
+            check(refill_rsp[tile].last == (refill_exp[tile][0].beats == 1), "refill RLAST");
+            refill_exp[tile][0].beats++;
+            if (refill_exp[tile][0].beats == 2) begin
+              void'(refill_exp[tile].pop_front());
+              refills_done[tile]++;
+            end
           end
         end
-      end
 
-      if (load_rsp.valid) begin
-        check(load_exp.size() != 0 && load_exp[0].addr_seen, "load response without request");
-        if (load_exp.size() != 0) begin
-          logic [ 1:0] resp;
-          logic [31:0] expected;
-          resp = beat_response(load_exp[0].addr);
-          expected = load_exp[0].wide ? u_mem.read_word(load_exp[0].addr) :
-              {16'h0, u_mem.read_byte(load_exp[0].addr + 1), u_mem.read_byte(load_exp[0].addr)};
-          check(load_rsp.err == (resp != 2'b00), "load error response");
-          if (resp == 2'b00) begin
-            check(load_rsp.data == expected, $sformatf(
-                  "load %h wide %0d: data %h, expected %h",
-                  load_exp[0].addr,
-                  load_exp[0].wide,
-                  load_rsp.data,
-                  expected
-                  ));
-          end else begin
-            load_errors++;
+        if (load_rsp[tile].valid) begin
+          check(load_exp[tile].size() != 0 && load_exp[tile][0].addr_seen,
+                "load response without request");
+          if (load_exp[tile].size() != 0) begin
+            logic [ 1:0] resp;
+            logic [31:0] expected;
+            txn_t        load;
+            load = load_exp[tile][0];
+            resp = beat_response(load.addr);
+            expected = load.wide ? u_mem.read_word(load.addr) :
+                {16'h0, u_mem.read_byte(load.addr + 1), u_mem.read_byte(load.addr)};
+            check(load_rsp[tile].err == (resp != 2'b00), "load error response");
+            if (resp == 2'b00) begin
+              check(load_rsp[tile].data == expected, $sformatf(
+                    "load %h wide %0d: data %h, expected %h",
+                    load.addr,
+                    load.wide,
+                    load_rsp[tile].data,
+                    expected
+                    ));
+            end else begin
+              load_errors[tile]++;
+            end
+            void'(load_exp[tile].pop_front());
+            loads_done[tile]++;
           end
-          void'(load_exp.pop_front());
-          loads_done++;
         end
-      end
 
-      check(!err_event.valid || store_rsp.valid, "error event without a write response");
-      if (store_rsp.valid) begin
-        check(store_exp.size() != 0 && store_exp[0].addr_seen && store_exp[0].data_seen,
-              "write response without a store");
-        if (store_exp.size() != 0 && u_mem.write_log.size() != 0) begin
-          logic [ 1:0] resp;
-          logic [31:0] stored;
-          resp = u_mem.write_log[$].resp;
-          check(u_mem.write_log[$].addr == store_exp[0].addr, "write log address");
-          check(store_rsp.err == (resp != 2'b00), "store error response");
-          check(err_event.valid == (resp != 2'b00), "store error event");
-          if (err_event.valid) begin
-            check(err_event.array == ArrAxi && err_event.kind == ErrStoreBus,
-                  "store event array and kind");
-            check(err_event.addr == store_exp[0].addr[24:1], $sformatf(
-                  "store event address %h, expected %h", err_event.addr, store_exp[0].addr[24:1]));
-            store_errors++;
-          end else begin
-            stored = store_exp[0].wide ? u_mem.read_word(store_exp[0].addr) :
-                {16'h0, u_mem.read_byte(store_exp[0].addr + 1), u_mem.read_byte(store_exp[0].addr)};
-            check(stored == (store_exp[0].wide ? store_exp[0].data : 32'(store_exp[0].data[15:0])),
-                  $sformatf("memory at %h holds %h after the store", store_exp[0].addr, stored));
+        check(!err_event[tile].valid || store_rsp[tile].valid,
+              $sformatf("error event of tile %0d without its write response", tile));
+        if (store_rsp[tile].valid) begin
+          int entry;
+          entry = last_write(tile_id(tile, IdStore));
+          check(store_exp[tile].size() != 0 && store_exp[tile][0].addr_seen &&
+                    store_exp[tile][0].data_seen, "write response without a store");
+          check(entry >= 0, "write response without a write in the memory");
+          if (store_exp[tile].size() != 0 && entry >= 0) begin
+            logic [ 1:0] resp;
+            logic [31:0] stored;
+            txn_t        store;
+            store = store_exp[tile][0];
+            resp  = u_mem.write_log[entry].resp;
+            check(u_mem.write_log[entry].addr == store.addr, "write log address");
+            check(store_rsp[tile].err == (resp != 2'b00), "store error response");
+            check(err_event[tile].valid == (resp != 2'b00), "store error event");
+            if (err_event[tile].valid) begin
+              check(err_event[tile].array == ArrAxi && err_event[tile].kind == ErrStoreBus,
+                    "store event array and kind");
+              check(err_event[tile].addr == store.addr[24:1], $sformatf(
+                    "store event address %h, expected %h", err_event[tile].addr, store.addr[24:1]));
+              store_errors[tile]++;
+            end else begin
+              stored = store.wide ? u_mem.read_word(store.addr) :
+                  {16'h0, u_mem.read_byte(store.addr + 1), u_mem.read_byte(store.addr)};
+              check(stored == (store.wide ? store.data : 32'(store.data[15:0])), $sformatf(
+                    "memory at %h holds %h after the store", store.addr, stored));
+            end
+            void'(store_exp[tile].pop_front());
+            stores_done[tile]++;
           end
-          void'(store_exp.pop_front());
-          stores_done++;
         end
       end
     end
@@ -433,22 +622,26 @@ module tb_axi;
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
+  function automatic bit traffic_left();
+    for (int tile = 0; tile < CORES; tile++) begin
+      if (refill_exp[tile].size() != 0 || load_exp[tile].size() != 0 ||
+          store_exp[tile].size() != 0 || refill_req[tile].valid || load_req[tile].valid ||
+          store_req[tile].valid) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic drain(int unsigned limit);
     int unsigned waited;
     drive  = 1'b0;
     waited = 0;
-    while ((refill_exp.size() != 0 || load_exp.size() != 0 || store_exp.size() != 0 ||
-            refill_req.valid || load_req.valid || store_req.valid) && waited < limit) begin
+    while (traffic_left() && waited < limit) begin
       @(posedge clk);
       waited++;
     end
-    check(waited < limit, $sformatf(
-          "traffic did not drain in %0d cycles (%0d %0d %0d left)",
-          limit,
-          refill_exp.size(),
-          load_exp.size(),
-          store_exp.size()
-          ));
+    check(waited < limit, $sformatf("traffic did not drain in %0d cycles", limit));
   endtask
 
   task automatic run(int unsigned cycles);
@@ -468,7 +661,24 @@ module tb_axi;
     u_mem.latency_max  = lat_max;
   endtask
 
+  function automatic int unsigned sum(int unsigned counts[CORES]);
+    int unsigned total;
+    total = 0;
+    for (int tile = 0; tile < CORES; tile++) total += counts[tile];
+    return total;
+  endfunction
+
   initial begin
+    for (int tile = 0; tile < CORES; tile++) begin
+      refills_done[tile]  = 0;
+      loads_done[tile]    = 0;
+      stores_done[tile]   = 0;
+      refill_errors[tile] = 0;
+      load_errors[tile]   = 0;
+      store_errors[tile]  = 0;
+    end
+    clear_wait_figures();
+    for (int tile = 0; tile < CORES; tile++) tile_pct[tile] = 100;
     u_mem.set_seed(64'd17);
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -488,7 +698,13 @@ module tb_axi;
     p_refill = 100;
     p_load   = 100;
     p_store  = 100;
+    clear_wait_figures();
     run(3000);
+    show_wait_figures();
+    for (int tile = 0; tile < CORES; tile++) begin
+      check(ar_wait_max[tile] <= 1, $sformatf(
+            "tile %0d waited %0d cycles for a free AR", tile, ar_wait_max[tile]));
+    end
 
     begin_test("in order, no interleaving");
     u_mem.reorder = 1'b0;
@@ -502,10 +718,14 @@ module tb_axi;
     u_mem.interleave = 1'b1;
 
     begin_test("error responses by range and at random");
-    u_mem.add_error_range(RefillBase + 32'h100, RefillBase + 32'h1FF, 2'b10);
-    u_mem.add_error_range(RefillBase + 32'h2008, RefillBase + 32'h200F, 2'b11);
-    u_mem.add_error_range(LoadBase + 32'h200, LoadBase + 32'h3FF, 2'b11);
-    u_mem.add_error_range(StoreBase + 32'h400, StoreBase + 32'h7FF, 2'b10);
+    for (int tile = 0; tile < CORES; tile++) begin
+      axi_addr_t offset;
+      offset = tile * TileStride;
+      u_mem.add_error_range(RefillBase + offset + 32'h100, RefillBase + offset + 32'h1FF, 2'b10);
+      u_mem.add_error_range(RefillBase + offset + 32'h2008, RefillBase + offset + 32'h200F, 2'b11);
+      u_mem.add_error_range(LoadBase + offset + 32'h200, LoadBase + offset + 32'h3FF, 2'b11);
+      u_mem.add_error_range(StoreBase + offset + 32'h400, StoreBase + offset + 32'h7FF, 2'b10);
+    end
     u_mem.error_permille = 80;
     set_bus(70, 70, 1, 10);
     run(6000);
@@ -526,31 +746,105 @@ module tb_axi;
     end
     run(2000);
 
+    if (CORES > 1) cluster_tests();
+
     begin_test("final counts");
     check(u_mem.protocol_errors == 0, $sformatf("%0d protocol errors", u_mem.protocol_errors));
     check(u_mem.valid_in_reset == 0, "valid during reset seen by the memory");
-    check(u_mem.max_writes_in_flight <= 1, $sformatf(
+    check(u_mem.max_writes_in_flight <= CORES, $sformatf(
           "%0d writes in flight at once", u_mem.max_writes_in_flight));
-    check(u_mem.max_reads_in_flight == 2, $sformatf(
+    check(u_mem.max_reads_in_flight == 2 * CORES, $sformatf(
           "%0d reads in flight at most", u_mem.max_reads_in_flight));
     check(both_reads_cycles > 100, $sformatf(
-          "refill and load in flight together in %0d cycles", both_reads_cycles));
+          "refill and load of one tile in flight together in %0d cycles", both_reads_cycles));
     check(u_mem.interleaved_beats > 10, $sformatf(
-          "%0d load beats inside a refill burst", u_mem.interleaved_beats));
+          "%0d read beats inside a refill burst", u_mem.interleaved_beats));
     check(u_mem.reordered > 10, $sformatf("%0d responses overtook an older ID", u_mem.reordered));
-    check(refill_errors > 10 && load_errors > 10 && store_errors > 10, $sformatf(
-          "error responses seen: refill %0d, load %0d, store %0d",
-          refill_errors,
-          load_errors,
-          store_errors
-          ));
+    for (int tile = 0; tile < CORES; tile++) begin
+      check(refill_errors[tile] > 10 && load_errors[tile] > 10 && store_errors[tile] > 10,
+            $sformatf(
+            "tile %0d error responses seen: refill %0d, load %0d, store %0d",
+            tile,
+            refill_errors[tile],
+            load_errors[tile],
+            store_errors[tile]
+            ));
+      check(refills_done[tile] > 1000 && loads_done[tile] > 1000 && stores_done[tile] > 1000,
+            $sformatf("tile %0d traffic volume", tile));
+    end
+    if (CORES > 1) begin
+      $display("cycles with both tiles waiting: AR %0d, AW %0d", ar_contended, aw_contended);
+      check(ar_contended > 100 && aw_contended > 100, "both tiles contend on AR and AW");
+    end
     $display("refills %0d, loads %0d, stores %0d, cycles with both reads in flight %0d",
-             refills_done, loads_done, stores_done, both_reads_cycles);
-    check(refills_done > 1000 && loads_done > 1000 && stores_done > 1000, "traffic volume");
+             sum(refills_done), sum(loads_done), sum(stores_done), both_reads_cycles);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_axi failed");
     $finish;
   end
+
+  // ---------------------------------------------------------------------------
+  // CLUSTER
+  // ---------------------------------------------------------------------------
+  task automatic cluster_tests();
+    int unsigned loads_before;
+    int unsigned stores_before;
+    int unsigned last;
+    last = CORES - 1;
+
+    // Tile 1's write response is held back while tile 0 loads: tile 0's reads go on
+    begin_test("loads of one tile past the other tile's unanswered store");
+    set_bus(70, 80, 1, 6);
+    u_mem.b_valid_pct = 0;
+    drive_refill = '0;
+    drive_load = '0;
+    drive_store = '0;
+    drive_load[0] = 1'b1;
+    drive_store[last] = 1'b1;
+    p_load = 60;
+    p_store = 100;
+    loads_before = loads_done[0];
+    stores_before = stores_done[last];
+    drive = 1'b1;
+    repeat (1500) @(posedge clk);
+    drive = 1'b0;
+    check(store_exp[last].size() == 1 && stores_done[last] == stores_before,
+          "tile 1's store waits for its response");
+    check(loads_done[0] - loads_before > 100, $sformatf(
+          "tile 0 made %0d loads while tile 1's store waited", loads_done[0] - loads_before));
+    u_mem.b_valid_pct = 80;
+    drain(4000);
+    drive_refill = '1;
+    drive_load = '1;
+    drive_store = '1;
+
+    // One tile floods every channel while the other asks now and then
+    begin_test("round robin under a flooding tile");
+    for (int flood = 0; flood < CORES; flood++) begin
+      clear_wait_figures();
+      set_bus(50, 70, 1, 10);
+      for (int tile = 0; tile < CORES; tile++) tile_pct[tile] = tile == flood ? 100 : 15;
+      p_refill = 100;
+      p_load = 100;
+      p_store = 100;
+      drive = 1'b1;
+      repeat (3000) @(posedge clk);
+      drain(4000);
+      show_wait_figures();
+    end
+    for (int tile = 0; tile < CORES; tile++) tile_pct[tile] = 100;
+    p_refill = 40;
+    p_load   = 40;
+    p_store  = 40;
+
+    begin_test("both tiles, random traffic and errors");
+    clear_wait_figures();
+    u_mem.error_permille = 40;
+    set_bus(60, 60, 0, 20);
+    run(8000);
+    u_mem.error_permille = 0;
+    show_wait_figures();
+  endtask
 
 endmodule
