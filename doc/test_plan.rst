@@ -47,6 +47,12 @@ system slave                         test-slave,           random bursts of ever
                                                            backpressure, ITCM fetch contention,
                                                            withheld register bus, bit flips,
                                                            resets in bursts
+system slave map                     test-slave-map,       both cores' ITCMs and register         runs
+                                     test-slave-cluster    windows and the shared DTCM on port
+                                                           models, bursts across the edges,
+                                                           core 1's ranges answering DECERR at
+                                                           CORES = 1, reads of one core beside
+                                                           writes to the other
 instruction cache                    test-icache,          hits, misses, line-crossing runs,      runs
                                      test-icache-4k,       isync, lock, disable, refill errors,
                                      test-icache-16k       tag and data flips, hit throughput,

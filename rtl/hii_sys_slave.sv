@@ -1,60 +1,61 @@
-// System slave: 32-bit AXI4 slave into the ITCM, the DTCM and the unit registers.
+// System slave: 32-bit AXI4 slave into the ITCMs, the DTCM and the unit registers of the cores.
 `include "hii_assert.svh"
 
 module hii_sys_slave
   import hii_pkg::*;
 #(
+    parameter int unsigned CORES      = 1,
     parameter int unsigned ITCM_WORDS = 8192,  // 32-bit words
     parameter int unsigned DTCM_WORDS = 32768  // 16-bit words
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
     // AXI4 slave
-    input  logic     [ 3:0] s_axi_awid_i,
-    input  logic     [31:0] s_axi_awaddr_i,
-    input  logic     [ 7:0] s_axi_awlen_i,
-    input  logic     [ 2:0] s_axi_awsize_i,
-    input  logic     [ 1:0] s_axi_awburst_i,
-    input  logic     [ 3:0] s_axi_awcache_i,
-    input  logic     [ 2:0] s_axi_awprot_i,
-    input  logic            s_axi_awvalid_i,
-    output logic            s_axi_awready_o,
-    input  logic     [31:0] s_axi_wdata_i,
-    input  logic     [ 3:0] s_axi_wstrb_i,
-    input  logic            s_axi_wlast_i,
-    input  logic            s_axi_wvalid_i,
-    output logic            s_axi_wready_o,
-    output logic     [ 3:0] s_axi_bid_o,
-    output logic     [ 1:0] s_axi_bresp_o,
-    output logic            s_axi_bvalid_o,
-    input  logic            s_axi_bready_i,
-    input  logic     [ 3:0] s_axi_arid_i,
-    input  logic     [31:0] s_axi_araddr_i,
-    input  logic     [ 7:0] s_axi_arlen_i,
-    input  logic     [ 2:0] s_axi_arsize_i,
-    input  logic     [ 1:0] s_axi_arburst_i,
-    input  logic     [ 3:0] s_axi_arcache_i,
-    input  logic     [ 2:0] s_axi_arprot_i,
-    input  logic            s_axi_arvalid_i,
-    output logic            s_axi_arready_o,
-    output logic     [ 3:0] s_axi_rid_o,
-    output logic     [31:0] s_axi_rdata_o,
-    output logic     [ 1:0] s_axi_rresp_o,
-    output logic            s_axi_rlast_o,
-    output logic            s_axi_rvalid_o,
-    input  logic            s_axi_rready_i,
-    // ITCM port: word address in 32-bit words
-    output tcm_req_t        itcm_req_o,
-    input  logic            itcm_ready_i,
-    input  tcm_rsp_t        itcm_rsp_i,
+    input  logic     [      3:0] s_axi_awid_i,
+    input  logic     [     31:0] s_axi_awaddr_i,
+    input  logic     [      7:0] s_axi_awlen_i,
+    input  logic     [      2:0] s_axi_awsize_i,
+    input  logic     [      1:0] s_axi_awburst_i,
+    input  logic     [      3:0] s_axi_awcache_i,
+    input  logic     [      2:0] s_axi_awprot_i,
+    input  logic                 s_axi_awvalid_i,
+    output logic                 s_axi_awready_o,
+    input  logic     [     31:0] s_axi_wdata_i,
+    input  logic     [      3:0] s_axi_wstrb_i,
+    input  logic                 s_axi_wlast_i,
+    input  logic                 s_axi_wvalid_i,
+    output logic                 s_axi_wready_o,
+    output logic     [      3:0] s_axi_bid_o,
+    output logic     [      1:0] s_axi_bresp_o,
+    output logic                 s_axi_bvalid_o,
+    input  logic                 s_axi_bready_i,
+    input  logic     [      3:0] s_axi_arid_i,
+    input  logic     [     31:0] s_axi_araddr_i,
+    input  logic     [      7:0] s_axi_arlen_i,
+    input  logic     [      2:0] s_axi_arsize_i,
+    input  logic     [      1:0] s_axi_arburst_i,
+    input  logic     [      3:0] s_axi_arcache_i,
+    input  logic     [      2:0] s_axi_arprot_i,
+    input  logic                 s_axi_arvalid_i,
+    output logic                 s_axi_arready_o,
+    output logic     [      3:0] s_axi_rid_o,
+    output logic     [     31:0] s_axi_rdata_o,
+    output logic     [      1:0] s_axi_rresp_o,
+    output logic                 s_axi_rlast_o,
+    output logic                 s_axi_rvalid_o,
+    input  logic                 s_axi_rready_i,
+    // ITCM ports: word address in 32-bit words
+    output tcm_req_t [CORES-1:0] itcm_req_o,
+    input  logic     [CORES-1:0] itcm_ready_i,
+    input  tcm_rsp_t [CORES-1:0] itcm_rsp_i,
     // DTCM port: address of the even 16-bit word, strobes 1:0 on it and 3:2 on the odd word
-    output tcm_req_t        dtcm_req_o,
-    input  logic            dtcm_ready_i,
-    input  tcm_rsp_t        dtcm_rsp_i,
-    // register bus, read data in the cycle of the grant
-    output mmr_req_t        mmr_req_o,
-    input  logic            mmr_gnt_i,
-    input  mmr_rsp_t        mmr_rsp_i
+    output tcm_req_t             dtcm_req_o,
+    input  logic                 dtcm_ready_i,
+    input  tcm_rsp_t             dtcm_rsp_i,
+    // register buses, read data in the cycle of the grant
+    output mmr_req_t [CORES-1:0] mmr_req_o,
+    input  logic     [CORES-1:0] mmr_gnt_i,
+    input  mmr_rsp_t [CORES-1:0] mmr_rsp_i
 );
 
   import hii_axi_pkg::*;
@@ -62,6 +63,19 @@ module hii_sys_slave
 
   localparam int unsigned TagDepth = 4;  // accesses of one TCM port between request and response
   localparam int unsigned TagPtrWidth = $clog2(TagDepth);
+
+  // Downstream ports: the ITCM of each core, the DTCM, then the register bus of each core.
+  // The first CORES + 1 answer through the owner queues.
+  localparam int unsigned DtcmIndex = CORES;
+  localparam int unsigned Targets = 2 * CORES + 1;
+
+  function automatic int unsigned target_index(port_e port, logic core);
+    unique case (port)
+      PortItcm: return CORES > 1 ? 32'(core) : 0;
+      PortDtcm: return DtcmIndex;
+      default:  return DtcmIndex + 1 + (CORES > 1 ? 32'(core) : 0);
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------------------
   // READ CHANNEL
@@ -71,9 +85,11 @@ module hii_sys_slave
   logic ar_beat_take;
   chan_req_t rd_req;
   logic rd_ready;
-  chan_rsp_t [TcmPorts-1:0] rd_rsp;
+  chan_rsp_t [CORES:0] rd_rsp;
+  word_t rd_mmr_rdata;
 
   hii_sys_slave_addr #(
+      .CORES     (CORES),
       .ITCM_WORDS(ITCM_WORDS),
       .DTCM_WORDS(DTCM_WORDS)
   ) u_ar (
@@ -91,7 +107,9 @@ module hii_sys_slave
       .beat_take_i (ar_beat_take)
   );
 
-  hii_sys_slave_rd u_rd (
+  hii_sys_slave_rd #(
+      .CORES(CORES)
+  ) u_rd (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .beat_valid_i(ar_beat_valid),
@@ -99,7 +117,7 @@ module hii_sys_slave
       .beat_take_o (ar_beat_take),
       .req_o       (rd_req),
       .req_ready_i (rd_ready),
-      .mmr_rdata_i (mmr_rsp_i.rdata),
+      .mmr_rdata_i (rd_mmr_rdata),
       .tcm_rsp_i   (rd_rsp),
       .r_id_o      (s_axi_rid_o),
       .r_data_o    (s_axi_rdata_o),
@@ -117,9 +135,10 @@ module hii_sys_slave
   logic aw_beat_take;
   chan_req_t wr_req;
   logic wr_ready;
-  chan_rsp_t [TcmPorts-1:0] wr_rsp;
+  chan_rsp_t [CORES:0] wr_rsp;
 
   hii_sys_slave_addr #(
+      .CORES     (CORES),
       .ITCM_WORDS(ITCM_WORDS),
       .DTCM_WORDS(DTCM_WORDS)
   ) u_aw (
@@ -137,7 +156,9 @@ module hii_sys_slave
       .beat_take_i (aw_beat_take)
   );
 
-  hii_sys_slave_wr u_wr (
+  hii_sys_slave_wr #(
+      .CORES(CORES)
+  ) u_wr (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .beat_valid_i(aw_beat_valid),
@@ -161,22 +182,29 @@ module hii_sys_slave
   // ---------------------------------------------------------------------------
   // Reads and writes alternate on a port they both want. A request that waits keeps the
   // port, so the memory's starvation count applies to it.
-  chan_req_t [Ports-1:0] port_req;
-  logic [Ports-1:0] port_ready;
-  logic [Ports-1:0] port_take;
-  logic [Ports-1:0] port_sel_wr;
-  logic [Ports-1:0] prio_wr_q;
+  chan_req_t [Targets-1:0] port_req;
+  logic [Targets-1:0] port_ready;
+  logic [Targets-1:0] port_take;
+  logic [Targets-1:0] port_sel_wr;
+  logic [Targets-1:0] prio_wr_q;
+  int unsigned rd_target;
+  int unsigned wr_target;
 
-  assign port_ready[PortItcm] = itcm_ready_i;
-  assign port_ready[PortDtcm] = dtcm_ready_i;
-  assign port_ready[PortMmr]  = mmr_gnt_i;
+  assign rd_target = target_index(rd_req.port, rd_req.core);
+  assign wr_target = target_index(wr_req.port, wr_req.core);
+  assign port_ready[DtcmIndex] = dtcm_ready_i;
 
-  for (genvar port = 0; port < Ports; port++) begin : gen_port
+  for (genvar core = 0; core < CORES; core++) begin : gen_core_ready
+    assign port_ready[core] = itcm_ready_i[core];
+    assign port_ready[DtcmIndex+1+core] = mmr_gnt_i[core];
+  end
+
+  for (genvar port = 0; port < Targets; port++) begin : gen_port
     logic rd_on;
     logic wr_on;
 
-    assign rd_on = rd_req.valid && rd_req.port == port_e'(port);
-    assign wr_on = wr_req.valid && wr_req.port == port_e'(port);
+    assign rd_on = rd_req.valid && rd_target == port;
+    assign wr_on = wr_req.valid && wr_target == port;
     assign port_sel_wr[port] = wr_on && (!rd_on || prio_wr_q[port]);
 
     always_comb begin
@@ -199,23 +227,37 @@ module hii_sys_slave
   assign wr_ready = |(port_take & port_sel_wr);
 
   always_comb begin
-    itcm_req_o       = '0;
-    itcm_req_o.valid = port_req[PortItcm].valid;
-    itcm_req_o.write = port_req[PortItcm].write;
-    itcm_req_o.addr  = port_req[PortItcm].addr;
-    itcm_req_o.wdata = port_req[PortItcm].wdata;
-    itcm_req_o.strb  = port_req[PortItcm].strb;
     dtcm_req_o       = '0;
-    dtcm_req_o.valid = port_req[PortDtcm].valid;
-    dtcm_req_o.write = port_req[PortDtcm].write;
-    dtcm_req_o.addr  = port_req[PortDtcm].addr;
-    dtcm_req_o.wdata = port_req[PortDtcm].wdata;
-    dtcm_req_o.strb  = port_req[PortDtcm].strb;
-    mmr_req_o        = '0;
-    mmr_req_o.valid  = port_req[PortMmr].valid;
-    mmr_req_o.write  = port_req[PortMmr].write;
-    mmr_req_o.addr   = daddr_t'(port_req[PortMmr].addr);
-    mmr_req_o.wdata  = port_req[PortMmr].wdata[WordWidth-1:0];
+    dtcm_req_o.valid = port_req[DtcmIndex].valid;
+    dtcm_req_o.write = port_req[DtcmIndex].write;
+    dtcm_req_o.addr  = port_req[DtcmIndex].addr;
+    dtcm_req_o.wdata = port_req[DtcmIndex].wdata;
+    dtcm_req_o.strb  = port_req[DtcmIndex].strb;
+  end
+
+  for (genvar core = 0; core < CORES; core++) begin : gen_core_req
+    localparam int unsigned MmrIndex = DtcmIndex + 1 + core;
+
+    always_comb begin
+      itcm_req_o[core]       = '0;
+      itcm_req_o[core].valid = port_req[core].valid;
+      itcm_req_o[core].write = port_req[core].write;
+      itcm_req_o[core].addr  = port_req[core].addr;
+      itcm_req_o[core].wdata = port_req[core].wdata;
+      itcm_req_o[core].strb  = port_req[core].strb;
+      mmr_req_o[core]        = '0;
+      mmr_req_o[core].valid  = port_req[MmrIndex].valid;
+      mmr_req_o[core].write  = port_req[MmrIndex].write;
+      mmr_req_o[core].addr   = daddr_t'(port_req[MmrIndex].addr);
+      mmr_req_o[core].wdata  = port_req[MmrIndex].wdata[WordWidth-1:0];
+    end
+  end
+
+  // The read channel has one register access at a time
+  if (CORES == 1) begin : gen_rdata_one
+    assign rd_mmr_rdata = mmr_rsp_i[0].rdata;
+  end else begin : gen_rdata_mux
+    assign rd_mmr_rdata = mmr_rsp_i[rd_req.core].rdata;
   end
 
   // ---------------------------------------------------------------------------
@@ -227,12 +269,15 @@ module hii_sys_slave
     tag_t tag;
   } owner_t;
 
-  tcm_rsp_t [TcmPorts-1:0] tcm_rsp;
+  tcm_rsp_t [CORES:0] tcm_rsp;
 
-  assign tcm_rsp[PortItcm] = itcm_rsp_i;
-  assign tcm_rsp[PortDtcm] = dtcm_rsp_i;
+  assign tcm_rsp[DtcmIndex] = dtcm_rsp_i;
 
-  for (genvar port = 0; port < TcmPorts; port++) begin : gen_owner
+  for (genvar core = 0; core < CORES; core++) begin : gen_itcm_rsp
+    assign tcm_rsp[core] = itcm_rsp_i[core];
+  end
+
+  for (genvar port = 0; port <= CORES; port++) begin : gen_owner
     owner_t [TagDepth-1:0] owner_q;
     logic [TagPtrWidth-1:0] push_ptr_q;
     logic [TagPtrWidth-1:0] pop_ptr_q;
@@ -285,13 +330,22 @@ module hii_sys_slave
   logic unused_inputs;
 
   assign unused_inputs = ^{s_axi_awcache_i, s_axi_awprot_i, s_axi_arcache_i, s_axi_arprot_i,
-                           s_axi_wlast_i, mmr_rsp_i.error, mmr_rsp_i.rdata_hi};
+                           s_axi_wlast_i, mmr_rsp_i};
 
   `HII_ASSERT_INIT(ItcmWords_A, ITCM_WORDS >= 2048)
   `HII_ASSERT_INIT(DtcmWords_A, DTCM_WORDS >= 8192)
-  `HII_ASSERT(ItcmHeld_A, itcm_req_o.valid && !itcm_ready_i |=> $stable(itcm_req_o), clk_i, rst_ni)
+  `HII_ASSERT_INIT(CoresRange_A, CORES >= 1 && CORES <= MaxCores)
   `HII_ASSERT(DtcmHeld_A, dtcm_req_o.valid && !dtcm_ready_i |=> $stable(dtcm_req_o), clk_i, rst_ni)
-  `HII_ASSERT(MmrHeld_A, mmr_req_o.valid && !mmr_gnt_i |=> $stable(mmr_req_o), clk_i, rst_ni)
+
+  for (genvar core = 0; core < CORES; core++) begin : gen_core_check
+    `HII_ASSERT(ItcmHeld_A,
+                itcm_req_o[core].valid && !itcm_ready_i[core] |=> $stable(itcm_req_o[core]), clk_i,
+                rst_ni)
+    `HII_ASSERT(MmrHeld_A, mmr_req_o[core].valid && !mmr_gnt_i[core] |=> $stable(mmr_req_o[core]),
+                clk_i, rst_ni)
+    `HII_COVER(ItcmWait_C, itcm_req_o[core].valid && !itcm_ready_i[core], clk_i, rst_ni)
+  end
+
   `HII_COVER(ItcmShared_C,
              rd_req.valid && wr_req.valid && rd_req.port == PortItcm && wr_req.port == PortItcm,
              clk_i, rst_ni)
@@ -301,7 +355,6 @@ module hii_sys_slave
   `HII_COVER(MmrShared_C,
              rd_req.valid && wr_req.valid && rd_req.port == PortMmr && wr_req.port == PortMmr,
              clk_i, rst_ni)
-  `HII_COVER(ItcmWait_C, itcm_req_o.valid && !itcm_ready_i, clk_i, rst_ni)
   `HII_COVER(DtcmWait_C, dtcm_req_o.valid && !dtcm_ready_i, clk_i, rst_ni)
 
 endmodule

@@ -6,6 +6,7 @@ module hii_sys_slave_addr
   import hii_axi_pkg::*;
   import hii_sys_slave_pkg::*;
 #(
+    parameter int unsigned CORES      = 1,
     parameter int unsigned ITCM_WORDS = 8192,  // 32-bit words
     parameter int unsigned DTCM_WORDS = 32768  // 16-bit words
 ) (
@@ -40,18 +41,30 @@ module hii_sys_slave_addr
     logic [1:0]  burst;
   } ax_t;
 
-  // Every target is at least as large as the register window
-  function automatic beat_kind_e target_of(logic [31:MmrBits] page);
+  typedef struct packed {
+    beat_kind_e kind;
+    logic       core;
+  } target_t;
+
+  // Every target is at least as large as the register window. Core 1's ranges exist only in
+  // the cluster build.
+  function automatic target_t target_of(logic [31:MmrBits] page);
     if (page[31:ItcmBits] == SlvItcmBase[31:ItcmBits]) begin
-      return BeatItcm;
+      return '{kind: BeatItcm, core: 1'b0};
+    end
+    if (CORES > 1 && page[31:ItcmBits] == SlvItcm1Base[31:ItcmBits]) begin
+      return '{kind: BeatItcm, core: 1'b1};
     end
     if (page[31:DtcmBits] == SlvDtcmBase[31:DtcmBits]) begin
-      return BeatDtcm;
+      return '{kind: BeatDtcm, core: 1'b0};
     end
     if (page == SlvMmrBase[31:MmrBits]) begin
-      return BeatMmr;
+      return '{kind: BeatMmr, core: 1'b0};
     end
-    return BeatDecErr;
+    if (CORES > 1 && page == SlvMmr1Base[31:MmrBits]) begin
+      return '{kind: BeatMmr, core: 1'b1};
+    end
+    return '{kind: BeatDecErr, core: 1'b0};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -108,11 +121,11 @@ module hii_sys_slave_addr
   // ---------------------------------------------------------------------------
   // A burst of a size or shape the slave does not serve answers SLVERR on every beat,
   // unless its first address is unmapped.
-  logic                      next_wrap_len;
-  logic                      next_aligned;
-  logic                      next_bad_shape;
-  logic       [WrapBits-1:0] next_wrap_mask;
-  beat_kind_e                next_target;
+  logic                   next_wrap_len;
+  logic                   next_aligned;
+  logic                   next_bad_shape;
+  logic    [WrapBits-1:0] next_wrap_mask;
+  target_t                next_target;
 
   always_comb begin
     logic [1:0] size;
@@ -124,8 +137,8 @@ module hii_sys_slave_addr
     next_bad_shape = next_req.size > MaxSize || next_req.burst == 2'b11 ||
         (next_req.burst == BurstWrap && !(next_wrap_len && next_aligned));
     next_target = target_of(next_req.addr[31:MmrBits]);
-    if (next_bad_shape && next_target != BeatDecErr) begin
-      next_target = BeatSlvErr;
+    if (next_bad_shape && next_target.kind != BeatDecErr) begin
+      next_target.kind = BeatSlvErr;
     end
   end
 
@@ -140,7 +153,7 @@ module hii_sys_slave_addr
   logic       [         2:0] size_q;
   logic       [         1:0] burst_q;
   logic       [WrapBits-1:0] wrap_mask_q;
-  beat_kind_e                target_q;
+  target_t                   target_q;
   logic                      last_beat;
   logic       [        31:0] next_addr;
   beat_kind_e                beat_kind;
@@ -167,11 +180,11 @@ module hii_sys_slave_addr
 
   // A beat outside the first beat's target answers DECERR, and the core registers SLVERR
   always_comb begin
-    beat_kind = target_q;
-    if (target_q == BeatItcm || target_q == BeatDtcm || target_q == BeatMmr) begin
+    beat_kind = target_q.kind;
+    if (target_q.kind == BeatItcm || target_q.kind == BeatDtcm || target_q.kind == BeatMmr) begin
       if (target_of(addr_q[31:MmrBits]) != target_q) begin
         beat_kind = BeatDecErr;
-      end else if (target_q == BeatMmr && 32'(addr_q[MmrBits-1:0]) < CoreRegBytes) begin
+      end else if (target_q.kind == BeatMmr && 32'(addr_q[MmrBits-1:0]) < CoreRegBytes) begin
         beat_kind = BeatSlvErr;
       end
     end
@@ -208,7 +221,7 @@ module hii_sys_slave_addr
 
   always_comb begin
     beat_o = '0;
-    unique case (target_q)
+    unique case (target_q.kind)
       BeatItcm: beat_o.word = 24'(addr_q[ItcmBits-1:2]);
       BeatDtcm: beat_o.word = 24'({addr_q[DtcmBits-1:2], 1'b0});
       BeatMmr:  beat_o.word = 24'(MmrBase) | 24'({addr_q[MmrBits-1:2], 1'b0});
@@ -218,6 +231,7 @@ module hii_sys_slave_addr
     beat_o.addr  = addr_q;
     beat_o.size  = size_q;
     beat_o.kind  = beat_kind;
+    beat_o.core  = target_q.core;
     beat_o.first = first_q;
     beat_o.last  = last_beat;
   end
@@ -228,6 +242,9 @@ module hii_sys_slave_addr
   `HII_ASSERT_INIT(TargetsCoverWindow_A, ItcmBits >= MmrBits && DtcmBits >= MmrBits)
   `HII_ASSERT_INIT(DtcmAligned_A, SlvDtcmBase[DtcmBits-1:0] == '0)
   `HII_ASSERT_INIT(MmrAligned_A, SlvMmrBase[MmrBits-1:0] == '0)
+  `HII_ASSERT_INIT(Itcm1Aligned_A, SlvItcm1Base[ItcmBits-1:0] == '0)
+  `HII_ASSERT_INIT(Mmr1Aligned_A, SlvMmr1Base[MmrBits-1:0] == '0)
+  `HII_ASSERT_INIT(CoresRange_A, CORES >= 1 && CORES <= MaxCores)
   `HII_ASSERT(TakeOnlyValid_A, beat_take_i |-> active_q, clk_i, rst_ni)
   `HII_ASSERT(ReadyWhileFree_A, ready_q |-> !pend_valid_q, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(ReadyKnown_A, ax_ready_o, clk_i, rst_ni)
@@ -235,8 +252,8 @@ module hii_sys_slave_addr
   `HII_COVER(BurstFixed_C, ax_take && ax_burst_i == BurstFixed && ax_len_i != 8'd0, clk_i, rst_ni)
   `HII_COVER(BurstIncr_C, ax_take && ax_burst_i == BurstIncr && ax_len_i == 8'd255, clk_i, rst_ni)
   `HII_COVER(BurstWrap_C, ax_take && ax_burst_i == BurstWrap && ax_len_i == 8'd15, clk_i, rst_ni)
-  `HII_COVER(BadShape_C, load && next_target == BeatSlvErr, clk_i, rst_ni)
-  `HII_COVER(LeavesTarget_C, beat_take_i && beat_kind == BeatDecErr && target_q != BeatDecErr,
+  `HII_COVER(BadShape_C, load && next_target.kind == BeatSlvErr, clk_i, rst_ni)
+  `HII_COVER(LeavesTarget_C, beat_take_i && beat_kind == BeatDecErr && target_q.kind != BeatDecErr,
              clk_i, rst_ni)
 
 endmodule

@@ -24,6 +24,7 @@ package hii_sys_slave_pkg;
     logic [23:0] word;   // ITCM word, even DTCM word or register of the low half
     logic [2:0]  size;
     beat_kind_e  kind;
+    logic        core;   // owner of the ITCM or register window
     logic        first;
     logic        last;
   } beat_t;
@@ -35,13 +36,11 @@ package hii_sys_slave_pkg;
     PortMmr
   } port_e;
 
-  localparam int unsigned Ports = 3;
-  localparam int unsigned TcmPorts = 2;
-
   // Request of one channel: a TCM word access or one register access
   typedef struct packed {
     logic        valid;
     port_e       port;
+    logic        core;
     logic        write;
     logic [23:0] addr;
     logic [31:0] wdata;

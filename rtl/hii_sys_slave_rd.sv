@@ -5,25 +5,27 @@ module hii_sys_slave_rd
   import hii_pkg::*;
   import hii_axi_pkg::*;
   import hii_sys_slave_pkg::*;
-(
-    input  logic                                                           clk_i,
-    input  logic                                                           rst_ni,
+#(
+    parameter int unsigned CORES = 1
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     // beats
-    input  logic                                                           beat_valid_i,
-    input  hii_sys_slave_pkg::beat_t                                       beat_i,
-    output logic                                                           beat_take_o,
+    input  logic                                   beat_valid_i,
+    input  hii_sys_slave_pkg::beat_t               beat_i,
+    output logic                                   beat_take_o,
     // downstream
-    output hii_sys_slave_pkg::chan_req_t                                   req_o,
-    input  logic                                                           req_ready_i,
-    input  hii_pkg::word_t                                                 mmr_rdata_i,
-    input  hii_sys_slave_pkg::chan_rsp_t [hii_sys_slave_pkg::TcmPorts-1:0] tcm_rsp_i,
+    output hii_sys_slave_pkg::chan_req_t           req_o,
+    input  logic                                   req_ready_i,
+    input  hii_pkg::word_t                         mmr_rdata_i,
+    input  hii_sys_slave_pkg::chan_rsp_t [CORES:0] tcm_rsp_i,
     // AXI read data
-    output hii_axi_pkg::axi_id_t                                           r_id_o,
-    output logic                         [                           31:0] r_data_o,
-    output logic                         [                            1:0] r_resp_o,
-    output logic                                                           r_last_o,
-    output logic                                                           r_valid_o,
-    input  logic                                                           r_ready_i
+    output hii_axi_pkg::axi_id_t                   r_id_o,
+    output logic                         [   31:0] r_data_o,
+    output logic                         [    1:0] r_resp_o,
+    output logic                                   r_last_o,
+    output logic                                   r_valid_o,
+    input  logic                                   r_ready_i
 );
 
   localparam int unsigned Slots = ReadSlots;
@@ -88,6 +90,7 @@ module hii_sys_slave_rd
   // A register beat makes one access per half, so it leaves after its last grant
   logic         req_valid_q;
   port_e        req_port_q;
+  logic         req_core_q;
   logic  [23:0] req_word_q;
   logic  [ 1:0] req_halves_q;  // halves still to read
   tag_t         req_slot_q;
@@ -104,6 +107,7 @@ module hii_sys_slave_rd
     req_o       = '0;
     req_o.valid = req_valid_q;
     req_o.port  = req_port_q;
+    req_o.core  = req_core_q;
     req_o.addr  = req_word_q;
     req_o.tag   = req_slot_q;
     if (req_port_q == PortMmr) begin
@@ -122,6 +126,7 @@ module hii_sys_slave_rd
   always_ff @(posedge clk_i) begin
     if (beat_take_o) begin
       req_port_q   <= beat_port;
+      req_core_q   <= beat_i.core;
       req_word_q   <= beat_i.word;
       req_halves_q <= beat_halves;
       req_slot_q   <= alloc_q;
@@ -144,7 +149,7 @@ module hii_sys_slave_rd
       used_d[head_q]   = 1'b0;
       filled_d[head_q] = 1'b0;
     end
-    for (int unsigned port = 0; port < TcmPorts; port++) begin
+    for (int unsigned port = 0; port <= CORES; port++) begin
       if (tcm_rsp_i[port].valid) begin
         filled_d[tcm_rsp_i[port].tag] = 1'b1;
       end
@@ -177,7 +182,7 @@ module hii_sys_slave_rd
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned port = 0; port < TcmPorts; port++) begin
+    for (int unsigned port = 0; port <= CORES; port++) begin
       if (tcm_rsp_i[port].valid) begin
         data_q[tcm_rsp_i[port].tag] <= tcm_rsp_i[port].rdata;
         resp_q[tcm_rsp_i[port].tag] <= tcm_rsp_i[port].error ? RespSlverr : RespOkay;
@@ -232,14 +237,14 @@ module hii_sys_slave_rd
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   logic [Slots-1:0] fill_hits;  // slots filled by a response in this cycle
-  logic [TcmPorts-1:0] fills;
+  logic [CORES:0] fills;
   logic [AxiIdWidth+34:0] r_payload;  // id, data, response and last
 
   assign r_payload = {r_id_o, r_data_o, r_resp_o, r_last_o};
 
   always_comb begin
     fill_hits = '0;
-    for (int unsigned port = 0; port < TcmPorts; port++) begin
+    for (int unsigned port = 0; port <= CORES; port++) begin
       fills[port] = tcm_rsp_i[port].valid;
       if (tcm_rsp_i[port].valid) begin
         fill_hits[tcm_rsp_i[port].tag] = 1'b1;
@@ -247,7 +252,7 @@ module hii_sys_slave_rd
     end
   end
 
-  for (genvar port = 0; port < TcmPorts; port++) begin : gen_fill_check
+  for (genvar port = 0; port <= CORES; port++) begin : gen_fill_check
     `HII_ASSERT(
         FillsWaitingSlot_A,
         tcm_rsp_i[port].valid |-> used_q[tcm_rsp_i[port].tag] && !filled_q[tcm_rsp_i[port].tag],

@@ -5,27 +5,29 @@ module hii_sys_slave_wr
   import hii_pkg::*;
   import hii_axi_pkg::*;
   import hii_sys_slave_pkg::*;
-(
-    input  logic                                                           clk_i,
-    input  logic                                                           rst_ni,
+#(
+    parameter int unsigned CORES = 1
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     // beats
-    input  logic                                                           beat_valid_i,
-    input  hii_sys_slave_pkg::beat_t                                       beat_i,
-    output logic                                                           beat_take_o,
+    input  logic                                   beat_valid_i,
+    input  hii_sys_slave_pkg::beat_t               beat_i,
+    output logic                                   beat_take_o,
     // AXI write data
-    input  logic                         [                           31:0] w_data_i,
-    input  logic                         [                            3:0] w_strb_i,
-    input  logic                                                           w_valid_i,
-    output logic                                                           w_ready_o,
+    input  logic                         [   31:0] w_data_i,
+    input  logic                         [    3:0] w_strb_i,
+    input  logic                                   w_valid_i,
+    output logic                                   w_ready_o,
     // downstream
-    output hii_sys_slave_pkg::chan_req_t                                   req_o,
-    input  logic                                                           req_ready_i,
-    input  hii_sys_slave_pkg::chan_rsp_t [hii_sys_slave_pkg::TcmPorts-1:0] tcm_rsp_i,
+    output hii_sys_slave_pkg::chan_req_t           req_o,
+    input  logic                                   req_ready_i,
+    input  hii_sys_slave_pkg::chan_rsp_t [CORES:0] tcm_rsp_i,
     // AXI write response
-    output hii_axi_pkg::axi_id_t                                           b_id_o,
-    output logic                         [                            1:0] b_resp_o,
-    output logic                                                           b_valid_o,
-    input  logic                                                           b_ready_i
+    output hii_axi_pkg::axi_id_t                   b_id_o,
+    output logic                         [    1:0] b_resp_o,
+    output logic                                   b_valid_o,
+    input  logic                                   b_ready_i
 );
 
   localparam int unsigned DataDepth = 2;
@@ -141,6 +143,7 @@ module hii_sys_slave_wr
   // ---------------------------------------------------------------------------
   logic          req_valid_q;
   port_e         req_port_q;
+  logic          req_core_q;
   logic   [23:0] req_word_q;
   logic   [31:0] req_data_q;
   logic   [ 3:0] req_strb_q;
@@ -159,6 +162,7 @@ module hii_sys_slave_wr
     req_o       = '0;
     req_o.valid = req_valid_q;
     req_o.port  = req_port_q;
+    req_o.core  = req_core_q;
     req_o.write = 1'b1;
     req_o.addr  = req_word_q;
     req_o.wdata = req_data_q;
@@ -181,6 +185,7 @@ module hii_sys_slave_wr
   always_ff @(posedge clk_i) begin
     if (beat_take_o) begin
       req_port_q   <= beat_port;
+      req_core_q   <= beat_i.core;
       req_word_q   <= beat_i.word;
       req_data_q   <= head_data;
       req_strb_q   <= head_strb;
@@ -229,7 +234,7 @@ module hii_sys_slave_wr
         trk_count_d[trk_alloc_q] = trk_count_d[trk_alloc_q] + 1'b1;
       end
     end
-    for (int unsigned port = 0; port < TcmPorts; port++) begin
+    for (int unsigned port = 0; port <= CORES; port++) begin
       if (tcm_rsp_i[port].valid) begin
         trk_count_d[burst_t'(tcm_rsp_i[port].tag)] =
             trk_count_d[burst_t'(tcm_rsp_i[port].tag)] - 1'b1;
@@ -304,7 +309,7 @@ module hii_sys_slave_wr
   // ---------------------------------------------------------------------------
   // INVARIANTS
   // ---------------------------------------------------------------------------
-  for (genvar port = 0; port < TcmPorts; port++) begin : gen_rsp_check
+  for (genvar port = 0; port <= CORES; port++) begin : gen_rsp_check
     `HII_ASSERT(ResponseHasBurst_A,
                 tcm_rsp_i[port].valid |->
                     trk_busy_q[burst_t'(tcm_rsp_i[port].tag)] &&

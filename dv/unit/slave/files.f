@@ -17,4 +17,6 @@ tb_lint.vlt
 ../../../rtl/hii_sys_slave_wr.sv
 ../../../rtl/hii_sys_slave.sv
 tb_slave_regs.sv
+tb_slave_tcm.sv
+tb_slave_cluster.sv
 tb_sys_slave.sv
