@@ -95,6 +95,10 @@ debug run control                    test-run              halt-on-reset, steps 
 JTAG TAP                             test-jtag             every state transition, IR capture,    runs
                                                            IDCODE after both resets, BYPASS, TDO
                                                            on the falling edge, output enable
+JTAG TAP, two cores                  test-jtag-cluster     0x09 selects core 1's command          runs
+                                                           register: its capture and its update
+                                                           only, DEBUG still core 0, IDCODE after
+                                                           Test-Logic-Reset
 debug path                           test-dbg,             memory commands through TAP, crossing  runs
                                      test-dbg-mem          and debug unit at TCK periods that are
                                                            no multiple of the core clock's,

@@ -7,9 +7,11 @@ package hii_dbg_pkg;
   localparam int unsigned IrWidth = 5;
   localparam int unsigned IdcodeWidth = 32;
 
+  // IrDebug selects core 0, and IrDebug1 core 1 in the cluster build only
   typedef enum logic [IrWidth-1:0] {
     IrIdcode = 5'h01,
     IrDebug  = 5'h08,
+    IrDebug1 = 5'h09,
     IrBypass = 5'h1F
   } ir_e;
 
@@ -83,6 +85,7 @@ package hii_dbg_pkg;
   localparam int unsigned CtrlBpEnable = 1;  // bits 4:1
   localparam int unsigned CtrlWpEnable = 5;  // bits 6:5
   localparam int unsigned CtrlWidth = 7;
+  localparam int unsigned CtrlHaltGroup = 7;  // cluster build only
 
   typedef struct packed {
     logic        enable;

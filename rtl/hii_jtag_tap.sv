@@ -3,17 +3,19 @@
 
 module hii_jtag_tap
   import hii_dbg_pkg::*;
-(
-    input  logic                    tck_i,
-    input  logic                    trst_ni,
-    input  logic                    tms_i,
-    input  logic                    tdi_i,
-    output logic                    tdo_o,
-    output logic                    tdo_oe_o,
-    // debug command register
-    input  logic     [CmdWidth-1:0] dbg_capture_i,
-    output logic                    dbg_update_o,
-    output dbg_cmd_t                dbg_cmd_o
+#(
+    parameter int unsigned CORES = 1
+) (
+    input  logic                               tck_i,
+    input  logic                               trst_ni,
+    input  logic                               tms_i,
+    input  logic                               tdi_i,
+    output logic                               tdo_o,
+    output logic                               tdo_oe_o,
+    // debug command register of each core
+    input  logic     [CORES-1:0][CmdWidth-1:0] dbg_capture_i,
+    output logic     [CORES-1:0]               dbg_update_o,
+    output dbg_cmd_t                           dbg_cmd_o
 );
 
   typedef enum logic [3:0] {
@@ -97,19 +99,36 @@ module hii_jtag_tap
   // ---------------------------------------------------------------------------
   // DATA REGISTERS
   // ---------------------------------------------------------------------------
-  // One shift register serves every data register, which shifts in at its own length
+  // One shift register serves every data register, which shifts in at its own length. The
+  // command registers of the cores share it, so the capture loads the selected core's one.
+  logic [CORES-1:0] sel_core;
   logic sel_debug;
   logic sel_idcode;
+  logic [CmdWidth-1:0] capture;
   logic [CmdWidth-1:0] dr_d, dr_q;
 
-  assign sel_debug  = ir_q == IrDebug;
+  assign sel_core[0] = ir_q == IrDebug;
+  if (CORES > 1) begin : gen_debug1
+    assign sel_core[1] = ir_q == IrDebug1;
+  end
+
+  assign sel_debug  = |sel_core;
   assign sel_idcode = ir_q == IrIdcode;
+
+  always_comb begin
+    capture = dbg_capture_i[0];
+    for (int unsigned core = 1; core < CORES; core++) begin
+      if (sel_core[core]) begin
+        capture = dbg_capture_i[core];
+      end
+    end
+  end
 
   always_comb begin
     dr_d = dr_q;
     if (state_q == CaptureDr) begin
       if (sel_debug) begin
-        dr_d = dbg_capture_i;
+        dr_d = capture;
       end else if (sel_idcode) begin
         dr_d = CmdWidth'(Idcode);
       end else begin
@@ -134,7 +153,7 @@ module hii_jtag_tap
     end
   end
 
-  assign dbg_update_o = state_q == UpdateDr && sel_debug;
+  assign dbg_update_o = state_q == UpdateDr ? sel_core : '0;
   assign dbg_cmd_o    = dbg_cmd_t'(dr_q);
 
   // ---------------------------------------------------------------------------
@@ -163,8 +182,10 @@ module hii_jtag_tap
   `HII_ASSERT_KNOWN(StateKnown_A, state_q, tck_i, trst_ni)
   `HII_ASSERT(FiveOnesReset_A, tms_i && $past(tms_i) && $past(tms_i, 2) && $past(tms_i, 3) && $past
                                (tms_i, 4) |=> state_q == TestLogicReset, tck_i, trst_ni)
-  `HII_ASSERT(UpdateOnePulse_A, dbg_update_o |=> !dbg_update_o, tck_i, trst_ni)
-  `HII_COVER(DebugUpdate_C, dbg_update_o, tck_i, trst_ni)
+  `HII_ASSERT_INIT(CoresRange_A, CORES >= 1 && CORES <= hii_pkg::MaxCores)
+  `HII_ASSERT(UpdateOnePulse_A, |dbg_update_o |=> dbg_update_o == '0, tck_i, trst_ni)
+  `HII_ASSERT(UpdateOneCore_A, $onehot0(dbg_update_o), tck_i, trst_ni)
+  `HII_COVER(DebugUpdate_C, |dbg_update_o, tck_i, trst_ni)
   `HII_COVER(PauseDr_C, state_q == PauseDr, tck_i, trst_ni)
 
 endmodule

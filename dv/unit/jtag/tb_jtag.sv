@@ -1,10 +1,13 @@
 // TAP controller, instruction register and data registers against IEEE 1149.1.
-module tb_jtag;
+module tb_jtag #(
+    parameter int unsigned CORES = 1
+);
 
   // Values of the specification
   localparam int unsigned IrBits = 5;
   localparam logic [IrBits-1:0] IrIdcode = 5'h01;
   localparam logic [IrBits-1:0] IrDebug = 5'h08;
+  localparam logic [IrBits-1:0] IrDebug1 = 5'h09;  // core 1, cluster build only
   localparam logic [IrBits-1:0] IrBypass = 5'h1F;
   localparam logic [IrBits-1:0] IrCaptured = 5'b00001;
   localparam logic [31:0] IdcodeValue = 32'h10D5_F001;
@@ -56,8 +59,8 @@ module tb_jtag;
   logic tdi = 1'b0;
   logic tdo;
   logic tdo_oe;
-  logic [DebugBits-1:0] capture;
-  logic update;
+  logic [CORES-1:0][DebugBits-1:0] capture;
+  logic [CORES-1:0] update;
   hii_dbg_pkg::dbg_cmd_t cmd;
 
   int unsigned passed = 0;
@@ -65,9 +68,12 @@ module tb_jtag;
   tap_e model = Tlr;
   time last_fall = 0;
   int unsigned updates = 0;
+  int unsigned core_updates[CORES];
   logic [DebugBits-1:0] last_update_cmd;
 
-  hii_jtag_tap u_dut (
+  hii_jtag_tap #(
+      .CORES(CORES)
+  ) u_dut (
       .tck_i        (tck),
       .trst_ni      (trst_n),
       .tms_i        (tms),
@@ -129,9 +135,12 @@ module tb_jtag;
   end
 
   always @(posedge tck) begin
-    if (update === 1'b1) begin
+    if (update !== '0) begin
       updates++;
       last_update_cmd = cmd;
+      for (int core = 0; core < CORES; core++) begin
+        if (update[core] === 1'b1) core_updates[core]++;
+      end
     end
   end
 
@@ -292,7 +301,8 @@ module tb_jtag;
     logic [IrBits-1:0] captured;
 
     for (int code = 0; code < 32; code++) begin
-      if (IrBits'(code) == IrIdcode || IrBits'(code) == IrDebug) begin
+      if (IrBits'(code) == IrIdcode || IrBits'(code) == IrDebug ||
+          (CORES > 1 && IrBits'(code) == IrDebug1)) begin
         continue;
       end
       load_ir(IrBits'(code), captured);
@@ -313,17 +323,18 @@ module tb_jtag;
 
     load_ir(IrDebug, captured);
     for (int run = 0; run < 20; run++) begin
-      capture = DebugBits'({$urandom(), $urandom()});
+      capture[0] = DebugBits'({$urandom(), $urandom()});
       command = {$urandom(), $urandom()} & ((64'd1 << DebugBits) - 1);
       updates_before = updates;
       scan_dr(DebugBits, command, out);
-      expect_true(out[DebugBits-1:0] == capture, "DEBUG captures its input");
+      expect_true(out[DebugBits-1:0] == capture[0], "DEBUG captures its input");
       expect_true(updates == updates_before + 1, "one update per Update-DR");
       expect_true(last_update_cmd == command[DebugBits-1:0], "DEBUG update carries the command");
     end
+    expect_true(core_updates[0] == updates, "DEBUG updates core 0's register only");
 
     // Shift in two parts with a pause between them
-    capture = DebugBits'({$urandom(), $urandom()});
+    capture[0] = DebugBits'({$urandom(), $urandom()});
     command = {$urandom(), $urandom()} & ((64'd1 << DebugBits) - 1);
     updates_before = updates;
     step(1'b1);
@@ -342,7 +353,8 @@ module tb_jtag;
       shift(DebugBits - 20, command >> 20, second);
       step(1'b1);
       step(1'b0);
-      expect_true({second[DebugBits-21:0], first[19:0]} == capture, "capture read across a pause");
+      expect_true({second[DebugBits-21:0], first[19:0]} == capture[0],
+                  "capture read across a pause");
     end
     expect_true(updates == updates_before + 1, "one update after a pause");
     expect_true(last_update_cmd == command[DebugBits-1:0], "command shifted across a pause");
@@ -356,7 +368,47 @@ module tb_jtag;
     expect_true(updates == updates_before, "no debug update under BYPASS or IDCODE");
   endtask
 
+  // SECOND CORE
+  // 0x09 selects core 1's register: it captures core 1's input and updates core 1 only, and
+  // DEBUG still selects core 0 after it
+  task automatic check_debug1();
+    logic [63:0] out;
+    logic [63:0] command;
+    logic [IrBits-1:0] captured;
+    int unsigned core0_before;
+    int unsigned core1_before;
+
+    for (int run = 0; run < 20; run++) begin
+      int unsigned core;
+      core = $urandom_range(1);
+      load_ir(core == 1 ? IrDebug1 : IrDebug, captured);
+      expect_true(captured == IrCaptured, "IR capture before a debug register");
+      capture[0] = DebugBits'({$urandom(), $urandom()});
+      capture[CORES-1] = DebugBits'({$urandom(), $urandom()});
+      command = {$urandom(), $urandom()} & ((64'd1 << DebugBits) - 1);
+      core0_before = core_updates[0];
+      core1_before = core_updates[CORES-1];
+      scan_dr(DebugBits, command, out);
+      expect_true(out[DebugBits-1:0] == (core == 1 ? capture[CORES-1] : capture[0]), $sformatf(
+                  "core %0d's register captures its own input", core));
+      expect_true(core_updates[0] == core0_before + (core == 0 ? 1 : 0) &&
+                      core_updates[CORES-1] == core1_before + (core == 1 ? 1 : 0), $sformatf(
+                  "update of core %0d only", core));
+      expect_true(last_update_cmd == command[DebugBits-1:0], "the update carries the command");
+    end
+
+    // Test-Logic-Reset leaves IDCODE, not a debug register
+    load_ir(IrDebug1, captured);
+    reset_by_tms();
+    step(1'b0);
+    core1_before = core_updates[CORES-1];
+    scan_dr(32, 64'h0, out);
+    expect_true(out[31:0] == IdcodeValue && core_updates[CORES-1] == core1_before,
+                "IDCODE after Test-Logic-Reset from core 1's register");
+  endtask
+
   initial begin
+    for (int core = 0; core < CORES; core++) core_updates[core] = 0;
     trst_n  = 1'b0;
     capture = '0;
     #(HalfPeriod);
@@ -367,6 +419,7 @@ module tb_jtag;
     check_idcode();
     check_bypass();
     check_debug();
+    if (CORES > 1) check_debug1();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
