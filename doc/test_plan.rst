@@ -107,6 +107,14 @@ debug path                           test-dbg,             memory commands throu
                                                            arbitration on the real ITCM and DTCM,
                                                            debug register parity (no match, both
                                                            parts, rst_ni, trst_ni)
+debug of two cores                   test-dbg-cluster      one TAP and crossing with two debug    runs
+                                                           units: commands reach their own core,
+                                                           each register keeps its own result,
+                                                           a command for the other core is
+                                                           dropped while one is busy, the halt
+                                                           group by breakpoint, command and step,
+                                                           the follower's halt request within 2
+                                                           cycles, resumes per core
 instruction-set model                test-iss              hand-worked cases from the spec,       runs
                                                            entry kinds in cfct, the P byte of
                                                            illegal instructions, MPU regions and

@@ -5,12 +5,13 @@ module hii_dbg
   import hii_pkg::*;
   import hii_dbg_pkg::*;
 #(
+    parameter int unsigned CORES      = 1,
     parameter int unsigned ITCM_WORDS = 8192,
     parameter int unsigned DTCM_WORDS = 32768
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    input  logic                           dbg_rst_ni,       // trst_ni, synchronized to clk_i
+    input  logic                           dbg_rst_ni,           // trst_ni, synchronized to clk_i
     // command from the crossing
     input  logic                           cmd_valid_i,
     input  dbg_cmd_t                       cmd_i,
@@ -40,6 +41,9 @@ module hii_dbg
     output dbg_bp_t      [Breakpoints-1:0] bp_o,
     output dbg_wp_t      [Watchpoints-1:0] wp_o,
     output logic                           halt_on_reset_o,
+    // halt group, cluster build only: the other grouped core is halted by its own cause
+    input  logic                           group_halt_i = 1'b0,
+    output logic                           halted_o,
     // debug register parity
     output err_event_t                     cfg_event_o
 );
@@ -48,6 +52,7 @@ module hii_dbg
   localparam int unsigned DtcmAddrWidth = $clog2(DTCM_WORDS);
   localparam int unsigned CounterWidth = 32;
   localparam int unsigned CntOffsetWidth = 2;
+  localparam int unsigned CtrlBits = CORES > 1 ? CtrlHaltGroup + 1 : CtrlWidth;
 
   // Parity entries, one per register from DBG_CTRL up
   localparam int unsigned EntryCtrl = 0;
@@ -121,7 +126,7 @@ module hii_dbg
   // DEBUG REGISTERS
   // ---------------------------------------------------------------------------
   // Reset by trst_ni only, so that halt-on-reset and the breakpoints outlive rst_ni
-  logic [CtrlWidth-1:0] ctrl_q;
+  logic [CtrlBits-1:0] ctrl_q;
   logic [Breakpoints-1:0][23:0] bp_addr_q;
   logic [Watchpoints-1:0][15:0] wp_addr_q;
   logic [Watchpoints-1:0][15:0] wp_mask_q;
@@ -182,7 +187,7 @@ module hii_dbg
       wp_mask_q <= '0;
     end else begin
       if (ctrl_write) begin
-        ctrl_q <= cmd_i.data[CtrlWidth-1:0];
+        ctrl_q <= cmd_i.data[CtrlBits-1:0];
       end
       for (int unsigned bp = 0; bp < Breakpoints; bp++) begin
         if (bp_write[bp][0]) begin
@@ -225,7 +230,7 @@ module hii_dbg
       wp_par_q   <= '0;
     end else begin
       if (ctrl_write) begin
-        ctrl_par_q <= ^cmd_i.data[CtrlWidth-1:0];
+        ctrl_par_q <= ^cmd_i.data[CtrlBits-1:0];
       end
       for (int unsigned bp = 0; bp < Breakpoints; bp++) begin
         if (bp_write[bp][0]) begin
@@ -311,6 +316,7 @@ module hii_dbg
   mmr_req_t mmr_req_d, mmr_req_q;
   dbg_reg_req_t reg_req_d, reg_req_q;
   dbg_run_req_t run_req_d, run_req_q;
+  logic group_pend;  // a halt asked by the halt group waits for the core
 
   assign tcm_ready = tcm_itcm_q ? itcm_ready_i : dtcm_ready_i;
   assign tcm_rsp   = tcm_itcm_q ? itcm_rsp_i : dtcm_rsp_i;
@@ -327,7 +333,7 @@ module hii_dbg
 
     unique case (state_q)
       DbgIdle: begin
-        if (cmd_valid_i) begin
+        if (cmd_valid_i && !(run_op && group_pend)) begin
           state_d = DbgDone;
           rsp_d   = '{status: StatusError, data: '0};
           if (mem_op && target == TargetItcm) begin
@@ -453,9 +459,73 @@ module hii_dbg
 
   assign mmr_req_o  = mmr_req_q;
   assign reg_req_o  = reg_req_q;
-  assign run_req_o  = run_req_q;
   assign cmd_done_o = state_q == DbgDone;
   assign rsp_o      = rsp_q;
+
+  // ---------------------------------------------------------------------------
+  // HALT GROUP
+  // ---------------------------------------------------------------------------
+  // halted_o is high while the core is grouped and halted by a breakpoint, watchpoint, step or
+  // command. When the other core's one rises, a grouped core that runs asks its own core to
+  // halt, and that halt leaves its halted_o low. The group request waits while a run command
+  // is with the core, and a run command waits while the group request is pending, so the
+  // request to the core stays held until it is answered.
+  if (CORES == 1) begin : gen_no_group
+    logic unused_group;
+
+    assign unused_group = group_halt_i;
+    assign group_pend   = 1'b0;
+    assign halted_o     = 1'b0;
+    assign run_req_o    = run_req_q;
+  end else begin : gen_group
+    logic grouped;
+    logic group_halt_q;
+    logic group_pend_q;
+    logic group_shown;  // the group's halt is the request to the core
+    logic by_group_q;  // the current halt was asked by the group
+    logic halted_q;
+
+    assign grouped = ctrl_q[CtrlHaltGroup] && !entry_bad[EntryCtrl];
+    assign group_shown = group_pend_q && !run_req_q.valid;
+    assign group_pend = group_pend_q;
+    assign halted_o = grouped && halted_i && !by_group_q && !group_shown;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        group_halt_q <= 1'b0;
+        group_pend_q <= 1'b0;
+        by_group_q   <= 1'b0;
+        halted_q     <= 1'b0;
+      end else begin
+        group_halt_q <= group_halt_i;
+        halted_q     <= halted_i;
+        if (group_shown && run_rsp_i.valid) begin
+          group_pend_q <= 1'b0;
+        end else if (!group_shown && halted_i) begin
+          group_pend_q <= 1'b0;
+        end else if (group_halt_i && !group_halt_q && grouped && !halted_i) begin
+          group_pend_q <= 1'b1;
+        end
+        if (group_shown && !(run_rsp_i.valid && run_rsp_i.error)) begin
+          by_group_q <= 1'b1;
+        end else if (group_shown || (halted_q && !halted_i)) begin
+          by_group_q <= 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      run_req_o = run_req_q;
+      if (group_shown) begin
+        run_req_o = '{valid: 1'b1, op: RunHalt};
+      end
+    end
+
+    `HII_ASSERT(GroupWaitsForRun_A, group_pend_q && run_req_q.valid |-> state_q == DbgRun, clk_i,
+                rst_ni)
+    `HII_COVER(GroupHalt_C, group_shown && run_rsp_i.valid, clk_i, rst_ni)
+    `HII_COVER(GroupBehindRun_C, group_pend_q && run_req_q.valid, clk_i, rst_ni)
+  end
 
   // ---------------------------------------------------------------------------
   // DEBUG COUNTERS

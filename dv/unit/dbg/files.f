@@ -6,4 +6,5 @@ tb_dbg_tcm.sv
 tb_dbg_dma.sv
 tb_dbg_mem.sv
 tb_dbg.sv
+tb_dbg_cluster.sv
 tb_run_top.sv

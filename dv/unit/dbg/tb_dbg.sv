@@ -142,6 +142,8 @@ module tb_dbg;
       .bp_o           (bp),
       .wp_o           (wp),
       .halt_on_reset_o(halt_on_reset),
+      .group_halt_i   (1'b0),
+      .halted_o       (),
       .cfg_event_o    (cfg_event)
   );
 

@@ -100,6 +100,8 @@ module tb_dbg_mem;
       .bp_o           (unused_bp),
       .wp_o           (unused_wp),
       .halt_on_reset_o(unused_halt_on_reset),
+      .group_halt_i   (1'b0),
+      .halted_o       (),
       .cfg_event_o    (unused_dbg_cfg_event)
   );
 
