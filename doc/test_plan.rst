@@ -47,12 +47,25 @@ system slave                         test-slave,           random bursts of ever
                                                            backpressure, ITCM fetch contention,
                                                            withheld register bus, bit flips,
                                                            resets in bursts
+system slave map                     test-slave-map,       both cores' ITCMs and register         runs
+                                     test-slave-cluster    windows and the shared DTCM on port
+                                                           models, bursts across the edges,
+                                                           core 1's ranges answering DECERR at
+                                                           CORES = 1, reads of one core beside
+                                                           writes to the other
 instruction cache                    test-icache,          hits, misses, line-crossing runs,      runs
                                      test-icache-4k,       isync, lock, disable, refill errors,
                                      test-icache-16k       tag and data flips, hit throughput,
                                                            reset in a refill, ICCTRL parity
 AXI master                           test-axi              three sources, IDs, errors, posted     runs
                                                            store errors, backpressure
+AXI master, two tiles                test-axi-cluster      both tiles' sources, IDs {core,        runs
+                                                           source}, routing of R and B by ID,
+                                                           errors and store events per tile,
+                                                           loads past the other tile's
+                                                           unanswered store, at most one grant
+                                                           of the other tile while a tile waits
+                                                           for AR or AW
 external data unit                   test-xmem             XPAGE, posted stores in order with     runs
                                                            one response each, loads behind
                                                            stores, kept answers for replays,
@@ -82,6 +95,10 @@ debug run control                    test-run              halt-on-reset, steps 
 JTAG TAP                             test-jtag             every state transition, IR capture,    runs
                                                            IDCODE after both resets, BYPASS, TDO
                                                            on the falling edge, output enable
+JTAG TAP, two cores                  test-jtag-cluster     0x09 selects core 1's command          runs
+                                                           register: its capture and its update
+                                                           only, DEBUG still core 0, IDCODE after
+                                                           Test-Logic-Reset
 debug path                           test-dbg,             memory commands through TAP, crossing  runs
                                      test-dbg-mem          and debug unit at TCK periods that are
                                                            no multiple of the core clock's,
@@ -90,6 +107,14 @@ debug path                           test-dbg,             memory commands throu
                                                            arbitration on the real ITCM and DTCM,
                                                            debug register parity (no match, both
                                                            parts, rst_ni, trst_ni)
+debug of two cores                   test-dbg-cluster      one TAP and crossing with two debug    runs
+                                                           units: commands reach their own core,
+                                                           each register keeps its own result,
+                                                           a command for the other core is
+                                                           dropped while one is busy, the halt
+                                                           group by breakpoint, command and step,
+                                                           the follower's halt request within 2
+                                                           cycles, resumes per core
 instruction-set model                test-iss              hand-worked cases from the spec,       runs
                                                            entry kinds in cfct, the P byte of
                                                            illegal instructions, MPU regions and
