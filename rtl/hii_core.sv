@@ -7,7 +7,8 @@ module hii_core
 #(
     parameter int unsigned ITCM_WORDS = 8192,
     parameter int unsigned DTCM_WORDS = 32768,
-    parameter int unsigned DTCM_BANKS = 16
+    parameter int unsigned DTCM_BANKS = 16,
+    parameter bit          CLUSTER    = 1'b0    // cluster build: cluster-register hooks
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -44,6 +45,8 @@ module hii_core
     // registers of the other units
     output mmr_req_t mmr_req_o,
     input mmr_rsp_t mmr_rsp_i,
+    output logic mmr_commit_o,  // the packet of the last register read commits
+    output logic mmr_cancel_o,  // that packet is flushed or faults
     // external data unit
     output xld_req_t xld_req_o,
     input xld_rsp_t xld_rsp_i,
@@ -474,7 +477,35 @@ module hii_core
       .ok_o          (ac1_mpu_ok)
   );
 
-  assign ac1_live = pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone && ac1_read_ok;
+  // A cluster-register access waits in AC1 for the posted external stores, as an external load
+  // does in R, so that a semaphore release or a doorbell cannot overtake them. It makes no
+  // DTCM read meanwhile, so an interrupt take can still flush it.
+  logic ac1_cluster_wait;
+
+  if (CLUSTER) begin : gen_cluster_wait
+    always_comb begin
+      memop_t [4:0] ops;
+      ops = {
+        pkt_q[StAc1].rd_b,
+        pkt_q[StAc1].rd_c,
+        pkt_q[StAc1].rd_d,
+        pkt_q[StAc1].wr_e,
+        pkt_q[StAc1].wr_f
+      };
+      ac1_cluster_wait = 1'b0;
+      for (int unsigned op = 0; op < 5; op++) begin
+        if (ops[op].valid && ops[op].addr[DataAddrWidth-1:4] == MmrClusterBase[DataAddrWidth-1:4])
+        begin
+          ac1_cluster_wait = pkt_q[StAc1].valid && !xmem_idle_i;
+        end
+      end
+    end
+  end else begin : gen_no_cluster_wait
+    assign ac1_cluster_wait = 1'b0;
+  end
+
+  assign ac1_live = pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone && ac1_read_ok &&
+      !ac1_cluster_wait;
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic dm_read_t dtcm_read(input memop_t op, input logic live);
@@ -863,7 +894,7 @@ module hii_core
       .d_stop_i      (run_stop),
       .pkt_i         (pkt_q),
       .mmr_i         (stage_mmr),
-      .dm_ac1_hold_i (dm_ac1_hold_i),
+      .dm_ac1_hold_i (dm_ac1_hold_i || ac1_cluster_wait),
       .dm_w_hold_i   (w_split || w_force_hold),
       .r_ext_wait_i  (r_ext_wait),
       .w_space_wait_i(w_space_wait),
@@ -877,6 +908,56 @@ module hii_core
       .hold_o        (hold),
       .flush_o       (flush)
   );
+
+  // ---------------------------------------------------------------------------
+  // REGISTER READ OUTCOME
+  // ---------------------------------------------------------------------------
+  // A register read is made as its packet leaves AC1 with every older packet committed, and
+  // younger packets other than an entry wait in D, so the reading packet is the oldest one in
+  // AC1 to W until it commits, is flushed or leaves W with a fault.
+  if (CLUSTER) begin : gen_read_outcome
+    logic read_made;
+    logic read_open_q;
+    logic read_cancel;
+
+    assign read_made = mmr_req_o.valid && !mmr_req_o.write;
+
+    always_comb begin
+      read_cancel = 1'b0;
+      if (pkt_q[StW].valid) begin
+        read_cancel = w_leave && !w_commit || flush[StW];
+      end else if (pkt_q[StX].valid) begin
+        read_cancel = flush[StX];
+      end else if (pkt_q[StR].valid) begin
+        read_cancel = flush[StR];
+      end else if (pkt_q[StAc2].valid) begin
+        read_cancel = flush[StAc2];
+      end else begin
+        read_cancel = flush[StAc1];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_open_q <= 1'b0;
+      end else begin
+        read_open_q <= read_made || read_open_q && !w_commit && !read_cancel;
+      end
+    end
+
+    assign mmr_commit_o = read_open_q && w_commit;
+    assign mmr_cancel_o = read_open_q && read_cancel;
+
+    `HII_ASSERT(ReadOneOpen_A, !(read_made && read_open_q), clk_i, rst_ni)
+    `HII_ASSERT(ReadOpenInFlight_A,
+                read_open_q |-> pkt_q[StAc1].valid || pkt_q[StAc2].valid || pkt_q[StR].valid ||
+                    pkt_q[StX].valid || pkt_q[StW].valid,
+                clk_i, rst_ni)
+    `HII_ASSERT(ReadCommitInW_A, mmr_commit_o |-> pkt_q[StW].valid, clk_i, rst_ni)
+  end else begin : gen_no_read_outcome
+    assign mmr_commit_o = 1'b0;
+    assign mmr_cancel_o = 1'b0;
+  end
 
   // ---------------------------------------------------------------------------
   // DEBUG RUN CONTROL AND SLEEP

@@ -2,7 +2,9 @@
 // entries, register parity faults and their error events.
 `timescale 1ns / 1ps
 
-module tb_core;
+module tb_core #(
+    parameter bit CLUSTER = 1'b0
+);
 
   import hii_pkg::*;
   import hii_core_pkg::*;
@@ -203,6 +205,31 @@ module tb_core;
   localparam pc_t ReadReta3Pc = 24'h001816;
   localparam pc_t Halt3Pc = 24'h00181b;
 
+  // Fourth program, cluster build only. The external store's response takes the bench's
+  // XmemBusy cycles, and the semaphore read waits in AC1 until then. The mpy reads a t0 whose
+  // parity the bench upsets, so its register read is cancelled at W; the handler rewrites t0
+  // and the mpy runs again and commits.
+  //   001c00         ld #0x7e00, ssp
+  //   001c04         ld #0x1400, vbr
+  //   001c08         st #1, *(#0xc000)
+  //   001c0e         ld *(#0x8338), t2
+  //   001c13         st t2, *(#0x8333)
+  //   001c18         mpy *(#0x8338), t0, a1
+  //   001c1d  halt4: b halt4
+  //   001450         ld #0, t0            (slot 10, register parity)
+  //   001454         reti
+  localparam string Phase4Image[3] = '{
+      "@001450 30 04 00 00 02",
+      "@001c00 30 12 00 7e 30 29 00 14 51 b0 00 c0 01 00 40 06",
+      "@001c10 b0 38 83 41 06 b0 33 83 47 02 b0 38 83 20 00 00"
+  };
+  localparam pc_t Phase4Boot = 24'h001c00;
+  localparam pc_t SemRead4Pc = 24'h001c0e;
+  localparam pc_t Bell4Pc = 24'h001c13;
+  localparam pc_t Mpy4Pc = 24'h001c18;
+  localparam pc_t Halt4Pc = 24'h001c1d;
+  localparam int unsigned XmemBusy = 25;
+
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
@@ -239,6 +266,9 @@ module tb_core;
   dm_write_t wr_e, wr_f;
   mmr_req_t mmr_req;
   mmr_rsp_t mmr_rsp;
+  logic mmr_commit, mmr_cancel;
+  hii_core_pkg::xst_pair_t xst_req;
+  logic xmem_idle = 1'b1;
   logic scrub_en;
   logic itcm_ready, dmem_ready;
   tcm_rsp_t itcm_ext_rsp, dmem_ext_rsp;
@@ -252,7 +282,8 @@ module tb_core;
 
   hii_core #(
       .ITCM_WORDS(ItcmWords),
-      .DTCM_WORDS(DtcmWords)
+      .DTCM_WORDS(DtcmWords),
+      .CLUSTER   (CLUSTER)
   ) u_core (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -285,13 +316,15 @@ module tb_core;
       .dm_w_force_i    (w_force),
       .mmr_req_o       (mmr_req),
       .mmr_rsp_i       (mmr_rsp),
+      .mmr_commit_o    (mmr_commit),
+      .mmr_cancel_o    (mmr_cancel),
       .xld_req_o       (),
       .xld_rsp_i       ('0),
       .xld_keep_o      (),
       .xld_keep_level_o(),
-      .xst_req_o       (),
+      .xst_req_o       (xst_req),
       .xst_free_i      (hii_core_pkg::xst_free_t'(WriteBufferEntries)),
-      .xmem_idle_i     (1'b1),
+      .xmem_idle_i     (xmem_idle),
       .mpu_cfg_i       ('0),
       .mpu_region_bad_i('0),
       .xpage_bad_i     (1'b0),
@@ -576,6 +609,101 @@ module tb_core;
   endtask
 
   // THIRD PROGRAM: AN UPSET REPLACED BY A WINDOW STORE
+  // EXTERNAL STORE RESPONSE AND REGISTER READ OUTCOMES
+  // In the fourth program each posted store keeps the external data unit busy for XmemBusy
+  // cycles. The bench notes every register read, its commit or cancel, and how long a
+  // cluster access waited in AC1 while the unit was busy.
+  int unsigned busy_left = 0;
+  int unsigned store_cycle = 0;
+  int unsigned sem_read_cycle = 0;
+  int unsigned ac1_busy_cycles = 0;
+  int unsigned read_commits = 0;
+  int unsigned read_cancels = 0;
+  int unsigned mpy_reads = 0;
+  int unsigned bell_writes = 0;
+  bit cancel_at_fault = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && CLUSTER) begin
+      if (xst_req[0].valid || xst_req[1].valid) begin
+        busy_left <= XmemBusy;
+        xmem_idle <= 1'b0;
+        store_cycle <= cycle;
+      end else if (busy_left > 1) begin
+        busy_left <= busy_left - 1;
+      end else begin
+        busy_left <= 0;
+        xmem_idle <= 1'b1;
+      end
+      if (u_core.pkt_q[StAc1].valid && u_core.pkt_q[StAc1].pc inside {SemRead4Pc, Bell4Pc} &&
+          !xmem_idle) begin
+        ac1_busy_cycles++;
+        check(!mmr_req.valid, "register access made while the store was outstanding");
+      end
+      if (mmr_req.valid && !mmr_req.write && mmr_req.addr == 16'h8338) begin
+        if (u_core.pkt_q[StAc1].pc == SemRead4Pc) sem_read_cycle = cycle;
+        if (u_core.pkt_q[StAc1].pc == Mpy4Pc) mpy_reads++;
+        check(xmem_idle, "semaphore read before the store's response");
+      end
+      if (mmr_req.valid && mmr_req.write && mmr_req.addr == 16'h8333) bell_writes++;
+      if (mmr_commit) read_commits++;
+      if (mmr_cancel) begin
+        read_cancels++;
+        cancel_at_fault &= u_core.pkt_q[StW].valid && u_core.pkt_q[StW].pc == Mpy4Pc &&
+            u_core.w_fault == FaultParity;
+      end
+    end
+  end
+
+  task automatic run_phase4();
+    logic [23:0] addr;
+    logic [31:0] words[int unsigned];
+    string line;
+    int unsigned first;
+    int unsigned limit;
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    fetch_en = 1'b0;
+    foreach (Phase4Image[i]) begin
+      line = Phase4Image[i];
+      void'($sscanf(line.substr(1, 6), "%h", addr));
+      for (int b = 0; 8 + 3 * b < line.len(); b++) begin
+        int unsigned at;
+        at = int'(addr) + b;
+        if (!words.exists(at >> 2)) words[at>>2] = '0;
+        words[at>>2][8*(at%4)+:8] = 8'(line.substr(8 + 3 * b, 9 + 3 * b).atohex());
+      end
+    end
+    foreach (words[w]) load_word(w, words[w]);
+    boot_addr = Phase4Boot;
+    first = records.size();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    u_core.u_du.u_regs.t_par_q[0] = ~u_core.u_du.u_regs.t_par_q[0];
+    @(negedge clk);
+    fetch_en = 1'b1;
+    limit = cycle + Phase3Limit;
+    while (!(records.size() > first && records[records.size()-1].pc == Halt4Pc) &&
+           cycle < limit) begin
+      @(negedge clk);
+    end
+
+    $display("cluster access: store at cycle %0d, semaphore read at %0d, %0d cycles in AC1",
+             store_cycle, sem_read_cycle, ac1_busy_cycles);
+    check(records.size() > first && records[records.size()-1].pc == Halt4Pc,
+          "fourth program ends at halt");
+    check(sem_read_cycle >= store_cycle + XmemBusy, "semaphore read did not wait for the store");
+    check(ac1_busy_cycles >= XmemBusy - 6, $sformatf(
+          "cluster access waited %0d cycles in AC1", ac1_busy_cycles));
+    check(bell_writes == 1, $sformatf("one doorbell write, seen %0d", bell_writes));
+    check(mpy_reads == 2, $sformatf("mpy read the window twice, seen %0d", mpy_reads));
+    check(read_commits == 2 && read_cancels == 1, $sformatf(
+          "read outcomes: %0d commits, %0d cancels", read_commits, read_cancels));
+    check(cancel_at_fault, "cancel outside the mpy's fault at W");
+  endtask
+
   task automatic run_phase3();
     logic [23:0] addr;
     logic [31:0] words[int unsigned];
@@ -920,6 +1048,7 @@ module tb_core;
 
     run_phase2();
     run_phase3();
+    if (CLUSTER) run_phase4();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
