@@ -36,6 +36,20 @@ core bring-up                        test-core             trace records, idle a
                                                            entries whatever INTM is, an upset
                                                            of the committed reta replaced by
                                                            a window store
+core cluster hooks                   test-core-cluster     the same with CLUSTER set, and a       runs
+                                                           semaphore read that waits in AC1 for
+                                                           a posted store's response, the
+                                                           doorbell store, and the commit and
+                                                           cancel outputs of register reads
+                                                           (one cancelled by a parity fault)
+cluster registers                    test-cluster,         CORE_ID, DBELL and SEM through every   runs
+                                     test-cluster-cores1   core and bus port, pairs, takes that
+                                                           commit and takes that are flushed,
+                                                           same-cycle takes, releases and
+                                                           writes, slave and debug reads without
+                                                           effect, upsets of every stored bit
+                                                           with their events, random traffic of
+                                                           both cores against a model
 error unit                           test-err,             capture, overflow, every counter,      runs
                                      test-err-banks8       watchdog, NMI request and acknowledge,
                                                            reset in traffic, watchdog setup
@@ -69,6 +83,11 @@ interrupt controller                 test-intc,            level and edge lines,
                                                            releases by the entry kind of each
                                                            return, exception returns inside a
                                                            line's handler
+doorbell line                        test-intc-doorbell,   the same with the doorbell line,       runs
+                                     test-intc-doorbell64  slot 80 after every line of its
+                                                           priority, DBCFG and DBPEND, its
+                                                           write-1-clear and acknowledge races,
+                                                           DBCFG parity
 interrupt entry at the top           test-intc-top,        random takes from straight code and    runs
                                      test-intc-xmem        from nested repeats with the worst
                                                            latency, idle with the clock stopped;
@@ -305,8 +324,9 @@ ports freely within the stated assumptions. The RTL is read with ``SYNTHESIS`` d
 own concurrent assertions are left to simulation. A bounded proof gives its depth in cycles from
 reset, and the cover runs show that the assumptions leave nested loop ends, an rpt on the last
 packet of a body, queue loop-backs, each kind of repeat-state restore with a level or rpt
-active, split stores, a DMA request taken after 8 refused cycles and a forced request taken
-over a W store reachable.
+active, split stores, a DMA request taken after 8 refused cycles, a forced request taken
+over a W store, and semaphore takes that meet, are flushed or are freed by the other side
+reachable.
 
 ======================= =============================================== ============ =====
 Proof                   States                                          Depth        State
@@ -379,6 +399,12 @@ Proof                   States                                          Depth   
                         flags and rptc from cfct
 ``restore_return_11``   the same in cycle 11                            cycle 11     runs
 ``restore_return_12``   the same in cycle 12                            cycle 12     runs
+``cluster``             a semaphore is never held by two cores, a held  unbounded    runs
+                        entry names its holder, a flushed take leaves
+                        the entry free from the next cycle, core 0
+                        takes a free entry that both cores read in one
+                        cycle, and slave and debug reads change no
+                        entry
 ======================= =============================================== ============ =====
 
 The restore proofs on faults, interrupt takes and returns are split by the cycle of their
@@ -449,6 +475,14 @@ We state these assumptions:
   frame goes to the DTCM. A ret or reti carries the register use the decoder gives it, so a reti
   waits in D while a ret is in flight. No packet writes a flow register from X, and there are no
   calls, debug writes or mode changes.
+- The semaphore proof runs ``hii_cluster_regs`` with two cores. Core, slave and debug requests
+  on the block are free, except that a core pair sits on an even address and a core never
+  signals a commit and a cancel in one cycle. Takes, commits, cancels and stores may come in
+  any order, also beside each other. No stored bit is upset, so parity stays good. A core holds
+  an entry from the read that returned 1 until its own store to it, the cancel of that read
+  while still tentative, or a slave or debug store to it. Planting a cancel that frees nothing,
+  or a take that ignores the other core's take in the same cycle, makes the proof fail (run by
+  hand on copies, not in a make target).
 - The reference carries its state after each packet through the stage registers. A fault at W
   and a take at a waiting packet give the committed state, a mispredict the state after the
   branch, and an interrupt take the state after the youngest packet left in place. A reti
