@@ -142,15 +142,21 @@ module hii_dsp_top
   dm_write_t             [CORES-1:0] dm_wr_f;
   logic                  [CORES-1:0] dm_w_hold;
   logic                  [CORES-1:0] dm_w_force;
-  mmr_req_t              [CORES-1:0] dmem_mmr_req;
-  mmr_rsp_t                          dmem_mmr_rsp;
-  tcm_req_t                          dtcm_req;
-  logic                              dtcm_ready;
-  tcm_rsp_t                          dtcm_rsp;
-  logic                              dtcm_keep;
+  dm_banks_t             [CORES-1:0] dm_banks;
+  mmr_req_t              [CORES-1:0] shared_mmr_req;
+  logic                  [CORES-1:0] shared_mmr_core;
+  mmr_rsp_t              [CORES-1:0] shared_mmr_rsp;
+  tcm_req_t              [  CORES:0] dtcm_chain_req;
+  logic                  [  CORES:0] dtcm_chain_ready;
+  tcm_rsp_t              [  CORES:0] dtcm_chain_rsp;
+  logic                  [CORES-1:0] dtcm_keep;
   logic                              itcm_scrub_en;
-  err_event_t                        dtcm_err;
-  err_event_t                        scrub_cfg_err;
+  err_event_t            [CORES-1:0] dtcm_err;
+  err_event_t            [CORES-1:0] scrub_cfg_err;
+  logic                  [CORES-1:0] mmr_commit;
+  logic                  [CORES-1:0] mmr_cancel;
+  logic                  [CORES-1:0] doorbell;
+  err_event_t            [CORES-1:0] cluster_cfg_err;
   axi_refill_req_t       [CORES-1:0] refill_req;
   logic                  [CORES-1:0] refill_ready;
   axi_refill_rsp_t       [CORES-1:0] refill_rsp;
@@ -160,146 +166,234 @@ module hii_dsp_top
   axi_store_req_t        [CORES-1:0] store_req;
   logic                  [CORES-1:0] store_ready;
   axi_store_rsp_t        [CORES-1:0] store_rsp;
-  err_event_t                        store_err;
+  err_event_t            [CORES-1:0] store_err;
   tcm_req_t              [CORES-1:0] itcm_dma_req;
   logic                  [CORES-1:0] itcm_dma_ready;
   tcm_rsp_t              [CORES-1:0] itcm_dma_rsp;
-  tcm_req_t                          dtcm_dma_req;
-  logic                              dtcm_dma_ready;
-  tcm_rsp_t                          dtcm_dma_rsp;
   mmr_req_t              [CORES-1:0] slave_mmr_req;
   logic                  [CORES-1:0] slave_mmr_gnt;
   mmr_rsp_t              [CORES-1:0] mmr_rsp;
-  logic                              dbg_cmd_valid;
+  logic                  [CORES-1:0] dbg_cmd_valid;
   hii_dbg_pkg::dbg_cmd_t             dbg_cmd;
-  logic                              dbg_cmd_done;
-  hii_dbg_pkg::dbg_rsp_t             dbg_rsp;
+  logic                  [CORES-1:0] dbg_cmd_done;
+  hii_dbg_pkg::dbg_rsp_t [CORES-1:0] dbg_rsp;
+  logic                  [CORES-1:0] group_halt;
+  logic                  [CORES-1:0] group_halted;
   logic                  [CORES-1:0] tile_reset_req;
 
+  // Debug and DMA reach the DTCM through a chain of the tiles' debug arbiters: the slave
+  // enters at tile 0, and each tile puts its own debug access ahead of what comes from below.
+  // Only one core takes a debug command at a time.
   for (genvar core = 0; core < CORES; core++) begin : gen_tile
     hii_tile #(
+        .CORES     (CORES),
         .ITCM_WORDS(ItcmWords),
         .DTCM_WORDS(DtcmWords),
         .DTCM_BANKS(DTCM_BANKS),
         .ICACHE_KB (ICACHE_KB),
         .IRQ_LINES (IRQ_LINES)
     ) u_tile (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_n),
-        .dbg_rst_ni      (dbg_rst_n),
-        .test_en_i       (test_en_i),
-        .fetch_en_i      (fetch_en_i[core]),
-        .boot_addr_i     (boot_addr_i[core]),
-        .irq_i           (irq_i),
-        .dm_rd_b_o       (dm_rd_b[core]),
-        .dm_rd_c_o       (dm_rd_c[core]),
-        .dm_rd_d_o       (dm_rd_d[core]),
-        .dm_ac1_valid_o  (dm_ac1_valid[core]),
-        .dm_ac1_advance_o(dm_ac1_advance[core]),
-        .dm_ac2_advance_o(dm_ac2_advance[core]),
-        .dm_r_advance_o  (dm_r_advance[core]),
-        .dm_flush_o      (dm_flush[core]),
-        .dm_ac1_hold_i   (dm_ac1_hold[core]),
-        .dm_rdata_b_i    (dm_rdata_b[core]),
-        .dm_rdata_c_i    (dm_rdata_c[core]),
-        .dm_rdata_d_i    (dm_rdata_d[core]),
-        .dm_wr_e_o       (dm_wr_e[core]),
-        .dm_wr_f_o       (dm_wr_f[core]),
-        .dm_w_hold_i     (dm_w_hold[core]),
-        .dm_w_force_i    (dm_w_force[core]),
-        .dmem_mmr_req_o  (dmem_mmr_req[core]),
-        .dmem_mmr_rsp_i  (dmem_mmr_rsp),
-        .dtcm_req_o      (dtcm_req),
-        .dtcm_ready_i    (dtcm_ready),
-        .dtcm_rsp_i      (dtcm_rsp),
-        .dtcm_keep_o     (dtcm_keep),
-        .itcm_scrub_en_i (itcm_scrub_en),
-        .dtcm_err_i      (dtcm_err),
-        .scrub_cfg_err_i (scrub_cfg_err),
-        .refill_req_o    (refill_req[core]),
-        .refill_ready_i  (refill_ready[core]),
-        .refill_rsp_i    (refill_rsp[core]),
-        .load_req_o      (load_req[core]),
-        .load_ready_i    (load_ready[core]),
-        .load_rsp_i      (load_rsp[core]),
-        .store_req_o     (store_req[core]),
-        .store_ready_i   (store_ready[core]),
-        .store_rsp_i     (store_rsp[core]),
-        .store_err_i     (store_err),
-        .itcm_dma_req_i  (itcm_dma_req[core]),
-        .itcm_dma_ready_o(itcm_dma_ready[core]),
-        .itcm_dma_rsp_o  (itcm_dma_rsp[core]),
-        .dtcm_dma_req_i  (dtcm_dma_req),
-        .dtcm_dma_ready_o(dtcm_dma_ready),
-        .dtcm_dma_rsp_o  (dtcm_dma_rsp),
-        .slave_mmr_req_i (slave_mmr_req[core]),
-        .slave_mmr_gnt_o (slave_mmr_gnt[core]),
-        .mmr_rsp_o       (mmr_rsp[core]),
-        .dbg_cmd_valid_i (dbg_cmd_valid),
-        .dbg_cmd_i       (dbg_cmd),
-        .dbg_cmd_done_o  (dbg_cmd_done),
-        .dbg_rsp_o       (dbg_rsp),
-        .core_idle_o     (core_idle_o[core]),
-        .halted_o        (halted_o[core]),
-        .err_nmi_o       (err_nmi_o[core]),
-        .reset_req_o     (tile_reset_req[core]),
-        .trace_o         (trace_o[core])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_n),
+        .dbg_rst_ni       (dbg_rst_n),
+        .test_en_i        (test_en_i),
+        .fetch_en_i       (fetch_en_i[core]),
+        .boot_addr_i      (boot_addr_i[core]),
+        .irq_i            (irq_i),
+        .dm_rd_b_o        (dm_rd_b[core]),
+        .dm_rd_c_o        (dm_rd_c[core]),
+        .dm_rd_d_o        (dm_rd_d[core]),
+        .dm_ac1_valid_o   (dm_ac1_valid[core]),
+        .dm_ac1_advance_o (dm_ac1_advance[core]),
+        .dm_ac2_advance_o (dm_ac2_advance[core]),
+        .dm_r_advance_o   (dm_r_advance[core]),
+        .dm_flush_o       (dm_flush[core]),
+        .dm_ac1_hold_i    (dm_ac1_hold[core]),
+        .dm_rdata_b_i     (dm_rdata_b[core]),
+        .dm_rdata_c_i     (dm_rdata_c[core]),
+        .dm_rdata_d_i     (dm_rdata_d[core]),
+        .dm_wr_e_o        (dm_wr_e[core]),
+        .dm_wr_f_o        (dm_wr_f[core]),
+        .dm_banks_o       (dm_banks[core]),
+        .dm_w_hold_i      (dm_w_hold[core]),
+        .dm_w_force_i     (dm_w_force[core]),
+        .shared_mmr_req_o (shared_mmr_req[core]),
+        .shared_mmr_core_o(shared_mmr_core[core]),
+        .shared_mmr_rsp_i (shared_mmr_rsp[core]),
+        .dtcm_req_o       (dtcm_chain_req[core+1]),
+        .dtcm_ready_i     (dtcm_chain_ready[core+1]),
+        .dtcm_rsp_i       (dtcm_chain_rsp[core+1]),
+        .dtcm_keep_o      (dtcm_keep[core]),
+        .itcm_scrub_en_i  (itcm_scrub_en),
+        .dtcm_err_i       (dtcm_err[core]),
+        .scrub_cfg_err_i  (scrub_cfg_err[core]),
+        .mmr_commit_o     (mmr_commit[core]),
+        .mmr_cancel_o     (mmr_cancel[core]),
+        .doorbell_i       (doorbell[core]),
+        .cluster_cfg_err_i(cluster_cfg_err[core]),
+        .refill_req_o     (refill_req[core]),
+        .refill_ready_i   (refill_ready[core]),
+        .refill_rsp_i     (refill_rsp[core]),
+        .load_req_o       (load_req[core]),
+        .load_ready_i     (load_ready[core]),
+        .load_rsp_i       (load_rsp[core]),
+        .store_req_o      (store_req[core]),
+        .store_ready_i    (store_ready[core]),
+        .store_rsp_i      (store_rsp[core]),
+        .store_err_i      (store_err[core]),
+        .itcm_dma_req_i   (itcm_dma_req[core]),
+        .itcm_dma_ready_o (itcm_dma_ready[core]),
+        .itcm_dma_rsp_o   (itcm_dma_rsp[core]),
+        .dtcm_dma_req_i   (dtcm_chain_req[core]),
+        .dtcm_dma_ready_o (dtcm_chain_ready[core]),
+        .dtcm_dma_rsp_o   (dtcm_chain_rsp[core]),
+        .slave_mmr_req_i  (slave_mmr_req[core]),
+        .slave_mmr_gnt_o  (slave_mmr_gnt[core]),
+        .mmr_rsp_o        (mmr_rsp[core]),
+        .dbg_cmd_valid_i  (dbg_cmd_valid[core]),
+        .dbg_cmd_i        (dbg_cmd),
+        .dbg_cmd_done_o   (dbg_cmd_done[core]),
+        .dbg_rsp_o        (dbg_rsp[core]),
+        .group_halt_i     (group_halt[core]),
+        .group_halted_o   (group_halted[core]),
+        .core_idle_o      (core_idle_o[core]),
+        .halted_o         (halted_o[core]),
+        .err_nmi_o        (err_nmi_o[core]),
+        .reset_req_o      (tile_reset_req[core]),
+        .trace_o          (trace_o[core])
     );
+
+    // each grouped core follows the halt of the other
+    assign group_halt[core] = CORES > 1 && group_halted[CORES-1-core];
   end
 
   assign reset_req_o = |tile_reset_req;
+
+  // ---------------------------------------------------------------------------
+  // SHARED REGISTERS
+  // ---------------------------------------------------------------------------
+  // The DTCM's register block answers the rest of each core's window. Errors found by the
+  // scrubber, DMA or debug and the parity events of shared registers go to core 0.
+  mmr_req_t   [CORES-1:0] dmem_mmr_req;
+  mmr_rsp_t   [CORES-1:0] dmem_mmr_rsp;
+  err_event_t             dmem_cfg_err;
+  err_event_t             cluster_regs_err;
+
+  always_comb begin
+    scrub_cfg_err      = '0;
+    scrub_cfg_err[0]   = dmem_cfg_err;
+    cluster_cfg_err    = '0;
+    cluster_cfg_err[0] = cluster_regs_err;
+  end
+
+  if (CORES > 1) begin : gen_cluster_regs
+    logic     [CORES-1:0] cluster_hit;
+    mmr_req_t [CORES-1:0] cluster_core_req;
+    mmr_rsp_t [CORES-1:0] cluster_core_rsp;
+    mmr_req_t [CORES-1:0] cluster_bus_req;
+    mmr_rsp_t [CORES-1:0] cluster_bus_rsp;
+
+    always_comb begin
+      for (int unsigned core = 0; core < CORES; core++) begin
+        cluster_hit[core] = shared_mmr_req[core].addr[15:4] == MmrClusterBase[15:4];
+        dmem_mmr_req[core] = shared_mmr_req[core];
+        dmem_mmr_req[core].valid = shared_mmr_req[core].valid && !cluster_hit[core];
+        cluster_core_req[core] = shared_mmr_req[core];
+        cluster_core_req[core].valid = shared_mmr_req[core].valid && cluster_hit[core] &&
+            shared_mmr_core[core];
+        cluster_bus_req[core] = shared_mmr_req[core];
+        cluster_bus_req[core].valid = shared_mmr_req[core].valid && cluster_hit[core] &&
+            !shared_mmr_core[core];
+        if (!cluster_hit[core]) begin
+          shared_mmr_rsp[core] = dmem_mmr_rsp[core];
+        end else if (shared_mmr_core[core]) begin
+          shared_mmr_rsp[core] = cluster_core_rsp[core];
+        end else begin
+          shared_mmr_rsp[core] = cluster_bus_rsp[core];
+        end
+      end
+    end
+
+    hii_cluster_regs #(
+        .CORES(CORES)
+    ) u_cluster_regs (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .core_mmr_req_i(cluster_core_req),
+        .core_mmr_rsp_o(cluster_core_rsp),
+        .core_commit_i (mmr_commit),
+        .core_cancel_i (mmr_cancel),
+        .bus_mmr_req_i (cluster_bus_req),
+        .bus_mmr_rsp_o (cluster_bus_rsp),
+        .doorbell_o    (doorbell),
+        .cfg_event_o   (cluster_regs_err)
+    );
+  end else begin : gen_no_cluster_regs
+    // the block's addresses read zero from the DTCM's register block, as every unlisted one
+    logic unused_cluster;
+
+    assign unused_cluster   = ^{shared_mmr_core, mmr_commit, mmr_cancel};
+    assign dmem_mmr_req     = shared_mmr_req;
+    assign shared_mmr_rsp   = dmem_mmr_rsp;
+    assign doorbell         = '0;
+    assign cluster_regs_err = '0;
+  end
 
   // ---------------------------------------------------------------------------
   // DTCM
   // ---------------------------------------------------------------------------
   hii_dmem #(
       .DTCM_WORDS(DtcmWords),
-      .BANKS     (DTCM_BANKS)
+      .BANKS     (DTCM_BANKS),
+      .CORES     (CORES)
   ) u_dmem (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .rd_b_i         (dm_rd_b[0]),
-      .rd_c_i         (dm_rd_c[0]),
-      .rd_d_i         (dm_rd_d[0]),
-      .ac1_valid_i    (dm_ac1_valid[0]),
-      .ac1_advance_i  (dm_ac1_advance[0]),
-      .ac1_hold_o     (dm_ac1_hold[0]),
-      .ac2_advance_i  (dm_ac2_advance[0]),
-      .r_advance_i    (dm_r_advance[0]),
-      .flush_i        (dm_flush[0]),
-      .rdata_b_o      (dm_rdata_b[0]),
-      .rdata_c_o      (dm_rdata_c[0]),
-      .rdata_d_o      (dm_rdata_d[0]),
-      .wr_e_i         (dm_wr_e[0]),
-      .wr_f_i         (dm_wr_f[0]),
-      .w_hold_o       (dm_w_hold[0]),
-      .w_force_o      (dm_w_force[0]),
-      .ext_req_i      (dtcm_req),
-      .ext_ready_o    (dtcm_ready),
-      .ext_rsp_o      (dtcm_rsp),
-      .ext_keep_i     (dtcm_keep),
-      .mmr_req_i      (dmem_mmr_req[0]),
+      .rd_b_i         (dm_rd_b),
+      .rd_c_i         (dm_rd_c),
+      .rd_d_i         (dm_rd_d),
+      .ac1_valid_i    (dm_ac1_valid),
+      .ac1_advance_i  (dm_ac1_advance),
+      .ac1_hold_o     (dm_ac1_hold),
+      .ac2_advance_i  (dm_ac2_advance),
+      .r_advance_i    (dm_r_advance),
+      .flush_i        (dm_flush),
+      .rdata_b_o      (dm_rdata_b),
+      .rdata_c_o      (dm_rdata_c),
+      .rdata_d_o      (dm_rdata_d),
+      .wr_e_i         (dm_wr_e),
+      .wr_f_i         (dm_wr_f),
+      .w_hold_o       (dm_w_hold),
+      .w_force_o      (dm_w_force),
+      .banks_i        (dm_banks),
+      .ext_req_i      (dtcm_chain_req[CORES]),
+      .ext_ready_o    (dtcm_chain_ready[CORES]),
+      .ext_rsp_o      (dtcm_chain_rsp[CORES]),
+      .ext_keep_i     (dtcm_keep[CORES-1]),
+      .mmr_req_i      (dmem_mmr_req),
       .mmr_rsp_o      (dmem_mmr_rsp),
       .itcm_scrub_en_o(itcm_scrub_en),
       .err_event_o    (dtcm_err),
-      .cfg_event_o    (scrub_cfg_err)
+      .cfg_event_o    (dmem_cfg_err)
   );
 
   // ---------------------------------------------------------------------------
   // AXI MASTER
   // ---------------------------------------------------------------------------
-  hii_axi_master u_axi_master (
+  hii_axi_master #(
+      .CORES(CORES)
+  ) u_axi_master (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .refill_req_i   (refill_req[0]),
-      .refill_ready_o (refill_ready[0]),
-      .refill_rsp_o   (refill_rsp[0]),
-      .load_req_i     (load_req[0]),
-      .load_ready_o   (load_ready[0]),
-      .load_rsp_o     (load_rsp[0]),
-      .store_req_i    (store_req[0]),
-      .store_ready_o  (store_ready[0]),
-      .store_rsp_o    (store_rsp[0]),
+      .refill_req_i   (refill_req),
+      .refill_ready_o (refill_ready),
+      .refill_rsp_o   (refill_rsp),
+      .load_req_i     (load_req),
+      .load_ready_o   (load_ready),
+      .load_rsp_o     (load_rsp),
+      .store_req_i    (store_req),
+      .store_ready_o  (store_ready),
+      .store_rsp_o    (store_rsp),
       .err_event_o    (store_err),
       .m_axi_awid_o   (m_axi_awid_o),
       .m_axi_awaddr_o (m_axi_awaddr_o),
@@ -340,6 +434,7 @@ module hii_dsp_top
   // SYSTEM SLAVE
   // ---------------------------------------------------------------------------
   hii_sys_slave #(
+      .CORES     (CORES),
       .ITCM_WORDS(ItcmWords),
       .DTCM_WORDS(DtcmWords)
   ) u_sys_slave (
@@ -378,28 +473,30 @@ module hii_dsp_top
       .s_axi_rlast_o  (s_axi_rlast_o),
       .s_axi_rvalid_o (s_axi_rvalid_o),
       .s_axi_rready_i (s_axi_rready_i),
-      .itcm_req_o     (itcm_dma_req[0]),
-      .itcm_ready_i   (itcm_dma_ready[0]),
-      .itcm_rsp_i     (itcm_dma_rsp[0]),
-      .dtcm_req_o     (dtcm_dma_req),
-      .dtcm_ready_i   (dtcm_dma_ready),
-      .dtcm_rsp_i     (dtcm_dma_rsp),
-      .mmr_req_o      (slave_mmr_req[0]),
-      .mmr_gnt_i      (slave_mmr_gnt[0]),
-      .mmr_rsp_i      (mmr_rsp[0])
+      .itcm_req_o     (itcm_dma_req),
+      .itcm_ready_i   (itcm_dma_ready),
+      .itcm_rsp_i     (itcm_dma_rsp),
+      .dtcm_req_o     (dtcm_chain_req[0]),
+      .dtcm_ready_i   (dtcm_chain_ready[0]),
+      .dtcm_rsp_i     (dtcm_chain_rsp[0]),
+      .mmr_req_o      (slave_mmr_req),
+      .mmr_gnt_i      (slave_mmr_gnt),
+      .mmr_rsp_i      (mmr_rsp)
   );
 
   // ---------------------------------------------------------------------------
   // DEBUG TRANSPORT
   // ---------------------------------------------------------------------------
-  logic                                              dbg_update;
-  hii_dbg_pkg::dbg_cmd_t                             dbg_tck_cmd;
-  logic                  [hii_dbg_pkg::CmdWidth-1:0] dbg_capture;
+  logic                  [CORES-1:0]                            dbg_update;
+  hii_dbg_pkg::dbg_cmd_t                                        dbg_tck_cmd;
+  logic                  [CORES-1:0][hii_dbg_pkg::CmdWidth-1:0] dbg_capture;
 
   // The TAP and the TCK side of the crossing take trst_ni without a synchronizer, so the
   // first TCK edge after its release moves the TAP. The host holds TCK still around the
   // release, which is why the release is not timed.
-  hii_jtag_tap u_jtag_tap (
+  hii_jtag_tap #(
+      .CORES(CORES)
+  ) u_jtag_tap (
       .tck_i        (tck_i),
       .trst_ni      (trst_ni),
       .tms_i        (tms_i),
@@ -411,7 +508,9 @@ module hii_dsp_top
       .dbg_cmd_o    (dbg_tck_cmd)
   );
 
-  hii_dbg_cdc u_dbg_cdc (
+  hii_dbg_cdc #(
+      .CORES(CORES)
+  ) u_dbg_cdc (
       .tck_i      (tck_i),
       .tck_rst_ni (trst_ni),
       .update_i   (dbg_update),

@@ -6,6 +6,7 @@ module hii_tile
   import hii_axi_pkg::*;
   import hii_core_pkg::*;
 #(
+    parameter int unsigned CORES      = 1,      // cores of the complex, 2 for the cluster build
     parameter int unsigned ITCM_WORDS = 8192,
     parameter int unsigned DTCM_WORDS = 32768,
     parameter int unsigned DTCM_BANKS = 16,
@@ -34,11 +35,13 @@ module hii_tile
     input dm_rdata_t dm_rdata_d_i,
     output dm_write_t dm_wr_e_o,
     output dm_write_t dm_wr_f_o,
+    output dm_banks_t dm_banks_o,
     input logic dm_w_hold_i,
     input logic dm_w_force_i,
     // DTCM register block, debug and DMA port, scrubber and errors
-    output mmr_req_t dmem_mmr_req_o,
-    input mmr_rsp_t dmem_mmr_rsp_i,
+    output mmr_req_t shared_mmr_req_o,
+    output logic shared_mmr_core_o,
+    input mmr_rsp_t shared_mmr_rsp_i,
     output tcm_req_t dtcm_req_o,
     input logic dtcm_ready_i,
     input tcm_rsp_t dtcm_rsp_i,
@@ -46,6 +49,11 @@ module hii_tile
     input logic itcm_scrub_en_i,
     input err_event_t dtcm_err_i,
     input err_event_t scrub_cfg_err_i,
+    // cluster registers
+    output logic mmr_commit_o,
+    output logic mmr_cancel_o,
+    input logic doorbell_i,
+    input err_event_t cluster_cfg_err_i,
     // AXI master
     output axi_refill_req_t refill_req_o,
     input logic refill_ready_i,
@@ -72,6 +80,8 @@ module hii_tile
     input hii_dbg_pkg::dbg_cmd_t dbg_cmd_i,
     output logic dbg_cmd_done_o,
     output hii_dbg_pkg::dbg_rsp_t dbg_rsp_o,
+    input logic group_halt_i,
+    output logic group_halted_o,
     // status
     output logic core_idle_o,
     output logic halted_o,
@@ -136,7 +146,8 @@ module hii_tile
   hii_core #(
       .ITCM_WORDS(ITCM_WORDS),
       .DTCM_WORDS(DTCM_WORDS),
-      .DTCM_BANKS(DTCM_BANKS)
+      .DTCM_BANKS(DTCM_BANKS),
+      .CLUSTER   (CORES > 1)
   ) u_core (
       .clk_i           (core_clk),
       .rst_ni          (rst_ni),
@@ -169,6 +180,8 @@ module hii_tile
       .dm_w_force_i    (dm_w_force_i),
       .mmr_req_o       (core_mmr_req),
       .mmr_rsp_i       (mmr_rsp),
+      .mmr_commit_o    (mmr_commit_o),
+      .mmr_cancel_o    (mmr_cancel_o),
       .xld_req_o       (xld_req),
       .xld_rsp_i       (xld_rsp),
       .xld_keep_o      (xld_keep),
@@ -195,6 +208,51 @@ module hii_tile
       .err_event_o     (core_err),
       .trace_o         (trace_o)
   );
+
+  // ---------------------------------------------------------------------------
+  // DTCM BANK VECTORS
+  // ---------------------------------------------------------------------------
+  // The cluster build's DTCM orders the two cores by the banks of each core's AC1 reads and W
+  // stores. The core gives no registered bank vectors yet, so they are decoded here from the
+  // request ports, which puts the core's AC1 address and MPU check in front of the other
+  // core's hold.
+  if (CORES > 1) begin : gen_banks
+    localparam int unsigned AddrWidth = $clog2(DTCM_WORDS);
+    localparam int unsigned RowWidth = AddrWidth - $clog2(DTCM_BANKS);
+    localparam int unsigned IndexWidth = $clog2(MaxDtcmBanks);
+
+    // Only the bank bits of the address take part
+    // verilator lint_off UNUSEDSIGNAL
+    function automatic logic [1:0][MaxDtcmBanks-1:0] word_banks(
+        input daddr_t addr, input logic valid, input logic wide);
+      logic [1:0][MaxDtcmBanks-1:0] banks;
+      banks = '0;
+      banks[0][IndexWidth'({addr[AddrWidth-1:RowWidth+1], addr[0]&&!wide})] = valid;
+      banks[1][IndexWidth'({addr[AddrWidth-1:RowWidth+1], 1'b1})] = valid && wide;
+      return banks;
+    endfunction
+    // verilator lint_on UNUSEDSIGNAL
+
+    dm_read_t  [2:0] reads;
+    dm_write_t [1:0] writes;
+
+    assign reads  = {dm_rd_d_o, dm_rd_c_o, dm_rd_b_o};
+    assign writes = {dm_wr_f_o, dm_wr_e_o};
+
+    always_comb begin
+      logic [1:0][MaxDtcmBanks-1:0] banks;
+      dm_banks_o = '0;
+      for (int unsigned port = 0; port < 3; port++) begin
+        banks = word_banks(reads[port].addr, reads[port].valid, reads[port].wide);
+        dm_banks_o.rd[port] = banks[0] | banks[1];
+      end
+      for (int unsigned port = 0; port < 2; port++) begin
+        dm_banks_o.wr[port] = word_banks(writes[port].addr, writes[port].valid, writes[port].wide);
+      end
+    end
+  end else begin : gen_no_banks
+    assign dm_banks_o = '0;
+  end
 
   // ---------------------------------------------------------------------------
   // ITCM
@@ -341,9 +399,9 @@ module hii_tile
     cache_mmr_req.valid = unit_mmr_req.valid && unit_mmr_cache;
     intc_mmr_req = unit_mmr_req;
     intc_mmr_req.valid = unit_mmr_req.valid && unit_mmr_intc;
-    dmem_mmr_req_o = unit_mmr_req;
-    dmem_mmr_req_o.valid  = unit_mmr_req.valid && !(unit_mmr_intc || unit_mmr_mpu || unit_mmr_err ||
-        unit_mmr_dbg || unit_mmr_xmem || unit_mmr_cache);
+    shared_mmr_req_o = unit_mmr_req;
+    shared_mmr_req_o.valid = unit_mmr_req.valid && !(unit_mmr_intc || unit_mmr_mpu ||
+        unit_mmr_err || unit_mmr_dbg || unit_mmr_xmem || unit_mmr_cache);
   end
 
   always_comb begin
@@ -354,11 +412,12 @@ module hii_tile
       unit_mmr_dbg:   mmr_rsp = cnt_mmr_rsp;
       unit_mmr_xmem:  mmr_rsp = xmem_mmr_rsp;
       unit_mmr_cache: mmr_rsp = cache_mmr_rsp;
-      default:        mmr_rsp = dmem_mmr_rsp_i;
+      default:        mmr_rsp = shared_mmr_rsp_i;
     endcase
   end
 
   assign mmr_rsp_o = mmr_rsp;
+  assign shared_mmr_core_o = core_mmr_req.valid;
 
   // PAIR ACCESSES
   // Only the core makes 32-bit accesses, and a pair stays in one block because every
@@ -379,18 +438,19 @@ module hii_tile
   err_event_t                  dbg_cfg_err;
 
   always_comb begin
-    err_events               = '0;
-    err_events[ErrSrcItcm]   = itcm_err;
-    err_events[ErrSrcDtcm]   = dtcm_err_i;
-    err_events[ErrSrcCore]   = core_err;
-    err_events[ErrSrcCache]  = cache_err;
-    err_events[ErrSrcAxi]    = axi_err;
-    err_events[ErrSrcMpu]    = mpu_err;
-    err_events[ErrSrcIcfg]   = icfg_err;
-    err_events[ErrSrcXpage]  = xpage_err;
-    err_events[ErrSrcIcctrl] = icctrl_err;
-    err_events[ErrSrcScrub]  = scrub_cfg_err_i;
-    err_events[ErrSrcDbg]    = dbg_cfg_err;
+    err_events                = '0;
+    err_events[ErrSrcItcm]    = itcm_err;
+    err_events[ErrSrcDtcm]    = dtcm_err_i;
+    err_events[ErrSrcCore]    = core_err;
+    err_events[ErrSrcCache]   = cache_err;
+    err_events[ErrSrcAxi]     = axi_err;
+    err_events[ErrSrcMpu]     = mpu_err;
+    err_events[ErrSrcIcfg]    = icfg_err;
+    err_events[ErrSrcXpage]   = xpage_err;
+    err_events[ErrSrcIcctrl]  = icctrl_err;
+    err_events[ErrSrcScrub]   = scrub_cfg_err_i;
+    err_events[ErrSrcDbg]     = dbg_cfg_err;
+    err_events[ErrSrcCluster] = cluster_cfg_err_i;
   end
 
   hii_err_unit #(
@@ -412,11 +472,13 @@ module hii_tile
   // INTERRUPT CONTROLLER
   // ---------------------------------------------------------------------------
   hii_intc #(
-      .IRQ_LINES(IRQ_LINES)
+      .IRQ_LINES(IRQ_LINES),
+      .DOORBELL (CORES > 1)
   ) u_intc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .irq_i      (irq_i),
+      .doorbell_i (doorbell_i),
       .nmi_req_i  (nmi_req),
       .mmr_req_i  (intc_mmr_req),
       .mmr_rsp_o  (intc_mmr_rsp),
@@ -472,6 +534,7 @@ module hii_tile
   logic                                                     dbg_halt_on_reset;
 
   hii_dbg #(
+      .CORES     (CORES),
       .ITCM_WORDS(ITCM_WORDS),
       .DTCM_WORDS(DTCM_WORDS)
   ) u_dbg (
@@ -502,6 +565,8 @@ module hii_tile
       .bp_o           (dbg_bp),
       .wp_o           (dbg_wp),
       .halt_on_reset_o(dbg_halt_on_reset),
+      .group_halt_i   (group_halt_i),
+      .halted_o       (group_halted_o),
       .cfg_event_o    (dbg_cfg_err)
   );
 
