@@ -13,6 +13,7 @@ hii_dmem_port.sv
 hii_dmem_wb.sv
 hii_dmem_scrub.sv
 hii_dmem_dma.sv
+hii_dmem_cross.sv
 hii_dmem.sv
 hii_itcm_scrub.sv
 hii_itcm.sv
@@ -58,4 +59,6 @@ hii_dbg_arb.sv
 hii_dbg.sv
 hii_xmem.sv
 hii_intc.sv
+hii_cluster_regs.sv
+hii_tile.sv
 hii_dsp_top.sv
