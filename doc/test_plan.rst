@@ -410,11 +410,11 @@ two instruction-set models step in random order over one memory, with the cluste
 entries modelled plainly, at 8 seeds, and each run must halt on both cores without a fault and
 end with the program's expected words. It found three faults in the programs as first written.
 
-``make test-cluster`` runs these, then the top-level programs of ``CLUSTER_HELD_CASES`` and 4
+``make test-top-cluster`` runs these, then the top-level programs of ``CLUSTER_HELD_CASES`` and 4
 random programs on the cluster build with core 1 held by fetch_en_i low (``+hold_core1``).
 ``make test-top-share`` runs the top-level programs on the default bench with the shared
 reference in the path of every core-0 read (``+share_check``), which tests the reference
-against a design with one core. Until the top has ``CORES`` = 2, test-cluster is not in
+against a design with one core. Until the top has ``CORES`` = 2, test-top-cluster is not in
 ``make test`` and the cluster programs have not run (``dv/known_issues.txt``).
 
 Formal proofs

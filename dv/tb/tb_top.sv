@@ -512,7 +512,10 @@ module tb_top #(
       .ICACHE_KB (IcacheKb)
   ) u_upset ();
 
-  tb_cover u_cover ();
+  // The bins follow one core's ports, so the cluster build leaves them out
+  if (CORES == 1) begin : gen_cover
+    tb_cover u_cover ();
+  end
 `else
   tb_gate_tcm u_gate_tcm ();
 `endif

@@ -144,7 +144,7 @@ top-ends-long: top-small-long top-large-long
 
 # THE CLUSTER BUILD
 # tb-cluster is the bench with CORES = 2 (TB_CLUSTER hands the parameter to the top), built once
-# and optimized. test-cluster runs on it every program of dv/tests/cases/cluster at each of
+# and optimized. test-top-cluster runs on it every program of dv/tests/cases/cluster at each of
 # CLUSTER_SEEDS (the seed shapes memory latency and DMA traffic), then a subset of the
 # top-level programs and random programs with core 1 held by fetch_en_i low (+hold_core1).
 # make test-top-share runs the top-level programs on the default bench with the shared DTCM
@@ -157,7 +157,7 @@ CLUSTER_HELD_CASES := alu_* load_store bank_* mac_* addr_* irq_edge_single irq_n
   kernel_fft16 dma_race dma_read cache_hit_rate trap_reti
 CLUSTER_HELD_SEEDS ?= 4
 
-.PHONY: tb-cluster tb-cluster-build test-cluster test-top-share
+.PHONY: tb-cluster tb-cluster-build test-top-cluster test-top-share
 
 tb-cluster: $(CLUSTER_BENCH)
 
@@ -171,10 +171,10 @@ tb-cluster-build:
 	@$(MAKE) --no-print-directory $(CLUSTER_BENCH) >$(CLUSTER_DIR)/build.log 2>&1 || \
 	  { rm -f $(CLUSTER_BENCH); echo "testbench build failed, log in $(CLUSTER_DIR)/build.log"; }
 
-test-cluster: tb-cluster-build
-	@mkdir -p $(BUILD)/cluster
-	@rm -f $(BUILD)/cluster/status
-	@echo "test-cluster: running, log in $(BUILD)/cluster/test.log"
+test-top-cluster: tb-cluster-build
+	@mkdir -p $(BUILD)/top-cluster
+	@rm -f $(BUILD)/top-cluster/status
+	@echo "test-top-cluster: running, log in $(BUILD)/top-cluster/test.log"
 	@code=0; \
 	{ test -x $(CLUSTER_BENCH) || { tail -n 30 $(CLUSTER_DIR)/build.log; echo "no testbench binary"; false; } && \
 	  CASE_DIR=dv/tests/cases/cluster PROGRAM_SEEDS="$(CLUSTER_SEEDS)" RANDOM_SEEDS=0 \
@@ -182,9 +182,9 @@ test-cluster: tb-cluster-build
 	    $(TEST_RUN_ARGS) && \
 	  CASES="$(CLUSTER_HELD_CASES)" RANDOM_SEEDS=$(CLUSTER_HELD_SEEDS) RANDOM_EXT_SEEDS=0 \
 	    dv/tb/run_top.sh $(CLUSTER_BENCH) $(CLUSTER_DIR)/held $(TEST_RUN_ARGS) +hold_core1; \
-	} >$(BUILD)/cluster/test.log 2>&1 || code=$$?; \
-	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED|SKIP) |passed, ' $(BUILD)/cluster/test.log || true; \
-	dv/test_result.sh record cluster $$code $(BUILD)/cluster/test.log $(BUILD)/cluster/status
+	} >$(BUILD)/top-cluster/test.log 2>&1 || code=$$?; \
+	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED|SKIP) |passed, ' $(BUILD)/top-cluster/test.log || true; \
+	dv/test_result.sh record top-cluster $$code $(BUILD)/top-cluster/test.log $(BUILD)/top-cluster/status
 
 test-top-share: tb-build
 	@mkdir -p $(BUILD)/top-share
