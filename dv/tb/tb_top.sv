@@ -2227,7 +2227,9 @@ module tb_top #(
 
     // reset and start at address 0
     repeat (5) @(negedge clk);
-    $asserton;
+    // +rtl_asserts_off keeps the design's assertions off, to see what the bench's own checks
+    // say after an assertion has failed; a run with it proves nothing
+    if (!$test$plusargs("rtl_asserts_off")) $asserton;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     if (CORES > 1) load_peer_itcm();
