@@ -181,7 +181,7 @@ include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
 
 # The benches that several tests wait for are built first and not remade after (-o), because
 # make starts a goal that waits for a running prerequisite only after every later goal
-TEST_BUILDS := tb-build tb-small-build tb-large-build test-iss
+TEST_BUILDS := tb-build tb-small-build tb-large-build tb-cluster-build test-iss
 test:
 	@rm -f $(foreach test,$(TESTS),$(BUILD)/$(test)/status)
 	@mkdir -p $(BUILD)
@@ -201,7 +201,7 @@ test:
 # ends and the top-level tests and coverage runs, then the unit tests and their coverage runs.
 CI_BUILDS := $(TEST_BUILDS) coverage-tb-build
 CI_FIRST := test-top-small test-top-large
-CI_TOP := test-top coverage-top test-upset test-jtag-top test-kernels coverage-kernels \
+CI_TOP := test-top coverage-top test-top-cluster test-upset test-jtag-top test-kernels coverage-kernels \
   test-upset-reg test-upset-cache test-upset-double coverage-upset test-irq-random \
   coverage-irq-random test-adc test-penalty test-cycles coverage-cycles test-latency
 CI_JOBS = $(CI_FIRST) $(filter $(addprefix test-,$(TESTS)) $(addprefix coverage-,$(COV_RUNS)),$(CI_TOP)) \

@@ -414,8 +414,15 @@ end with the program's expected words. It found three faults in the programs as 
 random programs on the cluster build with core 1 held by fetch_en_i low (``+hold_core1``).
 ``make test-top-share`` runs the top-level programs on the default bench with the shared
 reference in the path of every core-0 read (``+share_check``), which tests the reference
-against a design with one core. Until the top has ``CORES`` = 2, test-top-cluster is not in
-``make test`` and the cluster programs have not run (``dv/known_issues.txt``).
+against a design with one core. ``+rtl_asserts_off`` keeps the design's assertions off, only to
+see what the bench's own checks say after one has failed.
+
+On this RTL, 20 of the 36 program runs pass: ``dr12_xmem``, ``kernels_separate``,
+``message_flag``, ``sem_counter`` and ``store_load`` at every seed. ``kernels_shared`` loses the
+second of two 32-bit stores of one packet when both cores store into one bank pair, and
+``dr11_pairs``, ``dr14_fifo`` and ``doorbell`` stop on a design assertion although every check of
+the bench holds without it. All four are listed in ``dv/known_issues.txt``. The 28 top-level
+programs and 4 random programs with core 1 held pass.
 
 Formal proofs
 -------------

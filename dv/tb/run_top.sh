@@ -209,7 +209,7 @@ run_one() {
     detail="assembler error"
   else
     verdict=FAIL
-    detail=$(grep -m1 -E '^(MISMATCH|FAIL)' "$log" || echo "exit code $code, no verdict")
+    detail=$(grep -m1 -E '^(MISMATCH|FAIL)|Assertion failed' "$log" || echo "exit code $code, no verdict")
   fi
 
   reason=$(known_reason "$name")

@@ -150,6 +150,7 @@ top-ends-long: top-small-long top-large-long
 # make test-top-share runs the top-level programs on the default bench with the shared DTCM
 # reference in the path of every core-0 read (+share_check).
 CLUSTER_DIR := $(BUILD)/tb-cluster
+TESTS += top-cluster
 CLUSTER_BENCH := $(CLUSTER_DIR)/obj/Vtb_top
 CLUSTER_SEEDS ?= 1 2 3 4
 CLUSTER_HELD_CASES := alu_* load_store bank_* mac_* addr_* irq_edge_single irq_nest_priority \
@@ -177,11 +178,12 @@ test-top-cluster: tb-cluster-build
 	@echo "test-top-cluster: running, log in $(BUILD)/top-cluster/test.log"
 	@code=0; \
 	{ test -x $(CLUSTER_BENCH) || { tail -n 30 $(CLUSTER_DIR)/build.log; echo "no testbench binary"; false; } && \
-	  CASE_DIR=dv/tests/cases/cluster PROGRAM_SEEDS="$(CLUSTER_SEEDS)" RANDOM_SEEDS=0 \
-	    RANDOM_EXT_SEEDS=0 dv/tb/run_top.sh $(CLUSTER_BENCH) $(CLUSTER_DIR)/cases \
-	    $(TEST_RUN_ARGS) && \
+	  { CASE_DIR=dv/tests/cases/cluster PROGRAM_SEEDS="$(CLUSTER_SEEDS)" RANDOM_SEEDS=0 \
+	      RANDOM_EXT_SEEDS=0 dv/tb/run_top.sh $(CLUSTER_BENCH) $(CLUSTER_DIR)/cases \
+	      $(TEST_RUN_ARGS) || code=$$?; } && \
 	  CASES="$(CLUSTER_HELD_CASES)" RANDOM_SEEDS=$(CLUSTER_HELD_SEEDS) RANDOM_EXT_SEEDS=0 \
-	    dv/tb/run_top.sh $(CLUSTER_BENCH) $(CLUSTER_DIR)/held $(TEST_RUN_ARGS) +hold_core1; \
+	    dv/tb/run_top.sh $(CLUSTER_BENCH) $(CLUSTER_DIR)/held $(TEST_RUN_ARGS) +hold_core1 && \
+	  test $$code -eq 0; \
 	} >$(BUILD)/top-cluster/test.log 2>&1 || code=$$?; \
 	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED|SKIP) |passed, ' $(BUILD)/top-cluster/test.log || true; \
 	dv/test_result.sh record top-cluster $$code $(BUILD)/top-cluster/test.log $(BUILD)/top-cluster/status
