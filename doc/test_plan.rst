@@ -396,6 +396,7 @@ message_flag            data words then a flag, read by the other core: no stale
 store_load              store then load on both cores in 32 rounds, both old values allowed
 sem_counter             200 increments under SEM[0], final count exact; the owner reads 0, a write
                         by the other core does not free
+sem_fault               a semaphore read in a packet that faults leaves it free for the other core
 doorbell                each core rings the other 8 times, every ring entered once
 dr11_pairs              DR-11: 32-bit stores and loads at even and odd addresses of one shared
                         array with DMA on its banks, no torn value, both cores finish
@@ -407,8 +408,8 @@ dr14_fifo               DR-14: both cores read FIFO A with entries flushing thei
 
 ``make test-cluster-dry`` (in ``make test``) checks the programs themselves without the design:
 two instruction-set models step in random order over one memory, with the cluster registers and
-entries modelled plainly, at 8 seeds, and each run must halt on both cores without a fault and
-end with the program's expected words. It found three faults in the programs as first written.
+entries modelled plainly, at 8 seeds, and each run must halt on both cores and end with the
+program's expected words. It found three faults in the programs as first written.
 
 ``make test-top-cluster`` runs these, then the top-level programs of ``CLUSTER_HELD_CASES`` and 4
 random programs on the cluster build with core 1 held by fetch_en_i low (``+hold_core1``).

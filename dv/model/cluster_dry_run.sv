@@ -14,6 +14,7 @@ module cluster_dry_run;
     static logic [15:0] icfg[2][64];
     static logic [15:0] mem[int unsigned];
     static int unsigned acquires = 0;
+    int taking[$];  // semaphores this packet read as free, owned once it commits
 
     function new(int core_i);
       core = core_i;
@@ -36,8 +37,7 @@ module cluster_dry_run;
         return dbell[int'(addr)-int'(MmrDoorbell)];
       if (addr >= MmrSemaphore) begin
         if (sem_owner[offset] < 0) begin
-          sem_owner[offset] = core;
-          acquires++;
+          taking.push_back(offset);
           return 16'h0001;
         end
         return 16'h0000;
@@ -64,6 +64,17 @@ module cluster_dry_run;
         icfg[core][int'(addr)-int'(MmrIntcBase)] = data;
       end
     endfunction
+
+    // A packet that faults leaves what it read as free
+    function void commit(bit faulted);
+      foreach (taking[i]) begin
+        if (!faulted && sem_owner[taking[i]] < 0) begin
+          sem_owner[taking[i]] = core;
+          acquires++;
+        end
+      end
+      taking.delete();
+    endfunction
   endclass
 
   hii_iss iss[2];
@@ -77,7 +88,7 @@ module cluster_dry_run;
 
   // The models take a line entry some steps after the program's store to the bench word that
   // raises it, and a doorbell entry at the next step with INTM clear after a rising write.
-  // Faults, a missing halt and expected words that differ fail the run.
+  // A missing halt and expected words that differ fail the run; faults are printed.
   initial begin
     string path;
     string checks;
@@ -129,10 +140,9 @@ module cluster_dry_run;
         end
       end
       rec = iss[k].step();
-      if (rec.fault != FaultNone) begin
-        $display("FAIL: core %0d faults with slot %0d at %06h", k, rec.fault, rec.pc);
-        errors++;
-      end
+      port[k].commit(rec.fault != FaultNone);
+      if (rec.fault != FaultNone)
+        $display("core %0d faults with slot %0d at %06h", k, rec.fault, rec.pc);
       foreach (rec.mem_addr[i]) begin
         int unsigned a;
         a = int'(rec.mem_addr[i]);

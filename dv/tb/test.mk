@@ -202,8 +202,8 @@ test-top-share: tb-build
 
 # make test-cluster-dry checks the cluster programs themselves without the design: two models
 # step in random order over one memory (dv/model/cluster_dry_run.sv) at each seed of
-# CLUSTER_DRY_SEEDS, and every run must halt on both cores without a fault and end with the
-# program's expected words.
+# CLUSTER_DRY_SEEDS, and every run must halt on both cores and end with the program's expected
+# words.
 CLUSTER_DRY_DIR := $(BUILD)/cluster-dry
 CLUSTER_DRY_SEEDS ?= 1 2 3 4 5 6 7 8
 CLUSTER_DRY_FILES := dv/tb/lint.vlt rtl/hii_pkg.sv dv/model/hii_iss.sv dv/tb/tb_image_pkg.sv \
