@@ -57,6 +57,20 @@ endef
 
 $(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit))))
 
+# The cluster build, the top with CORES = 2, in its own folder
+.PHONY: synth-cluster
+synth-cluster: check-synth-inputs
+	@rm -rf $(SYNTH_DIR)/cluster
+	@mkdir -p $(SYNTH_DIR)/cluster
+	@echo "synth-cluster: log in $(SYNTH_DIR)/cluster/synth.log"
+	@TMPDIR=/tmp $(GATESYN) tools/synth.tcl -top hii_dsp_top -parameter CORES=2 \
+	  -out $(SYNTH_DIR)/cluster $(SYNTH_WORDS) \
+	  $(if $(SYNTH_STAGES),-stages $(SYNTH_DIR)/cluster/$(SYNTH_STAGES)) \
+	  >$(SYNTH_DIR)/cluster/synth.log 2>&1 || \
+	  { grep -E '^ERROR' $(SYNTH_DIR)/cluster/synth.log | head -20 >&2; \
+	    echo "synth-cluster: FAILED" >&2; exit 1; }
+	@grep -E 'FLOW-04[0-2]' $(SYNTH_DIR)/cluster/synth.log || true
+
 synth-units:
 	@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_UNITS))
 

@@ -1,10 +1,11 @@
 # ARGUMENTS
-# -lib, -lef and -define name one file or macro each and may be repeated
+# -lib, -lef, -define and -parameter name one file, macro or NAME=VALUE each and may be repeated
 set settings [dict create top {} list {} sdc {} out {} threads 1 effort medium goal balanced \
   stages {}]
 set libs {}
 set lefs {}
 set defines {}
+set parameters {}
 
 if {[llength $argv] % 2 != 0} {
   puts stderr "synth.tcl: words must come in pairs: $argv"
@@ -15,6 +16,7 @@ foreach {key value} $argv {
     -lib {lappend libs $value}
     -lef {lappend lefs $value}
     -define {lappend defines $value}
+    -parameter {lappend parameters $value}
     -top - -list - -sdc - -out - -threads - -effort - -goal - -stages {
       dict set settings [string range $key 1 end] $value
     }
@@ -101,6 +103,9 @@ foreach folder [lsort -unique $includes] {
 }
 foreach name $defines {
   lappend rtl_options -define $name
+}
+foreach setting $parameters {
+  lappend rtl_options -parameter $setting
 }
 read_rtl {*}$rtl_options {*}$sources
 
