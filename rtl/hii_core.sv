@@ -8,7 +8,7 @@ module hii_core
     parameter int unsigned ITCM_WORDS = 8192,
     parameter int unsigned DTCM_WORDS = 32768,
     parameter int unsigned DTCM_BANKS = 16,
-    parameter bit          CLUSTER    = 1'b0    // cluster build: cluster-register hooks
+    parameter bit          CLUSTER    = 1'b0    // cluster build: shared DTCM and cluster registers
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,6 +40,7 @@ module hii_core
     input dm_rdata_t dm_rdata_d_i,
     output dm_write_t dm_wr_e_o,
     output dm_write_t dm_wr_f_o,
+    output dm_banks_t dm_banks_o,  // registered banks of AC1 and W, cluster build only
     input logic dm_w_hold_i,
     input logic dm_w_force_i,  // a starved DMA or debug request takes the banks
     // registers of the other units
@@ -740,14 +741,28 @@ module hii_core
   assign w_split = w_split_q && w_store;
   assign w_force_hold = dm_w_force_i && (dm_wr_e_o.valid || dm_wr_f_o.valid);
 
-  // A split waiting for write-buffer space takes its two cycles after the wait
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_split_q <= 1'b0;
-    end else begin
-      w_split_q <= x_advance && x_split ||
-          w_split_q && (w_space_wait || w_force_hold) && !flush[StW];
+  // In the cluster build the shared DTCM also holds W for the other core's requests, so the
+  // core takes its hold from there and keeps no split flop of its own.
+  logic w_hold;
+
+  if (CLUSTER) begin : gen_shared_w_hold
+    logic unused_split;
+
+    assign w_split_q = 1'b0;
+    assign w_hold = dm_w_hold_i;
+    assign unused_split = ^{w_split, w_force_hold, x_split};
+  end else begin : gen_own_w_hold
+    // A split waiting for write-buffer space takes its two cycles after the wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        w_split_q <= 1'b0;
+      end else begin
+        w_split_q <= x_advance && x_split ||
+            w_split_q && (w_space_wait || w_force_hold) && !flush[StW];
+      end
     end
+
+    assign w_hold = w_split || w_force_hold;
   end
 
   assign w_leave = pkt_q[StW].valid && !hold[StW];
@@ -895,7 +910,7 @@ module hii_core
       .pkt_i         (pkt_q),
       .mmr_i         (stage_mmr),
       .dm_ac1_hold_i (dm_ac1_hold_i || ac1_cluster_wait),
-      .dm_w_hold_i   (w_split || w_force_hold),
+      .dm_w_hold_i   (w_hold),
       .r_ext_wait_i  (r_ext_wait),
       .w_space_wait_i(w_space_wait),
       .wait_flush_i  (wait_flush),
@@ -908,6 +923,107 @@ module hii_core
       .hold_o        (hold),
       .flush_o       (flush)
   );
+
+  // ---------------------------------------------------------------------------
+  // DTCM BANK VECTORS
+  // ---------------------------------------------------------------------------
+  // The shared DTCM orders the two cores by the banks of each core's AC1 reads and W stores.
+  // Both vectors are decoded a stage early and move with their packet, so that the other
+  // core's holds start from these flops rather than from this core's address logic.
+  dm_banks_t banks_q;
+
+  if (CLUSTER) begin : gen_banks
+    localparam int unsigned IndexWidth = $clog2(MaxDtcmBanks);
+
+    // Only the bank bits of the address take part
+    // verilator lint_off UNUSEDSIGNAL
+    function automatic logic [1:0][MaxDtcmBanks-1:0] word_banks(
+        input daddr_t addr, input logic valid, input logic wide);
+      logic [DtcmAddrWidth-1:0] word;
+      logic [1:0][MaxDtcmBanks-1:0] banks;
+      word = addr[DtcmAddrWidth-1:0];
+      banks = '0;
+      banks[0][IndexWidth'({word[DtcmAddrWidth-1:DtcmRowWidth+1], word[0]&&!wide})] = valid &&
+          in_dtcm(addr);
+      banks[1][IndexWidth'({word[DtcmAddrWidth-1:DtcmRowWidth+1], 1'b1})] = valid && wide &&
+          in_dtcm(addr);
+      return banks;
+    endfunction
+    // verilator lint_on UNUSEDSIGNAL
+
+    dm_banks_t banks_d;
+    logic x_store_live;  // what W will know of its stores, from flops of X
+
+    assign x_store_live = pkt_q[StX].valid && pkt_q[StX].fault == FaultNone &&
+        pkt_q[StX].flow.kind != FlowTrap && !side_q[StX].watch;
+
+    always_comb begin
+      memop_t [2:0] reads;
+      logic [1:0][MaxDtcmBanks-1:0] banks;
+      reads = {pkt_in[StAc1].rd_d, pkt_in[StAc1].rd_c, pkt_in[StAc1].rd_b};
+      for (int unsigned port = 0; port < 3; port++) begin
+        banks = word_banks(reads[port].addr, pkt_in[StAc1].valid && reads[port].valid,
+                           reads[port].wide);
+        banks_d.rd[port] = banks[0] | banks[1];
+      end
+      banks_d.wr[0] = word_banks(pkt_q[StX].wr_e.addr, x_store_live && pkt_q[StX].wr_e.valid,
+                                 pkt_q[StX].wr_e.wide);
+      banks_d.wr[1] = word_banks(pkt_q[StX].wr_f.addr, x_store_live && pkt_q[StX].wr_f.valid,
+                                 pkt_q[StX].wr_f.wide);
+    end
+
+    // Each vector follows the valid bit of its stage register
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        banks_q <= '0;
+      end else begin
+        if (hold[StAc1]) begin
+          if (flush[StAc1]) begin
+            banks_q.rd <= '0;
+          end
+        end else if (hold[StAd] || flush[StAd]) begin
+          banks_q.rd <= '0;
+        end else begin
+          banks_q.rd <= banks_d.rd;
+        end
+        if (hold[StW]) begin
+          if (flush[StW]) begin
+            banks_q.wr <= '0;
+          end
+        end else if (hold[StX] || flush[StX]) begin
+          banks_q.wr <= '0;
+        end else begin
+          banks_q.wr <= banks_d.wr;
+        end
+      end
+    end
+
+    // Every request of the core is in its vectors
+    logic [2:0][1:0][MaxDtcmBanks-1:0] read_need;
+    logic [1:0][1:0][MaxDtcmBanks-1:0] store_need;
+
+    assign read_need[0]  = word_banks(dm_rd_b_o.addr, dm_rd_b_o.valid, dm_rd_b_o.wide);
+    assign read_need[1]  = word_banks(dm_rd_c_o.addr, dm_rd_c_o.valid, dm_rd_c_o.wide);
+    assign read_need[2]  = word_banks(dm_rd_d_o.addr, dm_rd_d_o.valid, dm_rd_d_o.wide);
+    assign store_need[0] = word_banks(dm_wr_e_o.addr, dm_wr_e_o.valid, dm_wr_e_o.wide);
+    assign store_need[1] = word_banks(dm_wr_f_o.addr, dm_wr_f_o.valid, dm_wr_f_o.wide);
+
+    for (genvar port = 0; port < 3; port++) begin : gen_read_check
+      `HII_ASSERT(ReadInBanks_A,
+                  ((read_need[port][0] | read_need[port][1]) & ~banks_q.rd[port]) == '0, clk_i,
+                  rst_ni)
+    end
+
+    for (genvar port = 0; port < 2; port++) begin : gen_store_check
+      `HII_ASSERT(StoreInBanks_A, (store_need[port] & ~banks_q.wr[port]) == '0, clk_i, rst_ni)
+    end
+
+    `HII_ASSERT(WHoldWithStore_A, dm_w_hold_i |-> banks_q.wr != '0, clk_i, rst_ni)
+  end else begin : gen_no_banks
+    assign banks_q = '0;
+  end
+
+  assign dm_banks_o = banks_q;
 
   // ---------------------------------------------------------------------------
   // REGISTER READ OUTCOME
@@ -1032,8 +1148,10 @@ module hii_core
   assign mmr_write = mmr_req_o.valid && mmr_req_o.write;
 
   `HII_ASSERT(TraceOnePerCycle_A, !trace_o.valid || $past(w_leave), clk_i, rst_ni)
-  `HII_ASSERT(SplitMatchesMemory_A, (w_split || w_force_hold) == dm_w_hold_i, clk_i, rst_ni)
-  `HII_ASSERT(SplitOneCycle_A, w_split && !w_force_hold |=> !w_split, clk_i, rst_ni)
+  if (!CLUSTER) begin : gen_own_w_hold_check
+    `HII_ASSERT(SplitMatchesMemory_A, (w_split || w_force_hold) == dm_w_hold_i, clk_i, rst_ni)
+    `HII_ASSERT(SplitOneCycle_A, w_split && !w_force_hold |=> !w_split, clk_i, rst_ni)
+  end
   `HII_ASSERT(NoStoreFromFault_A, !(dm_wr_e_o.valid || dm_wr_f_o.valid) || w_store, clk_i, rst_ni)
   `HII_ASSERT(FaultedPacketSilent_A, w_fault == FaultNone || !(|w_bus), clk_i, rst_ni)
   `HII_ASSERT(ParityEventOnFault_A, !err_event_o.valid || !w_commit, clk_i, rst_ni)
