@@ -264,6 +264,7 @@ module tb_core #(
   logic ac1_valid, ac1_advance, ac2_advance, r_advance, dm_flush, ac1_hold, w_hold, w_force;
   dm_rdata_t rdata_b, rdata_c, rdata_d;
   dm_write_t wr_e, wr_f;
+  dm_banks_t banks;
   mmr_req_t mmr_req;
   mmr_rsp_t mmr_rsp;
   logic mmr_commit, mmr_cancel;
@@ -312,6 +313,7 @@ module tb_core #(
       .dm_rdata_d_i    (rdata_d),
       .dm_wr_e_o       (wr_e),
       .dm_wr_f_o       (wr_f),
+      .dm_banks_o      (banks),
       .dm_w_hold_i     (w_hold),
       .dm_w_force_i    (w_force),
       .mmr_req_o       (mmr_req),
@@ -385,6 +387,7 @@ module tb_core #(
       .wr_f_i         (wr_f),
       .w_hold_o       (w_hold),
       .w_force_o      (w_force),
+      .banks_i        (banks),
       .ext_req_i      ('0),
       .ext_keep_i     (1'b0),
       .ext_ready_o    (dmem_ready),
