@@ -36,6 +36,20 @@ core bring-up                        test-core             trace records, idle a
                                                            entries whatever INTM is, an upset
                                                            of the committed reta replaced by
                                                            a window store
+core cluster hooks                   test-core-cluster     the same with CLUSTER set, and a       runs
+                                                           semaphore read that waits in AC1 for
+                                                           a posted store's response, the
+                                                           doorbell store, and the commit and
+                                                           cancel outputs of register reads
+                                                           (one cancelled by a parity fault)
+cluster registers                    test-cluster,         CORE_ID, DBELL and SEM through every   runs
+                                     test-cluster-cores1   core and bus port, pairs, takes that
+                                                           commit and takes that are flushed,
+                                                           same-cycle takes, releases and
+                                                           writes, slave and debug reads without
+                                                           effect, upsets of every stored bit
+                                                           with their events, random traffic of
+                                                           both cores against a model
 error unit                           test-err,             capture, overflow, every counter,      runs
                                      test-err-banks8       watchdog, NMI request and acknowledge,
                                                            reset in traffic, watchdog setup
@@ -47,12 +61,25 @@ system slave                         test-slave,           random bursts of ever
                                                            backpressure, ITCM fetch contention,
                                                            withheld register bus, bit flips,
                                                            resets in bursts
+system slave map                     test-slave-map,       both cores' ITCMs and register         runs
+                                     test-slave-cluster    windows and the shared DTCM on port
+                                                           models, bursts across the edges,
+                                                           core 1's ranges answering DECERR at
+                                                           CORES = 1, reads of one core beside
+                                                           writes to the other
 instruction cache                    test-icache,          hits, misses, line-crossing runs,      runs
                                      test-icache-4k,       isync, lock, disable, refill errors,
                                      test-icache-16k       tag and data flips, hit throughput,
                                                            reset in a refill, ICCTRL parity
 AXI master                           test-axi              three sources, IDs, errors, posted     runs
                                                            store errors, backpressure
+AXI master, two tiles                test-axi-cluster      both tiles' sources, IDs {core,        runs
+                                                           source}, routing of R and B by ID,
+                                                           errors and store events per tile,
+                                                           loads past the other tile's
+                                                           unanswered store, at most one grant
+                                                           of the other tile while a tile waits
+                                                           for AR or AW
 external data unit                   test-xmem             XPAGE, posted stores in order with     runs
                                                            one response each, loads behind
                                                            stores, kept answers for replays,
@@ -69,6 +96,11 @@ interrupt controller                 test-intc,            level and edge lines,
                                                            releases by the entry kind of each
                                                            return, exception returns inside a
                                                            line's handler
+doorbell line                        test-intc-doorbell,   the same with the doorbell line,       runs
+                                     test-intc-doorbell64  slot 80 after every line of its
+                                                           priority, DBCFG and DBPEND, its
+                                                           write-1-clear and acknowledge races,
+                                                           DBCFG parity
 interrupt entry at the top           test-intc-top,        random takes from straight code and    runs
                                      test-intc-xmem        from nested repeats with the worst
                                                            latency, idle with the clock stopped;
@@ -82,6 +114,10 @@ debug run control                    test-run              halt-on-reset, steps 
 JTAG TAP                             test-jtag             every state transition, IR capture,    runs
                                                            IDCODE after both resets, BYPASS, TDO
                                                            on the falling edge, output enable
+JTAG TAP, two cores                  test-jtag-cluster     0x09 selects core 1's command          runs
+                                                           register: its capture and its update
+                                                           only, DEBUG still core 0, IDCODE after
+                                                           Test-Logic-Reset
 debug path                           test-dbg,             memory commands through TAP, crossing  runs
                                      test-dbg-mem          and debug unit at TCK periods that are
                                                            no multiple of the core clock's,
@@ -90,10 +126,22 @@ debug path                           test-dbg,             memory commands throu
                                                            arbitration on the real ITCM and DTCM,
                                                            debug register parity (no match, both
                                                            parts, rst_ni, trst_ni)
+debug of two cores                   test-dbg-cluster      one TAP and crossing with two debug    runs
+                                                           units: commands reach their own core,
+                                                           each register keeps its own result,
+                                                           a command for the other core is
+                                                           dropped while one is busy, the halt
+                                                           group by breakpoint, command and step,
+                                                           the follower's halt request within 2
+                                                           cycles, resumes per core
 instruction-set model                test-iss              hand-worked cases from the spec,       runs
                                                            entry kinds in cfct, the P byte of
                                                            illegal instructions, MPU regions and
                                                            XPAGE with bad parity
+shared DTCM and cluster register     test-share            read windows of stores, a 32-bit read  runs
+reference of the cluster bench                             never half of a store, program order
+                                                           of reads, two stores in one cycle,
+                                                           semaphore owners, doorbell edges
 assembler                            test-asm              every opcode and field class           runs
 ==================================== ===================== ====================================== ========
 
@@ -295,6 +343,84 @@ is resident while fetch runs ahead past the end of the routine into lines that m
 design, compares their outputs bit-exact with NumPy integer models and measures the FIR's MACs
 per cycle.
 
+Cluster build
+~~~~~~~~~~~~~
+
+The top-level bench takes a parameter ``CORES``. ``make tb-cluster`` builds it once with
+``CORES`` = 2, and every cluster program and seed runs on that one binary. Each core has an
+instruction-set model of its own, compared packet by packet with that core's retirement trace.
+Core 0 keeps every check of the single-core bench. Core 1 gets the program image in its ITCM
+through its slave window before either core starts, and its checker, interrupt entry checker
+and interrupt source model are instances of their own (``tb_core_check``).
+
+A reference of the shared DTCM (``dv/tb/tb_share_pkg.sv``) keeps every write of a word with the
+cycles in which it can have been written: a core store in its W cycle, a DMA write from its W
+beat to its write response. For every read of a retired packet it lists the values that the
+ordering rules of the interface allow, and the model is stepped with the values in turn until
+one matches the trace. The read is placed in a window of cycles:
+
+- It is made in AC1, so at least four cycles before its own trace record, and after the trace
+  record of the core's sixth older packet.
+- It comes after the latest store of its own core to that word (memory RAW interlock).
+- Reads of one core are made in program order, so it is not earlier than the first cycle in
+  which the core's previous read could have returned the value it did.
+- A write of the other core or of DMA in the window gives the old or the new word. A 32-bit
+  read takes both words in one cycle, so a value half from one store and half from another is
+  refused.
+
+The model's own value is tried first. A read accepted with another value is counted under the
+rule that allowed it, and ``+share_trace`` prints each one. The final DTCM is compared with
+core 0's model, and a word that two cores stored in one cycle may hold either value. The same
+reference holds the cluster registers: CORE_ID, the doorbells and DBCFG, and the semaphores, whose
+reads may return 0 while free only beside an acquire of the other core. An acquire while the
+other core owns the semaphore fails the run, so two owners are never allowed. A doorbell entry
+is accepted when DBCFG enables it, the running level is below its priority, INTM is clear and,
+for an edge doorbell, a rise was written after the last entry.
+
+Core 1's external loads and stores use core 0's memory and device models. Its FIFO loads take
+the elements that the bus returned to core 1's reads (ID 5), each once, so at the end every
+element the device popped has been taken by exactly one load of one core. Core 0's bus traffic
+is compared beat by beat as in the single-core bench.
+
+Programs end with core 0 halting after core 1. A program can name DTCM words and their final
+values from its own specification (``+expect_words``), and background DMA reads and writes over
+a word range (``+dma_traffic``). The programs of ``dv/tests/cases/cluster`` run at seeds 1 to 4:
+
+======================= ===========================================================================
+Program                 Checks
+======================= ===========================================================================
+kernels_separate        both cores run a 16-tap FIR with mac2 at once on banks of their own
+kernels_shared          both cores run the FIR on one sample and coefficient table, outputs in
+                        shared banks
+message_flag            data words then a flag, read by the other core: no stale word (ERRORS 0)
+store_load              store then load on both cores in 32 rounds, both old values allowed
+sem_counter             200 increments under SEM[0], final count exact; the owner reads 0, a write
+                        by the other core does not free
+sem_fault               a semaphore read in a packet that faults leaves it free for the other core
+doorbell                each core rings the other 8 times, every ring entered once
+dr11_pairs              DR-11: 32-bit stores and loads at even and odd addresses of one shared
+                        array with DMA on its banks, no torn value, both cores finish
+dr12_xmem               DR-12: records through slow external memory under SEM[1] and by doorbell,
+                        write responses 2 to 60 cycles late, no stale word
+dr14_fifo               DR-14: both cores read FIFO A with entries flushing their loads, every
+                        element taken once
+======================= ===========================================================================
+
+``make test-cluster-dry`` (in ``make test``) checks the programs themselves without the design:
+two instruction-set models step in random order over one memory, with the cluster registers and
+entries modelled plainly, at 8 seeds, and each run must halt on both cores and end with the
+program's expected words. It found three faults in the programs as first written.
+
+``make test-top-cluster`` runs these, then the top-level programs of ``CLUSTER_HELD_CASES`` and 4
+random programs on the cluster build with core 1 held by fetch_en_i low (``+hold_core1``).
+``make test-top-share`` runs the top-level programs on the default bench with the shared
+reference in the path of every core-0 read (``+share_check``), which tests the reference
+against a design with one core. ``+rtl_asserts_off`` keeps the design's assertions off, only to
+see what the bench's own checks say after one has failed.
+
+On this RTL every one of the 40 program runs passes with the design's assertions on, and so do
+the 28 top-level programs and 4 random programs with core 1 held.
+
 Formal proofs
 -------------
 
@@ -305,8 +431,9 @@ ports freely within the stated assumptions. The RTL is read with ``SYNTHESIS`` d
 own concurrent assertions are left to simulation. A bounded proof gives its depth in cycles from
 reset, and the cover runs show that the assumptions leave nested loop ends, an rpt on the last
 packet of a body, queue loop-backs, each kind of repeat-state restore with a level or rpt
-active, split stores, a DMA request taken after 8 refused cycles and a forced request taken
-over a W store reachable.
+active, split stores, a DMA request taken after 8 refused cycles, a forced request taken
+over a W store, and semaphore takes that meet, are flushed or are freed by the other side
+reachable.
 
 ======================= =============================================== ============ =====
 Proof                   States                                          Depth        State
@@ -379,6 +506,12 @@ Proof                   States                                          Depth   
                         flags and rptc from cfct
 ``restore_return_11``   the same in cycle 11                            cycle 11     runs
 ``restore_return_12``   the same in cycle 12                            cycle 12     runs
+``cluster``             a semaphore is never held by two cores, a held  unbounded    runs
+                        entry names its holder, a flushed take leaves
+                        the entry free from the next cycle, core 0
+                        takes a free entry that both cores read in one
+                        cycle, and slave and debug reads change no
+                        entry
 ======================= =============================================== ============ =====
 
 The restore proofs on faults, interrupt takes and returns are split by the cycle of their
@@ -449,6 +582,14 @@ We state these assumptions:
   frame goes to the DTCM. A ret or reti carries the register use the decoder gives it, so a reti
   waits in D while a ret is in flight. No packet writes a flow register from X, and there are no
   calls, debug writes or mode changes.
+- The semaphore proof runs ``hii_cluster_regs`` with two cores. Core, slave and debug requests
+  on the block are free, except that a core pair sits on an even address and a core never
+  signals a commit and a cancel in one cycle. Takes, commits, cancels and stores may come in
+  any order, also beside each other. No stored bit is upset, so parity stays good. A core holds
+  an entry from the read that returned 1 until its own store to it, the cancel of that read
+  while still tentative, or a slave or debug store to it. Planting a cancel that frees nothing,
+  or a take that ignores the other core's take in the same cycle, makes the proof fail (run by
+  hand on copies, not in a make target).
 - The reference carries its state after each packet through the stage registers. A fault at W
   and a take at a waiting packet give the committed state, a mispredict the state after the
   branch, and an interrupt take the state after the youngest packet left in place. A reti

@@ -692,6 +692,17 @@ package hii_pkg;
     logic [31:0] data;
   } dm_write_t;
 
+  // Banks of a core's DTCM requests, one-hot, for the cross-core order of the cluster build.
+  // Each vector is decoded a stage ahead and registered with its packet: the AC1 reads in AD,
+  // the W stores in X. A vector is zero for a request that is not to the DTCM and for an empty
+  // stage, and bits at and above the bank count are zero.
+  localparam int unsigned MaxDtcmBanks = 16;
+
+  typedef struct packed {
+    logic [2:0][MaxDtcmBanks-1:0]      rd;  // B, C, D, both banks of a 32-bit read
+    logic [1:0][1:0][MaxDtcmBanks-1:0] wr;  // E, F by word: the addressed word, the odd word
+  } dm_banks_t;
+
   // DMA and debug word access to the DTCM or ITCM
   typedef struct packed {
     logic        valid;
@@ -753,7 +764,8 @@ package hii_pkg;
     ArrIcctrl = 4'd11,
     ArrWdt    = 4'd12,
     ArrScrub  = 4'd13,
-    ArrDbg    = 4'd14
+    ArrDbg    = 4'd14,
+    ArrCluster = 4'd15  // cluster registers, cluster build only
   } array_e;
 
   typedef enum logic [2:0] {
@@ -780,7 +792,7 @@ package hii_pkg;
   } err_event_t;
 
   // Event inputs of the error unit, one event per source and cycle
-  localparam int unsigned ErrSources = 11;
+  localparam int unsigned ErrSources = 12;
   localparam int unsigned ErrSrcItcm = 0;
   localparam int unsigned ErrSrcDtcm = 1;
   localparam int unsigned ErrSrcCore = 2;
@@ -792,10 +804,12 @@ package hii_pkg;
   localparam int unsigned ErrSrcIcctrl = 8;
   localparam int unsigned ErrSrcScrub = 9;
   localparam int unsigned ErrSrcDbg = 10;
+  localparam int unsigned ErrSrcCluster = 11;  // tied off in the default build
 
   // Configuration register sources report register parity only
   function automatic logic err_config(array_e array);
-    return array inside {ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt, ArrScrub, ArrDbg};
+    return array inside {ArrMpu, ArrIcfg, ArrXpage, ArrIcctrl, ArrWdt, ArrScrub, ArrDbg,
+                         ArrCluster};
   endfunction
 
   // Odd number of ones in a stored entry and its parity bit

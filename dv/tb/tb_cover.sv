@@ -225,7 +225,7 @@ module tb_cover;
 
   trace_t   trace;
 
-  assign trace = tb_top.u_dut.trace_o;
+  assign trace = tb_top.trace;
 
   always @(posedge tb_top.clk) begin
     if (tb_top.rst_n && trace.valid && !trace.entry) begin
@@ -262,17 +262,23 @@ module tb_cover;
   logic condition;
   logic write_hold;
 
-  assign hold_source = tb_top.u_dut.u_core.u_hazard.hold_src;
-  assign register_d = hold_source[StD] && |(tb_top.u_dut.u_core.u_hazard.d_regs_i.rd_d &
-                                            tb_top.u_dut.u_core.u_hazard.pending_d);
+  assign hold_source = tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.hold_src;
+  assign register_d = hold_source[StD] &&
+      |(tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.d_regs_i.rd_d &
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.pending_d);
   assign register_ad = hold_source[StD] &&
-      |((tb_top.u_dut.u_core.u_hazard.d_regs_i.rd_ad |
-         tb_top.u_dut.u_core.u_hazard.d_regs_i.wr_ad) & tb_top.u_dut.u_core.u_hazard.pending_ad);
-  assign serial_d = hold_source[StD] && tb_top.u_dut.u_core.u_hazard.d_serial;
-  assign alt_block = hold_source[StD] && tb_top.u_dut.u_core.u_hazard.d_alt_block_i;
-  assign memory_raw = hold_source[StAc1] && tb_top.u_dut.u_core.u_hazard.ac1_raw;
-  assign serial_ac1 = hold_source[StAc1] && tb_top.u_dut.u_core.u_hazard.ac1_serial_wait;
-  assign bank_conflict = hold_source[StAc1] && tb_top.u_dut.u_core.u_hazard.dm_ac1_hold_i;
+      |((tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.d_regs_i.rd_ad |
+         tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.d_regs_i.wr_ad) &
+        tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.pending_ad);
+  assign serial_d = hold_source[StD] && tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.d_serial;
+  assign alt_block = hold_source[StD] &&
+      tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.d_alt_block_i;
+  assign memory_raw = hold_source[StAc1] &&
+      tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.ac1_raw;
+  assign serial_ac1 = hold_source[StAc1] &&
+      tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.ac1_serial_wait;
+  assign bank_conflict = hold_source[StAc1] &&
+      tb_top.u_dut.gen_tile[0].u_tile.u_core.u_hazard.dm_ac1_hold_i;
   assign condition = hold_source[StR];
   assign write_hold = hold_source[StW];
 
@@ -300,7 +306,8 @@ module tb_cover;
         !tb_top.u_dut.u_dmem.gen_rd[port].u_port.grant_i;
   end
 
-  assign store_pending = tb_top.u_dut.u_dmem.wr_e_i.valid || tb_top.u_dut.u_dmem.wr_f_i.valid;
+  assign store_pending = tb_top.u_dut.u_dmem.wr_e_i[0].valid ||
+      tb_top.u_dut.u_dmem.wr_f_i[0].valid;
 
   covergroup bank_cg;
     option.per_instance = 1;
@@ -320,7 +327,7 @@ module tb_cover;
   // ---------------------------------------------------------------------------
   redirect_t redirect;
 
-  assign redirect = tb_top.u_dut.u_core.redirect;
+  assign redirect = tb_top.u_dut.gen_tile[0].u_tile.u_core.redirect;
 
   covergroup mispredict_cg;
     option.per_instance = 1;

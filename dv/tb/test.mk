@@ -144,3 +144,99 @@ $(foreach end,small large,$(eval $(call top_end,$(end))))
 
 .PHONY: top-ends-long
 top-ends-long: top-small-long top-large-long
+
+# THE CLUSTER BUILD
+# tb-cluster is the bench with CORES = 2 (TB_CLUSTER hands the parameter to the top), built once
+# and optimized. test-top-cluster runs on it every program of dv/tests/cases/cluster at each of
+# CLUSTER_SEEDS (the seed shapes memory latency and DMA traffic), then a subset of the
+# top-level programs and random programs with core 1 held by fetch_en_i low (+hold_core1).
+# make test-top-share runs the top-level programs on the default bench with the shared DTCM
+# reference in the path of every core-0 read (+share_check).
+CLUSTER_DIR := $(BUILD)/tb-cluster
+TESTS += top-cluster
+CLUSTER_BENCH := $(CLUSTER_DIR)/obj/Vtb_top
+CLUSTER_SEEDS ?= 1 2 3 4
+CLUSTER_HELD_CASES := alu_* load_store bank_* mac_* addr_* irq_edge_single irq_nest_priority \
+  irq_entry_flushed idle_wake xmem_load_store xmem_fifo_irq xmem_wbuf_full kernel_fir64 \
+  kernel_fft16 dma_race dma_read cache_hit_rate trap_reti
+CLUSTER_HELD_SEEDS ?= 4
+
+.PHONY: tb-cluster tb-cluster-build test-top-cluster test-top-share
+
+tb-cluster: $(CLUSTER_BENCH)
+
+$(CLUSTER_BENCH): $(RTL_SOURCES) $(TB_SOURCES)
+	@mkdir -p $(CLUSTER_DIR)
+	$(VERILATOR_SIM) $(SIM_SPLIT) -DTB_CLUSTER -GCORES=2 -F dv/tb/files.f --top-module tb_top \
+	  -Mdir $(CLUSTER_DIR)/obj
+
+tb-cluster-build:
+	@mkdir -p $(CLUSTER_DIR)
+	@$(MAKE) --no-print-directory $(CLUSTER_BENCH) >$(CLUSTER_DIR)/build.log 2>&1 || \
+	  { rm -f $(CLUSTER_BENCH); echo "testbench build failed, log in $(CLUSTER_DIR)/build.log"; }
+
+test-top-cluster: tb-cluster-build
+	@mkdir -p $(BUILD)/top-cluster
+	@rm -f $(BUILD)/top-cluster/status
+	@echo "test-top-cluster: running, log in $(BUILD)/top-cluster/test.log"
+	@code=0; \
+	{ test -x $(CLUSTER_BENCH) || { tail -n 30 $(CLUSTER_DIR)/build.log; echo "no testbench binary"; false; } && \
+	  { CASE_DIR=dv/tests/cases/cluster PROGRAM_SEEDS="$(CLUSTER_SEEDS)" RANDOM_SEEDS=0 \
+	      RANDOM_EXT_SEEDS=0 dv/tb/run_top.sh $(CLUSTER_BENCH) $(CLUSTER_DIR)/cases \
+	      $(TEST_RUN_ARGS) || code=$$?; } && \
+	  CASES="$(CLUSTER_HELD_CASES)" RANDOM_SEEDS=$(CLUSTER_HELD_SEEDS) RANDOM_EXT_SEEDS=0 \
+	    dv/tb/run_top.sh $(CLUSTER_BENCH) $(CLUSTER_DIR)/held $(TEST_RUN_ARGS) +hold_core1 && \
+	  test $$code -eq 0; \
+	} >$(BUILD)/top-cluster/test.log 2>&1 || code=$$?; \
+	grep -E '^[a-z0-9_]+ +(PASS|FAIL|KNOWN|FIXED|SKIP) |passed, ' $(BUILD)/top-cluster/test.log || true; \
+	dv/test_result.sh record top-cluster $$code $(BUILD)/top-cluster/test.log $(BUILD)/top-cluster/status
+
+test-top-share: tb-build
+	@mkdir -p $(BUILD)/top-share
+	@rm -f $(BUILD)/top-share/status
+	@echo "test-top-share: running, log in $(BUILD)/top-share/test.log"
+	@code=0; \
+	{ test -x $(TB_BENCH) || { tail -n 30 $(TB_DIR)/build.log; echo "no testbench binary"; false; } && \
+	  RANDOM_SEEDS=4 RANDOM_EXT_SEEDS=2 dv/tb/run_top.sh $(TB_BENCH) $(BUILD)/top-share/cases \
+	    $(TEST_RUN_ARGS) +share_check; \
+	} >$(BUILD)/top-share/test.log 2>&1 || code=$$?; \
+	grep -E '^[a-z0-9_]+ +(FAIL|KNOWN|FIXED) |passed, ' $(BUILD)/top-share/test.log || true; \
+	dv/test_result.sh record top-share $$code $(BUILD)/top-share/test.log $(BUILD)/top-share/status
+
+# make test-cluster-dry checks the cluster programs themselves without the design: two models
+# step in random order over one memory (dv/model/cluster_dry_run.sv) at each seed of
+# CLUSTER_DRY_SEEDS, and every run must halt on both cores and end with the program's expected
+# words.
+CLUSTER_DRY_DIR := $(BUILD)/cluster-dry
+CLUSTER_DRY_SEEDS ?= 1 2 3 4 5 6 7 8
+CLUSTER_DRY_FILES := dv/tb/lint.vlt rtl/hii_pkg.sv dv/model/hii_iss.sv dv/tb/tb_image_pkg.sv \
+  dv/tb/tb_share_pkg.sv dv/tb/axi_mem_model.sv dv/tb/xmem_dev_pkg.sv dv/model/cluster_dry_run.sv
+TESTS += cluster-dry
+
+.PHONY: test-cluster-dry
+test-cluster-dry:
+	@mkdir -p $(CLUSTER_DRY_DIR)
+	@rm -f $(CLUSTER_DRY_DIR)/status
+	@echo "test-cluster-dry: building and running, log in $(CLUSTER_DRY_DIR)/test.log"
+	@code=0; passed=0; failed=0; \
+	{ $(VERILATOR_SIM) $(QUICK_BUILD) $(CLUSTER_DRY_FILES) --top-module cluster_dry_run \
+	    -Mdir $(CLUSTER_DRY_DIR)/obj && \
+	  for source in dv/tests/cases/cluster/*.s; do \
+	    name=$$(basename $$source .s); \
+	    expect=$$(sed -n 's/^; bench: +expect_words=//p' $$source); \
+	    python3 dv/asm/hiias.py $$source -o $(CLUSTER_DRY_DIR)/$$name.img || { failed=$$((failed + 1)); continue; }; \
+	    for seed in $(CLUSTER_DRY_SEEDS); do \
+	      if $(CLUSTER_DRY_DIR)/obj/Vcluster_dry_run +prog=$(CLUSTER_DRY_DIR)/$$name.img +seed=$$seed \
+	          $${expect:++check=$$expect} >$(CLUSTER_DRY_DIR)/$$name.s$$seed.log 2>&1 && \
+	          grep -qx "1 passed, 0 failed" $(CLUSTER_DRY_DIR)/$$name.s$$seed.log; then \
+	        passed=$$((passed + 1)); \
+	      else \
+	        failed=$$((failed + 1)); \
+	        echo "$$name seed $$seed FAIL $$(grep -m1 FAIL $(CLUSTER_DRY_DIR)/$$name.s$$seed.log)"; \
+	      fi; \
+	    done; \
+	  done && \
+	  echo "$$passed passed, $$failed failed" && \
+	  test $$failed -eq 0; \
+	} >$(CLUSTER_DRY_DIR)/test.log 2>&1 || code=$$?; \
+	dv/test_result.sh record cluster-dry $$code $(CLUSTER_DRY_DIR)/test.log $(CLUSTER_DRY_DIR)/status
