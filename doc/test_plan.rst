@@ -418,8 +418,8 @@ reference in the path of every core-0 read (``+share_check``), which tests the r
 against a design with one core. ``+rtl_asserts_off`` keeps the design's assertions off, only to
 see what the bench's own checks say after one has failed.
 
-On this RTL, 20 of the 36 program runs pass: ``dr12_xmem``, ``kernels_separate``,
-``message_flag``, ``sem_counter`` and ``store_load`` at every seed. ``kernels_shared`` loses the
+On this RTL, 24 of the 40 program runs pass: ``dr12_xmem``, ``kernels_separate``,
+``message_flag``, ``sem_counter``, ``sem_fault`` and ``store_load`` at every seed. ``kernels_shared`` loses the
 second of two 32-bit stores of one packet when both cores store into one bank pair, and
 ``dr11_pairs``, ``dr14_fifo`` and ``doorbell`` stop on a design assertion although every check of
 the bench holds without it. All four are listed in ``dv/known_issues.txt``. The 28 top-level

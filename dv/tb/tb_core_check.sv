@@ -82,7 +82,8 @@ module tb_core_check #(
     if (tr.valid) begin
       last_retire = tb_top.cycle;
       check_packet(tr);
-    end else if (tb_top.cycle - last_retire > IdleLimit && tb_top.core_idle_all[CORE] !== 1'b1) begin
+    end else if (tb_top.cycle - last_retire > IdleLimit &&
+                 tb_top.core_idle_all[CORE] !== 1'b1) begin
       fail($sformatf("watchdog: core %0d retired no packet for %0d cycles, model pc %06h", CORE,
                      IdleLimit, iss.pc));
     end
@@ -184,7 +185,8 @@ module tb_core_check #(
     if (tr.regs[i].valid)
       text = {text, $sformatf(" %s=%010h", reg_name(tr.regs[i].idx), tr.regs[i].value)};
     for (int i = 0; i < TraceMemWrites; i++)
-    if (tr.mems[i].valid) text = {text, $sformatf(" [%04h]=%04h", tr.mems[i].addr, tr.mems[i].data)};
+    if (tr.mems[i].valid)
+      text = {text, $sformatf(" [%04h]=%04h", tr.mems[i].addr, tr.mems[i].data)};
     return text;
   endfunction
 

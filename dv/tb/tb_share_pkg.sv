@@ -98,7 +98,7 @@ package tb_share_pkg;
     int unsigned sem_acquires[Semaphores];
     longint unsigned sem_freed[Semaphores];  // cycle of the last free
     longint unsigned sem_taken[Semaphores][MaxCores];  // cycle of each core's last acquire
-    longint unsigned entry_at[MaxCores];  // each core's last entry, which may have flushed an acquire
+    longint unsigned entry_at[MaxCores];  // each core's last entry, may have flushed an acquire
     // reads of 0 from a free semaphore, waiting for an acquire of the other core
     int unsigned zero_sem[$];
     int zero_core[$];
@@ -366,7 +366,8 @@ package tb_share_pkg;
       item = new();
       item.kind = ReadFixed;
       item.addr = 16'h0000;
-      for (int i = 0; i < count; i++) item.add(16'(i), 16'h0000, i == 0 ? what : {what, ", a younger one"});
+      for (int i = 0; i < count; i++)
+        item.add(16'(i), 16'h0000, i == 0 ? what : {what, ", a younger one"});
       reads.push_back(item);
       choice_now = chosen(reads.size() - 1);
       return choice_now < count ? choice_now : 0;
@@ -432,13 +433,14 @@ package tb_share_pkg;
                      reads[i].addr, reads[i].low[taken], reads[i].rule[taken]);
         end
         if (reads[i].kind == ReadWord || reads[i].kind == ReadPair)
-          if (reads[i].earliest[taken] > read_floor[core]) read_floor[core] = reads[i].earliest[taken];
+          if (reads[i].earliest[taken] > read_floor[core])
+            read_floor[core] = reads[i].earliest[taken];
         if (reads[i].kind == ReadSemaphore && rec.fault == FaultNone) begin
           int unsigned s;
           s = reads[i].index;
           if (reads[i].low[taken] == 16'h0001) begin
             if (sem_owner[s] != WriterNone)
-              error($sformatf("SEM[%0d] acquired by core %0d while owned by core %0d since cycle %0d",
+              error($sformatf("SEM[%0d] acquired by core %0d while owned by core %0d since %0d",
                               s, core, sem_owner[s], sem_since[s]));
             sem_owner[s] = core;
             sem_since[s] = now;
@@ -510,7 +512,8 @@ package tb_share_pkg;
         end else if (at > zero_at[i] + ContendSpan) begin
           core = zero_core[i];
           error($sformatf("SEM[%0d] read 0 by core %0d in cycle %0d while free, %s", zero_sem[i],
-                          zero_core[i], zero_at[i], "with no acquire or entry of the other core near"));
+                          zero_core[i], zero_at[i],
+                          "with no acquire or entry of the other core near"));
           zero_sem.delete(i);
           zero_core.delete(i);
           zero_at.delete(i);
@@ -527,15 +530,18 @@ package tb_share_pkg;
       bit seen;
       core = k;
       now = at;
-      if (!dbcfg[k][0]) return $sformatf(" doorbell entry of core %0d with DBCFG %04h;", k, dbcfg[k]);
+      if (!dbcfg[k][0])
+        return $sformatf(" doorbell entry of core %0d with DBCFG %04h;", k, dbcfg[k]);
       if (dbcfg[k][1]) begin
-        if (dbell_rise[k] == 0 || dbell_rise[k] <= dbell_entry[k] || dbell_rise[k] + DoorbellEarly > at)
-          return $sformatf(" doorbell entry of core %0d with no rise of DBELL[%0d] since cycle %0d;",
-                           k, k, dbell_entry[k]);
+        if (dbell_rise[k] == 0 || dbell_rise[k] <= dbell_entry[k] ||
+            dbell_rise[k] + DoorbellEarly > at)
+          return $sformatf(" doorbell entry of core %0d with no rise of DBELL[%0d] since %0d;", k,
+                           k, dbell_entry[k]);
       end else begin
         writes_of(DoorbellKey + k, list);
         seen = 0;
-        for (longint unsigned t = at > DoorbellLate ? at - DoorbellLate : 0; t + DoorbellEarly <= at; t++)
+        for (longint unsigned t = at > DoorbellLate ? at - DoorbellLate : 0;
+             t + DoorbellEarly <= at; t++)
           foreach (list[i]) if (list[i].value[0] && possible(list, i, t)) seen = 1;
         if (!seen) return $sformatf(" doorbell entry of core %0d with DBELL[%0d] low;", k, k);
       end
@@ -545,11 +551,13 @@ package tb_share_pkg;
     endfunction
 
     function void summary();
-      foreach (rule_count[why]) $display("share rule: %0d reads or writes, %s", rule_count[why], why);
+      foreach (rule_count[why])
+        $display("share rule: %0d reads or writes, %s", rule_count[why], why);
       for (int s = 0; s < int'(Semaphores); s++)
         if (sem_acquires[s] != 0) $display("share SEM[%0d]: %0d acquires", s, sem_acquires[s]);
       for (int k = 0; k < int'(cores); k++)
-        if (dbell_entries[k] != 0) $display("share core %0d: %0d doorbell entries", k, dbell_entries[k]);
+        if (dbell_entries[k] != 0)
+          $display("share core %0d: %0d doorbell entries", k, dbell_entries[k]);
     endfunction
   endclass
 

@@ -304,7 +304,8 @@ module xmem_monitor
 
       // WRITE ADDRESS AND DATA OF A POSTED STORE
       if (awvalid_i && awready_i && is_peer(awid_i)) begin
-        if (awid_i != (StoreId | PeerIdBit)) error($sformatf("write at %08h with AWID %0d", awaddr_i, awid_i));
+        if (awid_i != (StoreId | PeerIdBit))
+          error($sformatf("write at %08h with AWID %0d", awaddr_i, awid_i));
         aw_peer.push_back(1);
         peer_stores++;
       end else if (awvalid_i && is_peer(awid_i)) begin
@@ -546,7 +547,8 @@ module xmem_monitor
         error($sformatf("core 1 read %0d elements of FIFO %s on the bus that no retired load took",
                         peer_dev.elements[f].size(), f != 0 ? "B" : "A"));
       if (peer_dev.missing != 0)
-        error($sformatf("core 1 retired %0d FIFO loads that made no read on the bus", peer_dev.missing));
+        error($sformatf("core 1 retired %0d FIFO loads that made no read on the bus",
+                        peer_dev.missing));
       $display("xmem: core 1 made %0d loads and %0d stores on the bus (not compared beat by beat)",
                peer_loads, peer_stores);
     end
