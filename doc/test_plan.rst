@@ -23,6 +23,22 @@ synchronizers and clock gate         test-sync,            latency, reset releas
 DTCM                                 test-dmem,            banks, arbitration, ECC write-back,    runs
                                      test-dmem-small       DMA ordering, scrubber, scrub setup
                                                            parity (reset rate, no step)
+DTCM, two cores                      test-dmem-dual,       both cores as pipelines with holds,    runs
+                                     test-dmem-dual-small  memory RAW waits, stalls and flushes,
+                                                           DMA, debug, upsets and the scrubber:
+                                                           every read matches the memory of one
+                                                           cycle in AC1 (both words of a 32-bit
+                                                           read), every bank write has a writer,
+                                                           both words of a 32-bit store land in
+                                                           one cycle, core 1's errors reach its
+                                                           own event port, DMA waits at most 8
+                                                           cycles, core 1's register write stands
+DTCM, two cores, wait bound          test-dmem-dual-bound  the same with the 2-cycle bound on the known
+                                                           cycles a read or store loses to the
+                                                           other core
+DTCM holds, two cores                test-dmem-holds       no combinational path from one core's  runs
+                                                           request ports into the other core's
+                                                           AC1 or W hold (yosys, flops cut)
 ITCM                                 test-itcm,            fetch, ECC, partial DMA writes         runs
                                      test-itcm-small
 front end                            test-fe               queue, BTB, alternate buffers, loops   runs
@@ -335,6 +351,21 @@ Proof                   States                                          Depth   
 ``dmem_responses``      a DMA or debug request is accepted only when it unbounded    runs
                         asks, and each accepted one gets exactly one
                         response two cycles later
+``dmem_cluster_grants`` two cores: a 32-bit access or any access of two unbounded    runs
+                        words takes both banks or neither, no bank goes
+                        to both cores, and a forced read that asked in
+                        the cycle before never loses to the other core
+                        unless that core is forced as well
+``dmem_cluster_dma``    two cores: a DMA or debug request that keeps    24           runs
+                        asking is accepted after at most 8 refused
+                        cycles
+``dmem_cluster_rwait``  two cores, DMA and debug idle: a read loses to  14           known
+                        the other core in at most 2 cycles of its stay
+                        in AC1
+``dmem_cluster_swait``  the same for a store in W                       14           known
+``dmem_cluster_covers`` both cores forced, a read taken after 2 lost    cover 16     runs
+                        cycles, 32-bit stores of both cores in one
+                        cycle, both W stages losing to each other
 ``dbg_order``           with ``hii_dbg_arb`` in front, debug goes first unbounded    runs
                         and the losing DMA request holds, and every
                         response reaches the owner of its request
@@ -390,6 +421,29 @@ check every cycle to its depth: 16 for ``restore_flush`` and 13 for ``restore_en
 at ``FORMAL_JOBS=3`` and a load average of 8 to 15 the slowest part, ``restore_flush_15``, took
 157 s, where the unsplit proofs had taken up to 1,026 s in the release CI rehearsal.
 
+The wait proofs of the cluster DTCM fail: ``dmem_cluster_rwait`` in 4 cycles from reset,
+when both cores' reads are forced in one cycle on one bank, and ``dmem_cluster_swait``
+when a forced read of one core delays the other core's store. ``test-dmem-dual`` prints the
+longest waits it meets (reads 6 cycles, stores 5); the known issue ``dmem-cluster-wait`` gives
+the cases. ``dmem_cluster_grants`` fails at step 6 on a copy of ``hii_dmem_cross`` whose
+requests keep off only the banks the other core contests, and ``test-dmem-holds`` fails on a copy
+whose contest takes a core's AC1 valid input unregistered.
+
+``make dmem-equiv`` proves ``hii_dmem`` at ``CORES = 1`` equal to the single-core unit it was
+made from, at both parameter ends, with the yosys equivalence passes (``equiv_make``,
+``equiv_simple``, ``equiv_induct``). The RAM wrappers are taken out of both, so their read data
+is one shared input and their controls are compared as outputs. The new input ``banks_i``,
+unused with one core, is removed first. It then runs the same check on a copy with one planted
+change (core reads no longer wait for a starved DMA request), which must fail.
+
+================================ ============== =========================== =========
+Parameters                       Compared bits  Result                      Run time
+================================ ============== =========================== =========
+default (32,768 words, 16 banks) 14,836         equivalent                  33 s
+8,192 words, 8 banks             11,936         equivalent                  23 s
+8,192 words, 8 banks, planted    11,963         not equivalent, 19 unproven 20 s
+================================ ============== =========================== =========
+
 ``make formal-planted`` shows that the split parts still find a fault. It puts one fault into a
 copy of ``hii_pfu`` for each split proof and runs that proof's parts on the copy:
 
@@ -420,6 +474,12 @@ We state these assumptions:
   keeps its stores while held, a refused DMA or debug request keeps asking unchanged, and core
   reads and the scrub register bus are free. The debug-port covers allow core stores, because
   with core reads alone no request is refused for more than 7 cycles.
+- The cluster DTCM proofs run ``hii_dmem`` with two cores at 8 banks and 64 words. AC1 keeps its
+  reads until it advances or is flushed, and advances only when the unit gives no AC1 hold. W
+  keeps its stores while held. The bank vectors of each core are decoded from its AC1 and W
+  requests, which stay while their stage stays, as the registered vectors of the core do. AC2
+  and R always advance. No decoder finds an error. The wait proofs leave DMA, debug and the
+  scrub registers idle, as the target for the wait on the other core states.
 - ``dmem_progress_ecc`` is a bounded proof (bmc3, depth 40) at the same size, with all three
   core read ports, the DMA and debug port and the scrubber active. Before bmc3 its model is
   reduced by ABC's sequential cleanup, rewriting and signal correspondence. These only remove

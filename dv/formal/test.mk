@@ -2,8 +2,8 @@
 # the interlocks, and simulation runs of the same properties written as concurrent assertions
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SVA_DIR := $(BUILD)/formal-sva
-FORMAL_SVA_BENCHES := arb dmem_stores dmem_reads dbg_stores dbg_reads hazard repeat restore restore_return \
-  restore_return_seed2
+FORMAL_SVA_BENCHES := arb dmem_stores dmem_reads dmem_cluster dmem_cluster_bound dbg_stores dbg_reads \
+  hazard repeat restore restore_return restore_return_seed2
 TESTS += formal formal-sva
 
 .PHONY: formal test-formal formal-sva test-formal-sva
@@ -32,6 +32,8 @@ formal-sva test-formal-sva:
 	@$(call formal_sva_bench,arb,files_arb.f,tb_sva_arb,)
 	@$(call formal_sva_bench,dmem_stores,files_dmem.f,tb_sva_dmem,CORE_STORES=1)
 	@$(call formal_sva_bench,dmem_reads,files_dmem.f,tb_sva_dmem,CORE_STORES=0)
+	@$(call formal_sva_bench,dmem_cluster,files_dmem_cluster.f,tb_sva_dmem_cluster,CHECK=0)
+	@$(call formal_sva_bench,dmem_cluster_bound,files_dmem_cluster.f,tb_sva_dmem_cluster,CHECK=1)
 	@$(call formal_sva_bench,dbg_stores,files_dbg.f,tb_sva_dbg,CORE_STORES=1)
 	@$(call formal_sva_bench,dbg_reads,files_dbg.f,tb_sva_dbg,CORE_STORES=0)
 	@$(call formal_sva_bench,hazard,files_hazard.f,tb_sva_hazard,)
@@ -71,3 +73,36 @@ formal-planted:
 	$(call formal_planted,entry,s/spec_d = merge(com_d.*keep_changed_held);/spec_d = com_d;/,restore_entry_0_10 restore_entry_11 restore_entry_12); \
 	$(call formal_planted,return,s/(com_d.cfct & ~cand_side.changed.cfct)/(spec_d.cfct \& ~cand_side.changed.cfct)/,restore_return_0_10 restore_return_11 restore_return_12); \
 	exit $$code
+
+# The cluster DTCM's holds: no combinational path from one core's request ports into the other
+# core's AC1 or W hold (yosys, flops cut)
+DMEM_HOLDS_DIR := $(BUILD)/dmem-holds
+TESTS += dmem-holds
+
+.PHONY: test-dmem-holds
+
+test-dmem-holds:
+	@mkdir -p $(DMEM_HOLDS_DIR)
+	@echo "test-dmem-holds: running, log in $(DMEM_HOLDS_DIR)/test.log"
+	@code=0; \
+	{ dv/formal/holds_dmem.sh $(DMEM_HOLDS_DIR) && echo "4 passed, 0 failed"; } \
+	  >$(DMEM_HOLDS_DIR)/test.log 2>&1 || code=$$?; \
+	dv/test_result.sh record dmem-holds $$code $(DMEM_HOLDS_DIR)/test.log $(DMEM_HOLDS_DIR)/status
+
+# hii_dmem at CORES = 1 against the single-core unit, at both parameter ends (yosys), and the
+# same run on a copy with one planted change, which must fail
+DMEM_EQUIV_DIR := $(BUILD)/dmem-equiv
+
+.PHONY: dmem-equiv
+
+dmem-equiv:
+	@rm -rf $(DMEM_EQUIV_DIR); mkdir -p $(DMEM_EQUIV_DIR)/planted
+	dv/formal/equiv_dmem.sh $(DMEM_EQUIV_DIR)/default 32768 16
+	dv/formal/equiv_dmem.sh $(DMEM_EQUIV_DIR)/small 8192 8
+	@cp rtl/*.sv rtl/*.svh $(DMEM_EQUIV_DIR)/planted/
+	@sed -i 's/!read_gate\[Core\] || read_hold ||/!read_gate[Core] ||/' $(DMEM_EQUIV_DIR)/planted/hii_dmem.sv
+	@! cmp -s rtl/hii_dmem.sv $(DMEM_EQUIV_DIR)/planted/hii_dmem.sv || \
+	  { echo "dmem-equiv: change not planted" >&2; exit 1; }
+	@if dv/formal/equiv_dmem.sh $(DMEM_EQUIV_DIR)/planted-run 8192 8 $(DMEM_EQUIV_DIR)/planted; then \
+	  echo "dmem-equiv: the planted change passed" >&2; exit 1; \
+	else echo "dmem-equiv: the planted change fails, as it must"; fi

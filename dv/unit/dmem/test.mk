@@ -1,5 +1,5 @@
 $(eval $(call unit_test,dmem,tb_dmem,,+hii_sram_init=zero))
 $(eval $(call unit_test,dmem-small,tb_dmem,-GDTCM_WORDS=8192 -GBANKS=8,+hii_sram_init=zero))
-$(eval $(call unit_test,dmem-cluster,tb_dmem_cluster,,+hii_sram_init=zero))
-$(eval $(call unit_test,dmem-cluster-small,tb_dmem_cluster,-GDTCM_WORDS=8192 -GBANKS=8,+hii_sram_init=zero))
-$(eval $(call unit_test,dmem-cluster-bound,tb_dmem_cluster,,+hii_sram_init=zero +cross_bound))
+$(eval $(call unit_test,dmem-dual,tb_dmem_cluster,,+hii_sram_init=zero))
+$(eval $(call unit_test,dmem-dual-small,tb_dmem_cluster,-GDTCM_WORDS=8192 -GBANKS=8,+hii_sram_init=zero))
+$(eval $(call unit_test,dmem-dual-bound,tb_dmem_cluster,,+hii_sram_init=zero +cross_bound))
