@@ -424,7 +424,7 @@ at ``FORMAL_JOBS=3`` and a load average of 8 to 15 the slowest part, ``restore_f
 The wait proofs of the cluster DTCM fail: ``dmem_cluster_rwait`` in 4 cycles from reset,
 when both cores' reads are forced in one cycle on one bank, and ``dmem_cluster_swait``
 when a forced read of one core delays the other core's store. ``test-dmem-dual`` prints the
-longest waits it meets (reads 6 cycles, stores 5); the known issue ``dmem-cluster-wait`` gives
+longest waits it meets (at seeds 1 to 7, reads 7 cycles and stores 6); the known issue ``dmem-cluster-wait`` gives
 the cases. ``dmem_cluster_grants`` fails at step 6 on a copy of ``hii_dmem_cross`` whose
 requests keep off only the banks the other core contests, and ``test-dmem-holds`` fails on a copy
 whose contest takes a core's AC1 valid input unregistered.

@@ -2,7 +2,7 @@
 module tb_dmem_cluster #(
     parameter int unsigned DTCM_WORDS = 32768,
     parameter int unsigned BANKS      = 16,
-    parameter int unsigned CYCLES     = 60000
+    parameter int unsigned CYCLES     = 200000
 );
 
   import hii_pkg::*;
