@@ -433,15 +433,17 @@ whose contest takes a core's AC1 valid input unregistered.
 made from, at both parameter ends, with the yosys equivalence passes (``equiv_make``,
 ``equiv_simple``, ``equiv_induct``). The RAM wrappers are taken out of both, so their read data
 is one shared input and their controls are compared as outputs. The new input ``banks_i``,
-unused with one core, is removed first. It then runs the same check on a copy with one planted
-change (core reads no longer wait for a starved DMA request), which must fail.
+unused with one core, is removed first, and the flops of core 0's event queue, now inside
+``hii_dmem_events``, take their old names. It then runs the same check on a copy with one
+planted change (core reads no longer wait for a starved DMA request), which must fail. The
+times below are of one thread on a shared machine.
 
 ================================ ============== =========================== =========
 Parameters                       Compared bits  Result                      Run time
 ================================ ============== =========================== =========
-default (32,768 words, 16 banks) 14,836         equivalent                  33 s
-8,192 words, 8 banks             11,936         equivalent                  23 s
-8,192 words, 8 banks, planted    11,963         not equivalent, 19 unproven 20 s
+default (32,768 words, 16 banks) 13,469         equivalent                  66 s
+8,192 words, 8 banks             10,677         equivalent                  21 s
+8,192 words, 8 banks, planted    10,677         not equivalent, 19 unproven 25 s
 ================================ ============== =========================== =========
 
 ``make formal-planted`` shows that the split parts still find a fault. It puts one fault into a

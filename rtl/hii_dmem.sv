@@ -60,12 +60,6 @@ module hii_dmem #(
   // queue also three DMA beats of two words and the scrubber's word.
   localparam int unsigned EventReserve = 3 * 2 * ReadPorts + 3 * 2 + 1;
   localparam int unsigned EventDepth = EventReserve + 3;
-  localparam int unsigned EventSources = 2 * ReadPorts + 2 + 1;
-  localparam int unsigned CoreEventReserve = 3 * 2 * ReadPorts;
-  localparam int unsigned CoreEventDepth = CoreEventReserve + 3;
-  localparam int unsigned CoreEventSources = 2 * ReadPorts;
-  localparam int unsigned KindWidth = $bits(hii_pkg::err_kind_e);
-  localparam int unsigned EventWidth = KindWidth + BankWidth + RowWidth + CheckWidth;
 
   // Arbiter requesters in priority order: E and F of each core, then B, C and D of each core
   localparam int unsigned ReqExtForced = 0;
@@ -402,71 +396,32 @@ module hii_dmem #(
     assign cross_block  = '0;
     assign w_store_lost = '0;
   end else begin : gen_cross
-    logic [CORES-1:0][BANKS-1:0] read_banks;
-    logic [CORES-1:0][BANKS-1:0] store_banks;
     logic [CORES-1:0] read_lost;
     logic [CORES-1:0] forced;
-    logic [CORES-1:0] unused_banks;
-    logic unused_checks;
-
-    always_comb begin
-      for (int unsigned core = 0; core < CORES; core++) begin
-        read_banks[core]  = '0;
-        store_banks[core] = '0;
-        for (int unsigned port = 0; port < ReadPorts; port++) begin
-          if (!rd_done[ReadPorts*core+port]) begin
-            read_banks[core] = read_banks[core] | banks_i[core].rd[port][BANKS-1:0];
-          end
-        end
-        for (int unsigned port = 0; port < 2; port++) begin
-          for (int unsigned half = 0; half < 2; half++) begin
-            if (!wr_done_q[2*core+port][half]) begin
-              store_banks[core] = store_banks[core] | banks_i[core].wr[port][half][BANKS-1:0];
-            end
-          end
-        end
-      end
-    end
+    logic unused_cross;
 
     hii_dmem_cross #(
         .BANKS(BANKS)
     ) u_cross (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .read_banks_i (read_banks),
-        .store_banks_i(store_banks),
-        .read_valid_i (ac1_valid_i),
-        .read_clear_i (ac1_advance_i | flush_i),
-        .block_o      (cross_block),
-        .read_lost_o  (read_lost),
-        .store_lost_o (w_store_lost),
-        .forced_o     (forced)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .banks_i     (banks_i),
+        .read_done_i (rd_done),
+        .store_done_i(wr_done_q),
+        .read_valid_i(ac1_valid_i),
+        .read_clear_i(ac1_advance_i | flush_i),
+        .read_need_i (rd_need),
+        .store_need_i(wr_need),
+        .block_o     (cross_block),
+        .read_lost_o (read_lost),
+        .store_lost_o(w_store_lost),
+        .forced_o    (forced)
     );
 
-    // Bits above the bank count
-    for (genvar core = 0; core < CORES; core++) begin : gen_unused
-      assign unused_banks[core] = ^{banks_i[core], read_lost[core], forced[core]};
-    end
-
     // Only core 0's reads share the event queue with DMA and debug
-    assign unused_checks = ^rd_checks[Reads-1:ReadPorts];
-
-    // Every request of a core is in its bank vectors
-    for (genvar core = 0; core < CORES; core++) begin : gen_vector_check
-      for (genvar port = 0; port < ReadPorts; port++) begin : gen_read
-        `HII_ASSUME(ReadInBanks_A,
-                    (rd_need[ReadPorts*core+port] & ~banks_i[core].rd[port][BANKS-1:0]) == '0,
-                    clk_i, rst_ni)
-      end
-      for (genvar port = 0; port < 2; port++) begin : gen_store
-        for (genvar half = 0; half < 2; half++) begin : gen_half
-          `HII_ASSUME(StoreInBanks_A,
-                      (wr_need[2*core+port][half] & ~banks_i[core].wr[port][half][BANKS-1:0]) == '0,
-                      clk_i, rst_ni)
-        end
-      end
-    end
+    assign unused_cross = ^{read_lost, forced, rd_checks[Reads-1:ReadPorts]};
   end
+
   // ---------------------------------------------------------------------------
   // DMA AND DEBUG
   // ---------------------------------------------------------------------------
@@ -669,120 +624,36 @@ module hii_dmem #(
   // ---------------------------------------------------------------------------
   // ERROR EVENTS
   // ---------------------------------------------------------------------------
-  // Events of one cycle enter the queue together in source order (B, C, D, DMA, scrubber)
-  // and leave one per cycle, so none is merged or lost. The kind names the reader. Core 0's
-  // queue also takes the DMA, debug and scrubber events, and core 1's only its own reads.
-  logic [EventSources-1:0] ev_push;
-  logic [EventSources-1:0][EventWidth-1:0] ev_data;
-  logic [EventWidth-1:0] ev_head;
-
-  always_comb begin
-    for (int unsigned port = 0; port < ReadPorts; port++) begin
-      for (int unsigned half = 0; half < 2; half++) begin
-        ev_push[2*port+half] = rd_err_valid[port][half];
-        ev_data[2*port+half] = {
-          rd_err_uncorr[port][half] ? hii_pkg::ErrUncorrected : hii_pkg::ErrCorrected,
-          rd_err_bank[port][half],
-          rd_err_row[port],
-          rd_err_syndrome[port][half]
-        };
-      end
-    end
-    for (int unsigned half = 0; half < 2; half++) begin
-      ev_push[2*ReadPorts+half] = ext_err_valid[half];
-      ev_data[2*ReadPorts+half] = {
-        ext_err_uncorr[half] ? hii_pkg::ErrDma : hii_pkg::ErrCorrected,
-        ext_err_bank[half],
-        ext_err_row,
-        ext_err_syndrome[half]
-      };
-    end
-    ev_push[EventSources-1] = scrub_err_valid;
-    ev_data[EventSources-1] = {
-      scrub_err_uncorr ? hii_pkg::ErrScrub : hii_pkg::ErrCorrected,
-      scrub_err_bank,
-      scrub_err_row,
-      scrub_err_syndrome
-    };
-  end
-
-  hii_ecc_queue #(
-      .WIDTH  (EventWidth),
-      .DEPTH  (EventDepth),
-      .SOURCES(EventSources)
+  hii_dmem_events #(
+      .BANKS        (BANKS),
+      .ADDR_WIDTH   (AddrWidth),
+      .CORES        (CORES),
+      .READ_PORTS   (ReadPorts),
+      .EVENT_DEPTH  (EventDepth),
+      .EVENT_RESERVE(EventReserve)
   ) u_events (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (ev_push),
-      .data_i (ev_data),
-      .valid_o(ev_valid),
-      .data_o (ev_head),
-      .free_o (ev_free)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .rd_err_valid_i      (rd_err_valid),
+      .rd_err_uncorr_i     (rd_err_uncorr),
+      .rd_err_bank_i       (rd_err_bank),
+      .rd_err_row_i        (rd_err_row),
+      .rd_err_syndrome_i   (rd_err_syndrome),
+      .ext_err_valid_i     (ext_err_valid),
+      .ext_err_uncorr_i    (ext_err_uncorr),
+      .ext_err_bank_i      (ext_err_bank),
+      .ext_err_row_i       (ext_err_row),
+      .ext_err_syndrome_i  (ext_err_syndrome),
+      .scrub_err_valid_i   (scrub_err_valid),
+      .scrub_err_uncorr_i  (scrub_err_uncorr),
+      .scrub_err_bank_i    (scrub_err_bank),
+      .scrub_err_row_i     (scrub_err_row),
+      .scrub_err_syndrome_i(scrub_err_syndrome),
+      .read_gate_o         (read_gate),
+      .valid_o             (ev_valid),
+      .free_o              (ev_free),
+      .err_event_o         (err_event_o)
   );
-
-  assign read_gate[0] = 32'(ev_free) >= EventReserve;
-
-  logic [CORES-1:0] core_ev_valid;
-  logic [CORES-1:0][EventWidth-1:0] core_ev_head;
-
-  assign core_ev_valid[0] = ev_valid;
-  assign core_ev_head[0]  = ev_head;
-
-  for (genvar core = 1; core < CORES; core++) begin : gen_core_events
-    localparam int unsigned CoreFreeWidth = $clog2(CoreEventDepth + 1);
-
-    logic [CoreEventSources-1:0] push;
-    logic [CoreEventSources-1:0][EventWidth-1:0] data;
-    logic [CoreFreeWidth-1:0] free;
-
-    always_comb begin
-      for (int unsigned port = 0; port < ReadPorts; port++) begin
-        for (int unsigned half = 0; half < 2; half++) begin
-          push[2*port+half] = rd_err_valid[ReadPorts*core+port][half];
-          data[2*port+half] = {
-            rd_err_uncorr[ReadPorts*core+port][half] ? hii_pkg::ErrUncorrected :
-                hii_pkg::ErrCorrected,
-            rd_err_bank[ReadPorts*core+port][half],
-            rd_err_row[ReadPorts*core+port],
-            rd_err_syndrome[ReadPorts*core+port][half]
-          };
-        end
-      end
-    end
-
-    hii_ecc_queue #(
-        .WIDTH  (EventWidth),
-        .DEPTH  (CoreEventDepth),
-        .SOURCES(CoreEventSources)
-    ) u_events (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (push),
-        .data_i (data),
-        .valid_o(core_ev_valid[core]),
-        .data_o (core_ev_head[core]),
-        .free_o (free)
-    );
-
-    assign read_gate[core] = 32'(free) >= CoreEventReserve;
-  end
-
-  for (genvar core = 0; core < CORES; core++) begin : gen_err_event
-    always_comb begin
-      hii_pkg::err_kind_e kind;
-      logic [BankWidth-1:0] bank;
-      logic [RowWidth-1:0] row;
-      logic [CheckWidth-1:0] syndrome;
-      {kind, bank, row, syndrome} = core_ev_head[core];
-      err_event_o[core]           = '0;
-      err_event_o[core].valid     = core_ev_valid[core];
-      err_event_o[core].array     = hii_pkg::ArrDtcm;
-      err_event_o[core].kind      = kind;
-      err_event_o[core].bank      = 5'(bank);
-      err_event_o[core].addr      = 24'({bank[BankWidth-1:1], row, bank[0]});
-      err_event_o[core].syndrome  = 7'(syndrome);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // INVARIANTS

@@ -5,16 +5,19 @@ module hii_dmem_cross #(
     parameter  int unsigned BANKS = 16,
     localparam int unsigned Pairs = BANKS / 2
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic [1:0][BANKS-1:0] read_banks_i,   // AC1 reads not yet granted
-    input  logic [1:0][BANKS-1:0] store_banks_i,  // W store words not yet written
-    input  logic [1:0]            read_valid_i,   // AC1 may read in this cycle
-    input  logic [1:0]            read_clear_i,   // AC1 advances or is flushed
-    output logic [1:0][BANKS-1:0] block_o,        // banks the core may not take in this cycle
-    output logic [1:0]            read_lost_o,
-    output logic [1:0]            store_lost_o,
-    output logic [1:0]            forced_o
+    input logic clk_i,
+    input logic rst_ni,
+    input hii_pkg::dm_banks_t [1:0] banks_i,  // registered by the cores
+    input logic [1:0][2:0] read_done_i,  // B, C, D of AC1 read
+    input logic [1:0][1:0][1:0] store_done_i,  // words of E and F written
+    input logic [1:0] read_valid_i,  // AC1 may read in this cycle
+    input logic [1:0] read_clear_i,  // AC1 advances or is flushed
+    input logic [1:0][2:0][BANKS-1:0] read_need_i,  // banks asked in this cycle
+    input logic [1:0][1:0][1:0][BANKS-1:0] store_need_i,
+    output logic [1:0][BANKS-1:0] block_o,  // banks the core may not take
+    output logic [1:0] read_lost_o,
+    output logic [1:0] store_lost_o,
+    output logic [1:0] forced_o
 );
 
   localparam int unsigned ForceAfter = 2;
@@ -30,6 +33,30 @@ module hii_dmem_cross #(
   logic [1:0][BANKS-1:0] forced_banks;
   logic [BANKS-1:0] contested;
   logic [BANKS-1:0] owner;
+  logic [1:0][BANKS-1:0] read_banks;  // AC1 reads not yet made
+  logic [1:0][BANKS-1:0] store_banks;  // W store words not yet written
+
+  // ---------------------------------------------------------------------------
+  // PENDING BANKS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned core = 0; core < 2; core++) begin
+      read_banks[core]  = '0;
+      store_banks[core] = '0;
+      for (int unsigned port = 0; port < 3; port++) begin
+        if (!read_done_i[core][port]) begin
+          read_banks[core] = read_banks[core] | banks_i[core].rd[port][BANKS-1:0];
+        end
+      end
+      for (int unsigned port = 0; port < 2; port++) begin
+        for (int unsigned half = 0; half < 2; half++) begin
+          if (!store_done_i[core][port][half]) begin
+            store_banks[core] = store_banks[core] | banks_i[core].wr[port][half][BANKS-1:0];
+          end
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // OWNER OF EACH BANK
@@ -41,9 +68,9 @@ module hii_dmem_cross #(
   // its banks until its reads are made, and reads forced in the same cycle take turns by the
   // tie bit.
   for (genvar core = 0; core < 2; core++) begin : gen_core
-    assign live_reads[core] = live_q[core] ? read_banks_i[core] : '0;
-    assign wanted[core] = live_reads[core] | store_banks_i[core];
-    assign able[core] = read_banks_i[core] | store_banks_i[core];
+    assign live_reads[core] = live_q[core] ? read_banks[core] : '0;
+    assign wanted[core] = live_reads[core] | store_banks[core];
+    assign able[core] = read_banks[core] | store_banks[core];
     assign forced_banks[core] = forced_o[core] ? live_reads[core] : '0;
     assign forced_o[core] = 32'(wait_q[core]) >= ForceAfter;
   end
@@ -56,8 +83,8 @@ module hii_dmem_cross #(
         owner[bank] = lead_q;
       end else if (forced_banks[0][bank] || forced_banks[1][bank]) begin
         owner[bank] = forced_banks[1][bank];
-      end else if (store_banks_i[0][bank] != store_banks_i[1][bank]) begin
-        owner[bank] = store_banks_i[1][bank];
+      end else if (store_banks[0][bank] != store_banks[1][bank]) begin
+        owner[bank] = store_banks[1][bank];
       end else begin
         owner[bank] = favoured_q[bank/2];
       end
@@ -74,8 +101,8 @@ module hii_dmem_cross #(
 
     assign kept = wanted[core] & (~wanted[Other] | (core == 0 ? ~owner : owner));
     assign block_o[core] = able[Other] & ~kept;
-    assign read_lost_o[core] = |(read_banks_i[core] & block_o[core]);
-    assign store_lost_o[core] = |(store_banks_i[core] & block_o[core]);
+    assign read_lost_o[core] = |(read_banks[core] & block_o[core]);
+    assign store_lost_o[core] = |(store_banks[core] & block_o[core]);
   end
 
   // ---------------------------------------------------------------------------
@@ -105,7 +132,7 @@ module hii_dmem_cross #(
   always_comb begin
     for (int unsigned core = 0; core < 2; core++) begin
       live_d[core] = read_clear_i[core] || read_valid_i[core];
-      if (read_clear_i[core] || read_banks_i[core] == '0) begin
+      if (read_clear_i[core] || read_banks[core] == '0) begin
         wait_d[core] = '0;
       end else if (read_lost_o[core] && !forced_o[core]) begin
         wait_d[core] = wait_q[core] + 1'b1;
@@ -146,12 +173,29 @@ module hii_dmem_cross #(
   // INVARIANTS
   // ---------------------------------------------------------------------------
   `HII_ASSERT_INIT(PairsOfBanks_A, BANKS % 2 == 0)
+
+  // Every request of a core is in its bank vectors
+  for (genvar core = 0; core < 2; core++) begin : gen_vector_check
+    for (genvar port = 0; port < 3; port++) begin : gen_read
+      `HII_ASSUME(ReadInBanks_A,
+                  (read_need_i[core][port] & ~banks_i[core].rd[port][BANKS-1:0]) == '0, clk_i,
+                  rst_ni)
+    end
+    for (genvar port = 0; port < 2; port++) begin : gen_store
+      for (genvar half = 0; half < 2; half++) begin : gen_half
+        `HII_ASSUME(
+            StoreInBanks_A,
+            (store_need_i[core][port][half] & ~banks_i[core].wr[port][half][BANKS-1:0]) == '0,
+            clk_i, rst_ni)
+      end
+    end
+  end
   `HII_ASSERT(OneOwner_A, (~block_o[0] & ~block_o[1] & able[0] & able[1]) == '0, clk_i, rst_ni)
   `HII_ASSERT(ContestDecided_A, (block_o[0] & block_o[1] & contested) == '0, clk_i, rst_ni)
   `HII_ASSERT(WaitBounded_A, 32'(wait_q[0]) <= ForceAfter && 32'(wait_q[1]) <= ForceAfter, clk_i,
               rst_ni)
   `HII_COVER(BothForced_C, &forced_o && |(forced_banks[0] & forced_banks[1]), clk_i, rst_ni)
-  `HII_COVER(ForcedOverStore_C, forced_o[0] && |(forced_banks[0] & store_banks_i[1]), clk_i, rst_ni)
-  `HII_COVER(NotLive_C, !live_q[0] && read_banks_i[0] != '0, clk_i, rst_ni)
+  `HII_COVER(ForcedOverStore_C, forced_o[0] && |(forced_banks[0] & store_banks[1]), clk_i, rst_ni)
+  `HII_COVER(NotLive_C, !live_q[0] && read_banks[0] != '0, clk_i, rst_ni)
 
 endmodule

@@ -13,6 +13,8 @@ hii_dmem_port.sv
 hii_dmem_wb.sv
 hii_dmem_scrub.sv
 hii_dmem_dma.sv
+hii_dmem_cross.sv
+hii_dmem_events.sv
 hii_dmem.sv
 hii_itcm_scrub.sv
 hii_itcm.sv

@@ -33,13 +33,13 @@ covers: smtbmc yices
 split: abc pdr
 
 [script]
-progress: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=0
-progress_reads: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=0 -G CORE_STORES=0
-progress_ecc: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=0 -G CORE_STORES=0 -G UPSETS=1
-store_order: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=1
-responses: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=2
-split: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=4
-covers: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=3
+progress: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem_events.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=0
+progress_reads: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem_events.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=0 -G CORE_STORES=0
+progress_ecc: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem_events.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=0 -G CORE_STORES=0 -G UPSETS=1
+store_order: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem_events.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=1
+responses: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem_events.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=2
+split: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem_events.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=4
+covers: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hii_sram_sp hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv hii_cfg_check.sv hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem_events.sv hii_dmem.sv formal_dmem.sv --top formal_dmem -G DTCM_WORDS=64 -G CHECK=3
 hierarchy -top formal_dmem
 cutpoint -blackbox
 prep -top formal_dmem
@@ -57,6 +57,7 @@ prep -top formal_dmem
 ../../rtl/hii_cfg_check.sv
 ../../rtl/hii_dmem_scrub.sv
 ../../rtl/hii_dmem_dma.sv
+../../rtl/hii_dmem_events.sv
 ../../rtl/hii_dmem.sv
 formal_dmem.sv
 ../../rtl/hii_assert.svh

@@ -31,7 +31,7 @@ for file in "${common[@]}"; do
   gate_files+=("$rtl/$file")
 done
 gold_files+=("$out/gold/hii_dmem.sv")
-gate_files+=("$rtl/hii_dmem_cross.sv" "$rtl/hii_dmem.sv")
+gate_files+=("$rtl/hii_dmem_cross.sv" "$rtl/hii_dmem_events.sv" "$rtl/hii_dmem.sv")
 
 # $1 design name, $2 include folder, $3 extra command, rest the files
 read_side() {
@@ -53,8 +53,13 @@ EOF
 
 {
   read_side gold "$out/gold" "" "${gold_files[@]}"
-  # The registered bank vectors of the cluster build are unused with one core
-  read_side gate "$rtl" "delete -port w:banks_i" "${gate_files[@]}"
+  # The registered bank vectors of the cluster build are unused with one core, and core 0's
+  # event queue now sits in hii_dmem_events: its flops take their old names
+  read_side gate "$rtl" "delete -port w:banks_i
+cd hii_dmem
+rename u_events.u_queue.count_q u_events.count_q
+rename u_events.u_queue.entry_q u_events.entry_q
+cd .." "${gate_files[@]}"
   cat <<EOF
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate

@@ -10,6 +10,7 @@
 ../../rtl/hii_cfg_check.sv
 ../../rtl/hii_dmem_scrub.sv
 ../../rtl/hii_dmem_dma.sv
+../../rtl/hii_dmem_events.sv
 ../../rtl/hii_dmem_cross.sv
 ../../rtl/hii_dmem.sv
 ../../rtl/hii_secded_dec.sv

@@ -15,7 +15,7 @@ mkdir -p "$out"
 
 files=(hii_pkg.sv hii_secded_pkg.sv hii_secded_enc.sv hii_secded_dec.sv hii_sram_sp.sv
   hii_cfg_check.sv hii_ecc_queue.sv hii_dmem_arb.sv hii_dmem_port.sv hii_dmem_wb.sv
-  hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem_cross.sv hii_dmem.sv)
+  hii_dmem_scrub.sv hii_dmem_dma.sv hii_dmem_cross.sv hii_dmem_events.sv hii_dmem.sv)
 
 {
   echo "read_slang -D SYNTHESIS --blackboxed-module hii_sram_sp -I $rtl ${files[*]/#/$rtl/} --top hii_dmem -G DTCM_WORDS=8192 -G BANKS=8 -G CORES=2"

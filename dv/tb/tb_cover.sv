@@ -300,7 +300,8 @@ module tb_cover;
         !tb_top.u_dut.u_dmem.gen_rd[port].u_port.grant_i;
   end
 
-  assign store_pending = tb_top.u_dut.u_dmem.wr_e_i.valid || tb_top.u_dut.u_dmem.wr_f_i.valid;
+  assign store_pending = tb_top.u_dut.u_dmem.wr_e_i[0].valid ||
+      tb_top.u_dut.u_dmem.wr_f_i[0].valid;
 
   covergroup bank_cg;
     option.per_instance = 1;

@@ -499,8 +499,8 @@ module tb_dmem_cluster #(
                  u_dut.rd_need[3*core], u_dut.rd_need[3*core+1], u_dut.rd_need[3*core+2],
                  u_dut.cross_block[core], core_banks(1 - core),
                  u_dut.gen_cross.u_cross.wait_q[core], u_dut.gen_cross.u_cross.live_q,
-                 u_dut.gen_cross.read_banks[core], u_dut.gen_cross.read_banks[1-core],
-                 u_dut.gen_cross.store_banks[1-core], read_loss);
+                 u_dut.gen_cross.u_cross.read_banks[core], u_dut.gen_cross.u_cross.read_banks[1-core],
+                 u_dut.gen_cross.u_cross.store_banks[1-core], read_loss);
       end
       read_lost[core] += int'(read_loss);
       store_lost[core] += int'(store_loss);

@@ -9,6 +9,7 @@ tb_lint.vlt
 ../../../rtl/hii_dmem_wb.sv
 ../../../rtl/hii_dmem_scrub.sv
 ../../../rtl/hii_dmem_dma.sv
+../../../rtl/hii_dmem_events.sv
 ../../../rtl/hii_dmem.sv
 ../../../rtl/hii_axi_pkg.sv
 ../../../rtl/hii_sys_slave_pkg.sv
