@@ -17,7 +17,7 @@ module hii_intc
     output irq_offer_t offer_o,
     input irq_answer_t answer_i,
     output logic wake_o,  // a line or the NMI wants the core awake
-    output err_event_t cfg_event_o  // ICFG parity
+    output err_event_t cfg_event_o  // ICFG and DBCFG parity
 );
 
   localparam int unsigned LineWidth = 6;  // up to 64 lines
