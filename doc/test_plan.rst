@@ -111,7 +111,8 @@ debug of two cores                   test-dbg-cluster      one TAP and crossing 
                                                            units: commands reach their own core,
                                                            each register keeps its own result,
                                                            a command for the other core is
-                                                           dropped while one is busy, the halt
+                                                           dropped while one is busy, rst_ni in
+                                                           core 1's command, the halt
                                                            group by breakpoint, command and step,
                                                            the follower's halt request within 2
                                                            cycles, resumes per core

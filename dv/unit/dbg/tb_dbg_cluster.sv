@@ -440,6 +440,33 @@ module tb_dbg_cluster;
     expect_true(run_requests[1] == count_before[1] && !halted[1], "the dropped halt did not reach core 1");
   endtask
 
+  // rst_ni during core 1's command answers reset in core 1's register only
+  localparam logic [2:0] StReset = 3'd3;
+
+  task automatic check_reset();
+    logic [ 2:0] status;
+    logic [15:0] rdata;
+    logic [DrBits-1:0] out;
+
+    run(0, OpMemReadCode, 22'h8140, '0, status, rdata);
+    expect_true(status == StDone, "core 0 read before the reset");
+    mmr_withhold[1] = 1'b1;
+    dr_scan(1, {OpMemReadCode, 22'h8140, 16'h0}, out);
+    idle(4);
+    @(negedge clk);
+    rst_n_in = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n_in = 1'b1;
+    mmr_withhold[1] = 1'b0;
+    poll(1, status, rdata);
+    expect_true(status == StReset, $sformatf("core 1's command cut by rst_ni answers %0d", status));
+    peek(0, status, rdata);
+    expect_true(status == StDone && rdata == (16'h8140 ^ Twist[0]),
+                "core 0's register keeps its result through rst_ni");
+    expect_command(1, OpMemReadCode, 22'h8140, '0, StDone, "read after the reset");
+  endtask
+
   // ---------------------------------------------------------------------------
   // HALT GROUP
   // ---------------------------------------------------------------------------
@@ -593,6 +620,7 @@ module tb_dbg_cluster;
     tck_step(1'b0);
 
     check_routing();
+    check_reset();
     check_group();
 
     $display("halt requests: core 0 %0d, core 1 %0d", halt_requests[0], halt_requests[1]);
