@@ -895,7 +895,7 @@ module hii_core
       .pkt_i         (pkt_q),
       .mmr_i         (stage_mmr),
       .dm_ac1_hold_i (dm_ac1_hold_i || ac1_cluster_wait),
-      .dm_w_hold_i   (w_split || w_force_hold),
+      .dm_w_hold_i   (CLUSTER ? dm_w_hold_i : w_split || w_force_hold),
       .r_ext_wait_i  (r_ext_wait),
       .w_space_wait_i(w_space_wait),
       .wait_flush_i  (wait_flush),
@@ -1032,7 +1032,10 @@ module hii_core
   assign mmr_write = mmr_req_o.valid && mmr_req_o.write;
 
   `HII_ASSERT(TraceOnePerCycle_A, !trace_o.valid || $past(w_leave), clk_i, rst_ni)
-  `HII_ASSERT(SplitMatchesMemory_A, (w_split || w_force_hold) == dm_w_hold_i, clk_i, rst_ni)
+  // In the cluster build the DTCM also holds W for a bank that the other core takes
+  `HII_ASSERT(SplitMatchesMemory_A, CLUSTER || (w_split || w_force_hold) == dm_w_hold_i, clk_i,
+              rst_ni)
+  `HII_ASSERT(ForceHoldsW_A, w_force_hold |-> dm_w_hold_i, clk_i, rst_ni)
   `HII_ASSERT(SplitOneCycle_A, w_split && !w_force_hold |=> !w_split, clk_i, rst_ni)
   `HII_ASSERT(NoStoreFromFault_A, !(dm_wr_e_o.valid || dm_wr_f_o.valid) || w_store, clk_i, rst_ni)
   `HII_ASSERT(FaultedPacketSilent_A, w_fault == FaultNone || !(|w_bus), clk_i, rst_ni)
