@@ -40,6 +40,7 @@ module hii_core
     input dm_rdata_t dm_rdata_d_i,
     output dm_write_t dm_wr_e_o,
     output dm_write_t dm_wr_f_o,
+    output dm_banks_t dm_banks_o,  // cluster build: banks of the AC1 reads and W stores
     input logic dm_w_hold_i,
     input logic dm_w_force_i,  // a starved DMA or debug request takes the banks
     // registers of the other units
@@ -908,6 +909,73 @@ module hii_core
       .hold_o        (hold),
       .flush_o       (flush)
   );
+
+  // ---------------------------------------------------------------------------
+  // DTCM BANK VECTORS
+  // ---------------------------------------------------------------------------
+  // The cluster build's DTCM orders the cores by the banks of each core's AC1 reads and W
+  // stores. They are decoded in the stage before and registered with the packet, so that the
+  // other core's holds start from flops. A vector may hold banks that the packet then does not
+  // ask for, as after an MPU fault.
+  if (CLUSTER) begin : gen_banks
+    localparam int unsigned IndexWidth = $clog2(MaxDtcmBanks);
+
+    typedef logic [1:0][MaxDtcmBanks-1:0] word_banks_t;
+
+    function automatic word_banks_t op_banks(input memop_t op);
+      logic [1:0][DtcmBankWidth-1:0] index;
+      word_banks_t banks;
+      index = store_banks(op);
+      banks = '0;
+      if (op.valid && in_dtcm(op.addr)) begin
+        banks[0][IndexWidth'(index[0])] = 1'b1;
+        banks[1][IndexWidth'(index[1])] = op.wide;
+      end
+      return banks;
+    endfunction
+
+    dm_banks_t banks_in;
+    dm_banks_t banks_q;
+
+    always_comb begin
+      memop_t [2:0] reads;
+      word_banks_t banks;
+      reads = {pkt_in[StAc1].rd_d, pkt_in[StAc1].rd_c, pkt_in[StAc1].rd_b};
+      banks_in = '0;
+      for (int unsigned port = 0; port < 3; port++) begin
+        banks = op_banks(reads[port]);
+        banks_in.rd[port] = banks[0] | banks[1];
+      end
+      banks_in.wr[0] = op_banks(pkt_in[StW].wr_e);
+      banks_in.wr[1] = op_banks(pkt_in[StW].wr_f);
+    end
+
+    // taken when AC1 and W take their packets
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        banks_q <= '0;
+      end else begin
+        if (!hold[StAc1] && !hold[StAd] && !flush[StAd]) begin
+          banks_q.rd <= banks_in.rd;
+        end
+        if (!hold[StW] && !hold[StX] && !flush[StX]) begin
+          banks_q.wr <= banks_in.wr;
+        end
+      end
+    end
+
+    always_comb begin
+      dm_banks_o = '0;
+      if (pkt_q[StAc1].valid) begin
+        dm_banks_o.rd = banks_q.rd;
+      end
+      if (pkt_q[StW].valid) begin
+        dm_banks_o.wr = banks_q.wr;
+      end
+    end
+  end else begin : gen_no_banks
+    assign dm_banks_o = '0;
+  end
 
   // ---------------------------------------------------------------------------
   // REGISTER READ OUTCOME

@@ -176,6 +176,7 @@ module hii_tile
       .dm_rdata_d_i    (dm_rdata_d_i),
       .dm_wr_e_o       (dm_wr_e_o),
       .dm_wr_f_o       (dm_wr_f_o),
+      .dm_banks_o      (dm_banks_o),
       .dm_w_hold_i     (dm_w_hold_i),
       .dm_w_force_i    (dm_w_force_i),
       .mmr_req_o       (core_mmr_req),
@@ -208,51 +209,6 @@ module hii_tile
       .err_event_o     (core_err),
       .trace_o         (trace_o)
   );
-
-  // ---------------------------------------------------------------------------
-  // DTCM BANK VECTORS
-  // ---------------------------------------------------------------------------
-  // The cluster build's DTCM orders the two cores by the banks of each core's AC1 reads and W
-  // stores. The core gives no registered bank vectors yet, so they are decoded here from the
-  // request ports, which puts the core's AC1 address and MPU check in front of the other
-  // core's hold.
-  if (CORES > 1) begin : gen_banks
-    localparam int unsigned AddrWidth = $clog2(DTCM_WORDS);
-    localparam int unsigned RowWidth = AddrWidth - $clog2(DTCM_BANKS);
-    localparam int unsigned IndexWidth = $clog2(MaxDtcmBanks);
-
-    // Only the bank bits of the address take part
-    // verilator lint_off UNUSEDSIGNAL
-    function automatic logic [1:0][MaxDtcmBanks-1:0] word_banks(
-        input daddr_t addr, input logic valid, input logic wide);
-      logic [1:0][MaxDtcmBanks-1:0] banks;
-      banks = '0;
-      banks[0][IndexWidth'({addr[AddrWidth-1:RowWidth+1], addr[0]&&!wide})] = valid;
-      banks[1][IndexWidth'({addr[AddrWidth-1:RowWidth+1], 1'b1})] = valid && wide;
-      return banks;
-    endfunction
-    // verilator lint_on UNUSEDSIGNAL
-
-    dm_read_t  [2:0] reads;
-    dm_write_t [1:0] writes;
-
-    assign reads  = {dm_rd_d_o, dm_rd_c_o, dm_rd_b_o};
-    assign writes = {dm_wr_f_o, dm_wr_e_o};
-
-    always_comb begin
-      logic [1:0][MaxDtcmBanks-1:0] banks;
-      dm_banks_o = '0;
-      for (int unsigned port = 0; port < 3; port++) begin
-        banks = word_banks(reads[port].addr, reads[port].valid, reads[port].wide);
-        dm_banks_o.rd[port] = banks[0] | banks[1];
-      end
-      for (int unsigned port = 0; port < 2; port++) begin
-        dm_banks_o.wr[port] = word_banks(writes[port].addr, writes[port].valid, writes[port].wide);
-      end
-    end
-  end else begin : gen_no_banks
-    assign dm_banks_o = '0;
-  end
 
   // ---------------------------------------------------------------------------
   // ITCM

@@ -312,6 +312,7 @@ module tb_core #(
       .dm_rdata_d_i    (rdata_d),
       .dm_wr_e_o       (wr_e),
       .dm_wr_f_o       (wr_f),
+      .dm_banks_o      (),
       .dm_w_hold_i     (w_hold),
       .dm_w_force_i    (w_force),
       .mmr_req_o       (mmr_req),
