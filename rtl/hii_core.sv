@@ -486,36 +486,52 @@ module hii_core
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  assign dm_rd_b_o = dtcm_read(pkt_q[StAc1].rd_b, ac1_live);
-  assign dm_rd_c_o = dtcm_read(pkt_q[StAc1].rd_c, ac1_live);
-  assign dm_rd_d_o = dtcm_read(pkt_q[StAc1].rd_d, ac1_live);
+  // An interrupt take flushes AC1 like a mispredict. The data memory can drop a read that
+  // AC1 has started only together with the reads of AC2 and R, so the take keeps such a
+  // packet while an older packet in AC2 or R reads the DTCM, and otherwise flushes the
+  // memory's read stages in the next cycle. That flush comes from a flop, to keep the take
+  // off the data memory's paths, and meanwhile the stage, empty after the take, still shows
+  // the dropped request unchanged and asks for nothing. A register-window read is made only
+  // in the cycle its packet leaves AC1, so a flushed packet has made none.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic reads_dtcm(input packet_t pkt);
+    return pkt.valid && (dtcm_read(pkt.rd_b, 1'b1).valid || dtcm_read(pkt.rd_c, 1'b1).valid ||
+                         dtcm_read(pkt.rd_d, 1'b1).valid);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
-  // A DTCM read, once requested, stays with its packet: an interrupt take keeps it
+  logic dm_drop_q;  // the read that the take flushed from AC1 is dropped now
+
+  assign dm_rd_b_o = dtcm_read(pkt_q[StAc1].rd_b, ac1_live || dm_drop_q);
+  assign dm_rd_c_o = dtcm_read(pkt_q[StAc1].rd_c, ac1_live || dm_drop_q);
+  assign dm_rd_d_o = dtcm_read(pkt_q[StAc1].rd_d, ac1_live || dm_drop_q);
+
   logic ac1_dtcm;
+  logic ac1_started;
   logic ac1_started_q;
+  logic dm_reads_ahead;  // AC2 or R has DTCM reads under way
 
-  assign ac1_dtcm = dtcm_read(
-      pkt_q[StAc1].rd_b, 1'b1
-  ).valid || dtcm_read(
-      pkt_q[StAc1].rd_c, 1'b1
-  ).valid || dtcm_read(
-      pkt_q[StAc1].rd_d, 1'b1
-  ).valid;
-  assign ac1_keep = ac1_dtcm && (ac1_live || ac1_started_q);
+  assign ac1_dtcm = reads_dtcm(pkt_q[StAc1]);
+  assign ac1_started = ac1_dtcm && (ac1_live || ac1_started_q);
+  assign dm_reads_ahead = reads_dtcm(pkt_q[StAc2]) || reads_dtcm(pkt_q[StR]);
+  assign ac1_keep = ac1_started && dm_reads_ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ac1_started_q <= 1'b0;
+      dm_drop_q <= 1'b0;
     end else begin
-      ac1_started_q <= ac1_keep && hold[StAc1] && !flush[StAc1];
+      ac1_started_q <= ac1_started && hold[StAc1] && !flush[StAc1];
+      dm_drop_q <= preempt && ac1_started && !dm_reads_ahead;
     end
   end
 
+  // An empty stage does not hold, so each advance names a packet that moves on
   assign dm_ac1_valid_o = ac1_live;
-  assign dm_ac1_advance_o = !hold[StAc1] && !flush[StAc1];
-  assign dm_ac2_advance_o = !hold[StAc2] && !flush[StAc2];
+  assign dm_ac1_advance_o = pkt_q[StAc1].valid && !hold[StAc1] && !flush[StAc1];
+  assign dm_ac2_advance_o = pkt_q[StAc2].valid && !hold[StAc2] && !flush[StAc2];
   assign dm_r_advance_o = !hold[StR] && !flush[StR];
-  assign dm_flush_o = w_flush || r_mispredict || wait_flush;
+  assign dm_flush_o = w_flush || r_mispredict || wait_flush || dm_drop_q;
 
   always_comb begin
     pkt_in[StAc2]  = pkt_q[StAc1];
@@ -965,6 +981,8 @@ module hii_core
   `HII_ASSERT(ExtStoresClean_A, xst_req_o[0].valid || xst_req_o[1].valid |-> w_commit, clk_i,
               rst_ni)
   `HII_ASSERT(MpuDeniedNoWindowRead_A, !mmr_read || ac1_mpu_ok, clk_i, rst_ni)
+  // the cycle after a take that dropped an AC1 read, no stage holds a DTCM read
+  `HII_ASSERT(DropAlone_A, !dm_drop_q || !pkt_q[StAc1].valid && !dm_reads_ahead, clk_i, rst_ni)
   `HII_ASSERT(MpuFaultNoStore_A,
               !w_mpu_fault || !(dm_wr_e_o.valid || dm_wr_f_o.valid || mmr_write), clk_i, rst_ni)
   `HII_ASSERT(WindowWriteCommits_A, !mmr_write || w_commit, clk_i, rst_ni)

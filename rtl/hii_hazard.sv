@@ -26,8 +26,8 @@ module hii_hazard
     // restarts
     input  logic                       w_flush_i,       // exception, entry or refetch at W
     input  logic                       r_mispredict_i,
-    input  logic                       preempt_i,       // an interrupt take flushes AD and AC1
-    input  logic                       ac1_keep_i,      // except an AC1 packet that is reading
+    input  logic                       preempt_i,       // an interrupt take flushes D, AD and AC1
+    input  logic                       ac1_keep_i,      // except an AC1 packet that it keeps
     input  logic                       w_commit_i,
     output logic                       ac1_read_ok_o,   // AC1 may start its reads
     output stage_vec_t                 hold_o,
@@ -66,12 +66,17 @@ module hii_hazard
   // ---------------------------------------------------------------------------
   // D: REGISTER INTERLOCK
   // ---------------------------------------------------------------------------
-  // A W-stage writer updates both copies at the end of this cycle, so a read
-  // in AD next cycle already sees it. Registers read in D itself are read now.
+  // A W-stage writer that leaves updates both copies at the end of this cycle,
+  // so a read in AD next cycle already sees it. One that W keeps is still
+  // pending, because the packet dispatched now can reach AD while W waits.
+  // Registers read in D itself are read now.
   reg_mask_t pending_ad;
   reg_mask_t pending_d;
   logic      d_raw;
   logic      d_serial;
+  logic      w_stays;
+
+  assign w_stays = valid[StW] && (dm_w_hold_i || w_space_wait_i);
 
   always_comb begin
     pending_ad = '0;
@@ -79,6 +84,9 @@ module hii_hazard
       if (valid[stage]) begin
         pending_ad |= pkt_i[stage].regs.wr_w;
       end
+    end
+    if (w_stays) begin
+      pending_ad |= pkt_i[StW].regs.wr_w;
     end
     pending_d = pending_ad;
     if (valid[StW]) begin
@@ -137,20 +145,32 @@ module hii_hazard
   // HOLD AND FLUSH VECTORS
   // ---------------------------------------------------------------------------
   stage_vec_t hold_src;
+  stage_vec_t full;  // the stage holds a packet
 
   always_comb begin
     hold_src = '0;
     hold_src[StD] = d_valid_i && (d_raw || d_serial || d_alt_block_i || d_stop_i);
     hold_src[StAc1] = valid[StAc1] && (dm_ac1_hold_i || ac1_raw || ac1_serial_wait);
     hold_src[StR] = valid[StR] && (r_cond_wait || r_ext_wait_i);
-    hold_src[StW] = valid[StW] && (dm_w_hold_i || w_space_wait_i);
+    hold_src[StW] = w_stays;
   end
 
-  // A hold freezes its stage and every stage behind it
-  assign hold_o[StW] = hold_src[StW];
+  assign full = {valid, 1'b1};
 
-  for (genvar stage = 0; stage < NumStages - 1; stage++) begin : gen_hold
-    assign hold_o[stage] = hold_src[stage] || hold_o[stage+1];
+  // A hold freezes its stage and the full stages behind it up to the first
+  // bubble, which the stage behind the bubble then fills. Each stage ORs the
+  // causes ahead of it through masks of the valid flops rather than rippling
+  // the chain, so that a cause in W reaches D through one AND-OR level.
+  always_comb begin
+    logic chain;
+    for (int unsigned stage = 0; stage < NumStages; stage++) begin
+      chain = 1'b1;
+      hold_o[stage] = 1'b0;
+      for (int unsigned ahead = stage; ahead < NumStages; ahead++) begin
+        chain &= full[ahead];
+        hold_o[stage] |= chain && hold_src[ahead];
+      end
+    end
   end
 
   // An entry flush takes the waiting packet itself and everything behind it
@@ -184,8 +204,9 @@ module hii_hazard
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   for (genvar stage = 1; stage < NumStages; stage++) begin : gen_check
-    // holds are monotonic towards D
-    `HII_ASSERT(HoldBehind_A, !hold_o[stage] || hold_o[stage-1], clk_i, rst_ni)
+    // a hold reaches back to the first bubble and no further
+    `HII_ASSERT(HoldBehind_A, !hold_o[stage] || !full[stage-1] || hold_o[stage-1], clk_i, rst_ni)
+    `HII_ASSERT(BubbleNotHeld_A, valid[stage] || !hold_o[stage], clk_i, rst_ni)
     // a held stage keeps its packet
     `HII_ASSERT(HeldKeeps_A, hold_o[stage] && !flush_o[stage] |=> $stable(pkt_i[stage]), clk_i,
                 rst_ni)

@@ -64,8 +64,8 @@ module hii_pfu
     input  irq_offer_t                  irq_offer_i,
     input  logic                        irq_wake_i,
     output irq_answer_t                 irq_answer_o,
-    input  logic                        ac1_keep_i,       // AC1 has started its DTCM read
-    output logic                        preempt_o,        // an entry flushes AD and AC1
+    input  logic                        ac1_keep_i,       // the take keeps the AC1 packet
+    output logic                        preempt_o,        // an entry flushes D, AD and AC1
     input  logic                        wait_ready_i,     // oldest packet waits on the bus
     input  pc_t                         wait_pc_i,
     output logic                        wait_take_o,      // an entry flushes that packet
@@ -227,6 +227,7 @@ module hii_pfu
   side_t         r_side;
   // verilator lint_on UNUSEDSIGNAL
   logic          r_mispredict;
+  logic          wait_take;  // an entry flushes a packet waiting on the bus
   pc_t           r_target;
   logic          btb_mark_wrong;
   logic    [2:0] btb_mark_len;
@@ -234,11 +235,13 @@ module hii_pfu
   assign r_pkt  = pkt_i[StR];
   assign r_side = side_i[StR];
 
+  // A take at a packet waiting in W flushes R too, and R may resolve beside it now that a W
+  // hold stops only the full stages behind it
   hii_pfu_resolve u_resolve (
       .r_pkt_i     (r_pkt),
       .r_side_i    (r_side),
       .hold_r_i    (hold_i[StR]),
-      .restart_i   (w_restart),
+      .restart_i   (w_restart || wait_take),
       .acc_r_i     (acc_r_i),
       .t_r_i       (t_r_i),
       .st0_r_i     (st0_r_i),
@@ -287,7 +290,6 @@ module hii_pfu
   logic        ac1_flush;
   pc_t         take_pc;
   logic        preempt;
-  logic        wait_take;
   entry_req_t  wait_entry;
 
   hii_pfu_irq u_irq (
@@ -437,7 +439,9 @@ module hii_pfu
   // ---------------------------------------------------------------------------
   // D: DISPATCH
   // ---------------------------------------------------------------------------
-  assign dispatch = cand_valid && !hold_i[StD] && !w_restart && !r_mispredict && !preempt;
+  // A take at a waiting packet flushes D too, which a bubble may have left free to dispatch
+  assign dispatch = cand_valid && !hold_i[StD] && !w_restart && !r_mispredict && !preempt &&
+      !wait_take;
   assign d_dispatch_o = dispatch;
   assign d_pkt_o = d_pkt;
   assign d_side_o = d_side;
@@ -449,6 +453,12 @@ module hii_pfu
   // ---------------------------------------------------------------------------
   // A restore takes only the D-state fields the kept packets wrote, because
   // their snapshots can predate an older packet's W write of the others.
+  // A mispredict keeps X and a packet that W holds, which commits later.
+  flow_state_t r_kept_changed;
+
+  assign r_kept_changed = r_side_o.changed | (pkt_i[StX].valid ? side_i[StX].changed : '0) |
+      (w_pkt.valid && hold_i[StW] ? w_side.changed : '0);
+
   function automatic flow_state_t merge(input flow_state_t base, input flow_state_t snapshot,
                                         input flow_state_t changed);
     return merge_fields(base, snapshot, flow_parity_any(changed));
@@ -505,8 +515,7 @@ module hii_pfu
       entry_d = w_restart ? w_entry : wait_entry;
     end else if (r_mispredict) begin
       // keep everything up to the branch: D state from the branch packet
-      spec_d = merge(com_d, r_side_o.state,
-                     r_side_o.changed | (pkt_i[StX].valid ? side_i[StX].changed : '0));
+      spec_d = merge(com_d, r_side_o.state, r_kept_changed);
       npc_d = r_target;
       npc_known_d = 1'b1;
       npc_loop_d = 1'b0;
@@ -688,7 +697,7 @@ module hii_pfu
               rst_ni)
   `HII_ASSERT(OneRestart_A, !(w_restart && r_mispredict), clk_i, rst_ni)
   `HII_ASSERT(PreemptAlone_A, !(preempt && dispatch), clk_i, rst_ni)
-  `HII_ASSERT(WaitTakeHeld_A, wait_take |-> hold_i[StD] && !w_restart && !r_mispredict, clk_i,
+  `HII_ASSERT(WaitTakeAlone_A, wait_take |-> !dispatch && !w_restart && !r_mispredict, clk_i,
               rst_ni)
   `HII_ASSERT(EntryWaitsAlone_A, entry_q.valid |-> !pkt_i[StAd].valid, clk_i, rst_ni)
   `HII_ASSERT(OneNmiInFlight_A, nmi_entries <= 1, clk_i, rst_ni)

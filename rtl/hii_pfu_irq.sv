@@ -13,7 +13,7 @@ module hii_pfu_irq
     input  flow_state_t                 r_changed_i,
     input  flow_state_t                 com_i,            // committed copies
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                        ac1_keep_i,       // AC1 has started its DTCM read
+    input  logic                        ac1_keep_i,       // the take keeps the AC1 packet
     input  pc_t                         npc_i,            // address D dispatches next
     input  logic                        npc_known_i,
     input  logic                        busy_i,           // an entry or redirect is pending
@@ -24,7 +24,7 @@ module hii_pfu_irq
     input  logic        [          2:0] irq_level_i,      // level of the entry in flight
     input  logic                        wait_ready_i,     // oldest packet waits on the bus
     input  pc_t                         wait_pc_i,
-    output logic                        preempt_o,        // the entry flushes AD and AC1
+    output logic                        preempt_o,        // the entry flushes D, AD and AC1
     output logic                        ac1_flush_o,
     output pc_t                         take_pc_o,        // return address of the entry
     output flow_state_t                 keep_state_o,     // D state after the kept packets
@@ -38,11 +38,13 @@ module hii_pfu_irq
   // TAKE AT AD AND AC1
   // ---------------------------------------------------------------------------
   // An offered interrupt is taken in two steps. In the first cycle the
-  // packets in AD and AC1 are flushed, their pointer and repeat-state changes
-  // undone, and the entry is stored with the oldest flushed packet as its
-  // return address. The second injects it at D like an exception entry. A
-  // packet in AC1 whose DTCM read has started is kept, because the read port
-  // cannot drop it.
+  // packets in D, AD and AC1 are flushed, their pointer and repeat-state
+  // changes undone as a mispredict at AC2 does, and the entry is stored with
+  // the oldest flushed packet as its return address. The second injects it at
+  // D like an exception entry, and it moves on through the bubbles while older
+  // packets wait in AC2 to W. A packet in AC1 whose DTCM read has started is
+  // kept while AC2 or R also reads, because the data memory drops an AC1 read
+  // only together with theirs.
   logic        [NumStages-1:1] keep;  // packets the entry leaves in place
   flow_state_t                 keep_state;  // D state after the youngest of them
   flow_state_t                 keep_changed;
@@ -104,9 +106,8 @@ module hii_pfu_irq
   // ---------------------------------------------------------------------------
   // TAKE AT A WAITING PACKET
   // ---------------------------------------------------------------------------
-  // The waiting packet holds D, so this take never meets a dispatch and stays off the D
-  // paths. It flushes every packet in flight, and an entry among them or waiting for
-  // injection is offered again, so only the committed INTM counts.
+  // It flushes every packet in flight and stops the dispatch of its cycle, and an entry
+  // among them or waiting for injection is offered again, so only the committed INTM counts.
   entry_req_t wait_entry;
 
   assign wait_take_o = irq_offer_i.valid && (irq_offer_i.nmi || !com_i.st1[St1Intm]) &&

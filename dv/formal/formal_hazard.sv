@@ -133,6 +133,9 @@ module formal_hazard
   // ---------------------------------------------------------------------------
   logic [NumStages-1:1] valid;
   logic [NumStages-1:1] advance;  // the packet leaves its stage this cycle
+  stage_vec_t full;  // D always counts as full
+
+  assign full = {valid, 1'b1};
 
   for (genvar stage = 1; stage < NumStages; stage++) begin : gen_valid
     assign valid[stage]   = pkt_q[stage].valid;
@@ -240,9 +243,11 @@ module formal_hazard
       assert (!(valid[StAc1] && ac1_read_ok && ac1_stale));
       assert (!(advance[StAc1] && ac1_stale));
 
-      // a hold stops its stage and every stage behind it
+      // a hold stops its stage and the full stages behind it up to the first
+      // bubble, and never an empty stage
       for (int unsigned stage = 1; stage < NumStages; stage++) begin
-        assert (!hold[stage] || hold[stage-1]);
+        assert (!hold[stage] || !full[stage-1] || hold[stage-1]);
+        assert (valid[stage] || !hold[stage]);
       end
       assert (!(d_valid_i && d_stop_i) || hold[StD]);
       assert (!(valid[StAc1] && dm_ac1_hold_i) || hold[StAc1]);
@@ -251,6 +256,7 @@ module formal_hazard
       if (COVER) begin
         cover (dispatch && hold_q[StD] && valid_q[StAd] && |pkt_q[StAd].regs.wr_w);
         cover (&valid && hold[StW]);
+        cover (hold[StW] && valid[StX] && !valid[StR] && advance[StAc2] && dispatch);
         cover (advance[StR] && valid[StW] && |(pkt_q[StR].regs.rd_r & pkt_q[StW].regs.wr_w));
         cover (valid[StAc1] && !ac1_read_ok && ac1_stale);
         cover (valid[StR] && hold[StR] && flush[StR]);

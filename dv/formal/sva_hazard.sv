@@ -59,7 +59,7 @@ module sva_hazard
     $error("Ac1ReadsAfterStore_A");
   end
 
-  // A HOLD STOPS ITS STAGE AND EVERY STAGE BEHIND IT
+  // A HOLD STOPS ITS STAGE AND THE FULL STAGES BEHIND IT
   HoldWhereAsked_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (d_valid_i && d_stop_i -> hold_i[StD]) &&
@@ -71,12 +71,24 @@ module sva_hazard
     $error("HoldWhereAsked_A");
   end
 
+  stage_vec_t full;  // D always counts as full
+
+  assign full = {valid_i, 1'b1};
+
   for (genvar stage = 1; stage < NumStages; stage++) begin : gen_stage
     HoldBehind_A :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i[stage] |-> hold_i[stage-1])
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        hold_i[stage] && full[stage-1] |-> hold_i[stage-1])
     else begin
       failures++;
       $error("HoldBehind_A stage %0d", stage);
+    end
+
+    BubbleNotHeld_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i[stage] |-> valid_i[stage])
+    else begin
+      failures++;
+      $error("BubbleNotHeld_A stage %0d", stage);
     end
 
     // NOTHING LOST OR DUPLICATED

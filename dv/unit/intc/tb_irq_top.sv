@@ -253,6 +253,7 @@ module tb_irq_top;
   int unsigned rpt_worst = 0;
   int unsigned flushed_takes = 0;
   int unsigned kept_takes = 0;
+  int unsigned dropped_takes = 0;  // AC1 flushed after its DTCM read started
   acc_t last_value[reg_idx_e];
   logic halt_seen = 1'b0;
   logic idle_seen = 1'b0;
@@ -310,6 +311,7 @@ module tb_irq_top;
         take_where = stage_text();
         if (u_dut.u_core.pkt_q[StAc1].valid || u_dut.u_core.pkt_q[StAd].valid) flushed_takes++;
         if (u_dut.u_core.pkt_q[StAc1].valid && u_dut.u_core.ac1_keep) kept_takes++;
+        if (u_dut.u_core.ac1_started && !u_dut.u_core.ac1_keep) dropped_takes++;
       end
 
       // the handler's first packet leaves D
@@ -465,11 +467,11 @@ module tb_irq_top;
     check(asleep_cycles >= SleepBeforeWake, $sformatf("asleep %0d cycles", asleep_cycles));
     check(asleep_core_edges == 0, $sformatf("%0d core clock edges asleep", asleep_core_edges));
     check(rpt_takes > 0, "no interrupt taken on the repeated last packet");
-    check(kept_takes > 0, "no take kept a reading AC1 packet");
+    check(dropped_takes > 0, "no take flushed an AC1 packet whose DTCM read had started");
     check(idle_latency != 0, "wake from idle not measured");
 
-    $display("interrupts %0d, taken with AD or AC1 flushed %0d, with AC1 kept %0d", pulses,
-             flushed_takes, kept_takes);
+    $display("interrupts %0d, taken with AD or AC1 flushed %0d, AC1 kept %0d, AC1 read dropped %0d",
+             pulses, flushed_takes, kept_takes, dropped_takes);
     $display("latency: worst %0d cycles (limit %0d), return address %06h,%s", worst,
              LatencyLimit, worst_take, worst_where);
     $display("latency: worst %0d cycles over %0d takes at the repeated last packet %06h",
