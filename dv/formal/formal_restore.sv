@@ -470,6 +470,24 @@ module formal_restore
   );
   assign cfct_matches = cfct_flags(u_pfu.spec.cfct) == cfct_flags(u_reference.ref_cfct_q);
 
+  // A take meets a held W, and its entry moves from AD to AC1 while W holds
+  logic take_under_hold;
+  logic entry_passes;
+  logic entry_ad_held_q;  // an entry in AD while W holds
+
+  assign take_under_hold = preempt && pkt_q[StW].valid && hold[StW];
+  assign entry_passes = entry_ad_held_q && pkt_q[StAc1].valid &&
+      side_q[StAc1].entry == EntryIrq && pkt_q[StAc2].valid && hold[StW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_ad_held_q <= 1'b0;
+    end else begin
+      entry_ad_held_q <= pkt_q[StAd].valid && side_q[StAd].entry == EntryIrq && hold[StW] &&
+          !flush[StAd];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restore_q  <= 1'b0;
@@ -521,6 +539,9 @@ module formal_restore
         cover (cause_q[2] && pkt_q[StAc2].valid && u_pfu.spec.level[0].active);
         cover (cause_q[3]);
         cover (d_dispatch && d_entry && u_pfu.spec.level[0].active);
+        cover (take_under_hold && u_pfu.spec.level[0].active);
+        cover (entry_passes);
+        cover (r_mispredict && pkt_q[StW].valid && hold[StW]);
       end
     end
   end

@@ -8,7 +8,9 @@ module sva_restore (
     input logic com_matches_i,
     input logic cfct_pending_i,
     input logic cfct_matches_i,
-    input logic entry_dispatch_i
+    input logic entry_dispatch_i,
+    input logic take_under_hold_i,  // a take while W holds its packet
+    input logic entry_passes_i  // an entry in AC1 while older packets wait in AC2 to W
 );
 
   int unsigned failures = 0;
@@ -42,18 +44,26 @@ module sva_restore (
 
   EntryDispatch_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) entry_dispatch_i);
+
+  TakeUnderHold_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_under_hold_i);
+
+  EntryPasses_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entry_passes_i);
   // verilator lint_on SYNCASYNCNET
 
 endmodule
 
 bind formal_restore sva_restore u_sva (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .restore_q_i     (restore_q),
-    .cause_q_i       (cause_q),
-    .spec_restored_i (spec_restored),
-    .com_matches_i   (com_matches),
-    .cfct_pending_i  (cfct_pending),
-    .cfct_matches_i  (cfct_matches),
-    .entry_dispatch_i(d_dispatch && d_entry)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .restore_q_i      (restore_q),
+    .cause_q_i        (cause_q),
+    .spec_restored_i  (spec_restored),
+    .com_matches_i    (com_matches),
+    .cfct_pending_i   (cfct_pending),
+    .cfct_matches_i   (cfct_matches),
+    .entry_dispatch_i (d_dispatch && d_entry),
+    .take_under_hold_i(take_under_hold),
+    .entry_passes_i   (entry_passes)
 );

@@ -127,6 +127,10 @@ module tb_sva_restore #(
         d_stop = $urandom_range(0, 7) == 0;
         dm_ac1_hold = $urandom_range(0, 11) == 0;
         dm_w_hold = $urandom_range(0, 11) == 0;
+        // every fourth program holds W three cycles of every four
+        if (program_index % 4 == 3) begin
+          dm_w_hold = cycle % 4 != 0;
+        end
         r_ext_wait = $urandom_range(0, 15) == 0;
         w_space_wait = $urandom_range(0, 15) == 0;
         branch_taken = 1'($urandom_range(0, 1));

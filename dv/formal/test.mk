@@ -46,9 +46,10 @@ formal-sva test-formal-sva:
 	dv/test_result.sh record formal-sva $$code $(FORMAL_SVA_DIR)/test.log $(FORMAL_SVA_DIR)/status
 
 # Planted faults, each put into a copy of the RTL under $(FORMAL_PLANTED_DIR): a restart that
-# keeps the speculative state, an interrupt take that drops the packets it leaves in place, and
-# a packet dispatched beside a committing ret that keeps the old cfct. Each must make at least
-# one part of its split proof fail on an assertion.
+# keeps the speculative state, an interrupt take that drops the packets it leaves in place, a
+# packet dispatched beside a committing ret that keeps the old cfct, and a mispredict that drops
+# the repeat-state changes of a packet that W holds. Each must make at least one part of its
+# proof fail on an assertion.
 FORMAL_PLANTED_DIR := $(BUILD)/formal-planted
 
 # $(call formal_planted,NAME,SED,PROOFS)
@@ -70,4 +71,5 @@ formal-planted:
 	$(call formal_planted,flush,s/spec_d = com_d;/spec_d = spec;/,restore_flush_0_13 restore_flush_14 restore_flush_15); \
 	$(call formal_planted,entry,s/spec_d = merge(com_d.*keep_changed_held);/spec_d = com_d;/,restore_entry_0_10 restore_entry_11 restore_entry_12); \
 	$(call formal_planted,return,s/(com_d.cfct & ~cand_side.changed.cfct)/(spec_d.cfct \& ~cand_side.changed.cfct)/,restore_return_0_10 restore_return_11 restore_return_12); \
+	$(call formal_planted,held_w,s/w_pkt.valid \&\& hold_i\[StW\]/w_pkt.valid \&\& !w_pkt.valid/,restore_mispredict); \
 	exit $$code
