@@ -6,12 +6,16 @@ Usage: latency.py BENCH OUT_DIR [PLUSARGS...]
 
 Each program raises line 3 DELAY cycles after a trigger store, for every DELAY of its sweep.
 The source model changes the line one time unit after a clock edge (+irq_offset=1) and prints
-the cycle E whose edge first samples it. The bench prints a retired packet in the cycle K whose
-edge reads the trace register, which was loaded at the end of W, and W is 6 stages after D. A
-packet that meets no hold after D was therefore dispatched from D by the edge of cycle K - 7,
-and the latency is K - 7 - E edges. A hold after D of the handler's first packet would only make
-the figure larger. The fetch monitor of dv/cycles gives a lower bound as a cross-check: the
-packet cannot leave D before 4 edges after the ITCM grants the vector's word (F0, F1, F2, D).
+the cycle E whose edge first samples it. The dispatch monitor prints the edge D that dispatches
+the handler's first packet, and the latency is D - E edges. Two cross-checks bound it: the bench
+prints a retired packet in the cycle K whose edge reads the trace register, which was loaded at
+the end of W, and W is 6 stages after D, so D <= K - 7, with equality when the packet meets no
+hold after D; and the packet cannot leave D before 4 edges after the ITCM grants the vector's
+word (F0, F1, F2, D), which the fetch monitor of dv/cycles prints. In the cases with W holds the
+monitor also prints every edge at which W keeps its packet, and the share of held edges from E
+to D is given. The whold programs hold W with two stores per packet on one bank, against DMA
+writes to those banks or, in the forced cases, against the bench raising the DTCM's forced-cycle
+flag three cycles of every four, as a second core's stores would.
 """
 import os
 import re
@@ -31,6 +35,8 @@ GRANT_TO_DISPATCH = 4
 RETIRED = re.compile(r"^(\d+): pc=([0-9a-f]+) len=\d+ entry=(\d) user=\d fault=(\d+)(.*)$", re.M)
 RISE = re.compile(rf"^irq (\d+): line {LINE} rise", re.M)
 FETCHED = re.compile(r"^fetch (\d+): addr=([0-9a-f]+)", re.M)
+DISPATCHED = re.compile(r"^dispatch (\d+): pc=([0-9a-f]+) entry=(\d)", re.M)
+W_HELD = re.compile(r"^whold (\d+)$", re.M)
 REG = re.compile(r" (reta|cfct)=([0-9a-f]+)")
 
 # program, delays, extra plusargs
@@ -40,14 +46,21 @@ CASES = [
     ("memory_window", range(0, 16), []),
     ("idle", range(0, 4), []),
     ("xmem", range(0, 24), ["+xmem_latency=28:30", "+irq_live=400"]),
+    ("whold", range(0, 24), ["+dtcm_dma=1800", "+whold_trace"]),
+    ("whold_reads", range(0, 24), ["+dtcm_dma=1800", "+whold_trace"]),
+    ("whold_forced", range(0, 24), ["+whold_force", "+whold_trace", "+irq_live=400"]),
+    ("whold_reads_forced", range(0, 24), ["+whold_force", "+whold_trace", "+irq_live=400"]),
 ]
+W_HOLD_CASES = ("whold", "whold_reads", "whold_forced", "whold_reads_forced")
+SOURCES = {"whold_forced": "whold", "whold_reads_forced": "whold_reads"}
 
 
 class Run:
     """One program at one delay: latency, lower bound, where the entry came, verdict."""
 
     def __init__(self, bench, out, name, delay, plusargs):
-        source = os.path.join(HERE, "..", "tests", "cases", "latency", name + ".s")
+        source = os.path.join(HERE, "..", "tests", "cases", "latency",
+                              SOURCES.get(name, name) + ".s")
         with open(source, encoding="utf-8") as handle:
             text = handle.read().replace(".equ DELAY, 0", f".equ DELAY, {delay}", 1)
         assembler, image_text = hiias.assemble(text, source)
@@ -56,7 +69,7 @@ class Run:
             handle.write(image_text)
         self.labels = assembler.symbols
         run = subprocess.run([bench, f"+prog={stem}.img", "+trace", "+fetch_trace", "+irq_trace",
-                              "+irq_offset=1"] + plusargs,
+                              "+dispatch_trace", "+irq_offset=1"] + plusargs,
                              capture_output=True, text=True, timeout=120)
         log = run.stdout + run.stderr
         with open(stem + ".log", "w", encoding="utf-8") as handle:
@@ -66,7 +79,7 @@ class Run:
             re.search(r"^(MISMATCH|FAIL).*$", log, re.M) or re.search(r".*", "no verdict")).group(0)
         self.load_faults = sum(1 for m in RETIRED.finditer(run.stdout)
                                if m.group(3) == "1" and int(m.group(2), 16) == 0x4000 + 8 * 8)
-        self.latency = self.bound = None
+        self.latency = self.bound = self.retired = self.held = None
         self.where = "no entry"
         rise = RISE.search(run.stdout)
         records = list(RETIRED.finditer(run.stdout))
@@ -78,7 +91,14 @@ class Run:
                 self.where = "the packet after the entry is not at the vector"
                 break
             start = int(rise.group(1))
-            self.latency = int(first.group(1)) - TRACE_AFTER_DISPATCH - start
+            self.retired = int(first.group(1)) - TRACE_AFTER_DISPATCH - start
+            dispatches = [int(m.group(1)) for m in DISPATCHED.finditer(run.stdout)
+                          if int(m.group(2), 16) == VECTOR and m.group(3) == "0"
+                          and int(m.group(1)) > start]
+            if dispatches:
+                self.latency = dispatches[0] - start
+                held = [int(m.group(1)) for m in W_HELD.finditer(run.stdout)]
+                self.held = sum(1 for edge in held if start < edge <= dispatches[0])
             grants = [int(m.group(1)) for m in FETCHED.finditer(run.stdout)
                       if int(m.group(2), 16) == VECTOR & ~3 and int(m.group(1)) >= start]
             if grants:
@@ -117,6 +137,9 @@ def main():
                 problems.append(f"delay {delay}: {run.verdict}")
             if run.latency is None:
                 problems.append(f"delay {delay}: no latency measured ({run.where})")
+            elif run.latency > run.retired:
+                problems.append(f"delay {delay}: dispatch {run.latency} cycles after the line, "
+                                f"later than the trace allows ({run.retired})")
         measured = [(run.latency, delay, run) for delay, run in runs if run.latency is not None]
         if name == "xmem" and any(run.load_faults for _, run in runs):
             problems.append("external loads fault with slot 8, so no entry waits behind one")
@@ -133,6 +156,16 @@ def main():
             last = [(lat, d, r) for lat, d, r in measured if "with 0 rpt runs left" in r.where]
             if name == "rpt_nested" and last:
                 text += f"; last rpt run: {max(last, key=lambda item: item[0])[0]} cycles"
+            if name in W_HOLD_CASES:
+                held = sum(run.held for _, _, run in measured)
+                edges = sum(lat for lat, _, _ in measured)
+                most = max(measured, key=lambda item: item[2].held / item[0])
+                text += (f"; W held {held} of {edges} cycles from line to handler "
+                         f"({100 * held // edges} %), at most {most[2].held} of {most[0]} "
+                         f"at delay {most[1]}; at most "
+                         f"{max(run.retired for _, _, run in measured)} cycles from the trace")
+                if not any(run.held for _, _, run in measured):
+                    problems.append("W never held between a line and its handler")
             if latency > LIMIT:
                 problems.append(f"{latency} cycles is above the limit of {LIMIT}")
             if worst is None or latency > worst[0]:

@@ -21,3 +21,6 @@ jtag_host.sv
 tb_top.sv
 ../cycles/fetch_monitor.sv
 ../cycles/itcm_dma.sv
+../latency/dispatch_monitor.sv
+../latency/dtcm_dma.sv
+../latency/whold_force.sv

@@ -4,8 +4,9 @@ TOP_RANDOM_PACKETS ?= 300
 TOP_RANDOM_EXT_SEEDS ?= 8
 TB_DIR := $(BUILD)/tb
 TB_BENCH := $(TB_DIR)/obj/Vtb_top
-TB_SOURCES := dv/model/hii_iss.sv $(wildcard dv/tb/*.sv dv/dma/*.sv dv/jtag/*.sv dv/cycles/*.sv) \
-  dv/tb/files.f dv/tb/lint.vlt
+TB_SOURCES := dv/model/hii_iss.sv \
+  $(wildcard dv/tb/*.sv dv/dma/*.sv dv/jtag/*.sv dv/cycles/*.sv dv/latency/*.sv) dv/tb/files.f \
+  dv/tb/lint.vlt
 COV_TB_DIR := $(COV_DIR)/tb
 COV_TB_BENCH := $(COV_TB_DIR)/obj/Vtb_top
 TESTS += top
@@ -22,8 +23,10 @@ $(TB_BENCH): $(RTL_SOURCES) $(TB_SOURCES)
 # tb_top is built once per parameter set and kind of build, and every program, seed and script
 # of that set runs on that one binary:
 #   build/tb            default parameters, optimized, with the fetch monitor and the ITCM DMA
-#                       traffic of dv/cycles bound in (both idle without +fetch_trace and
-#                       +itcm_dma); test-top, penalty, kernels, cycles, latency, jtag-top,
+#                       traffic of dv/cycles and the dispatch monitor, DTCM DMA traffic and
+#                       W-hold forcing of dv/latency bound in (each idle without its plusarg:
+#                       +fetch_trace, +itcm_dma, +dispatch_trace, +dtcm_dma, +whold_force);
+#                       test-top, penalty, kernels, cycles, latency, jtag-top,
 #                       jtag-boot, adc, irq-random, the upset tests and the long runs
 #   build/tb-small      every parameter at its small end, and build/tb-large at its large end,
 #                       unoptimized (test-top-small, test-top-large, top-ends-long)
