@@ -30,6 +30,8 @@ fall:   st t0, *(#IRQ_RAISE)
         add #0x0100, t0
         sub #1, t1
         bcc.nz t1, fall
+        rpt 30                          ; the last pulse of the first loop comes first
+        nop
         ld #0x0047, t0
         ld #24, t1
         ld #1, t3
