@@ -167,3 +167,21 @@ R4-10 the equivalence run on the routed netlist    medium   the routed netlist i
       ended undecided                                       synthesized one register by register, and that                                             release RTL
                                                             netlist to the RTL
 ===== ============================================ ======== ==================================================== ===================================== ========
+
+Cluster review
+--------------
+
+The plan of the dual-core cluster was worked through in the same way. Its case DR-13 changes
+both builds, and its take and hold part is built and tested on one core. The state is that of
+the runs named.
+
+===== ============================================ ======== ==================================================== ====================================== ========
+Case  Failing case                                 Severity Fix                                                  Test or run                            State
+===== ============================================ ======== ==================================================== ====================================== ========
+DR-13 two cores storing twice per packet into one  medium   a hold freezes stages only back to the first empty   the ``whold`` cases of make latency    passes,
+      bank hold W three cycles of four, and D               stage, and an interrupt or NMI take flushes D, AD    (11 cycles worst with W held in 85 %   one core
+      waited behind them, so a line reached its             and AC1, restored as a mispredict in front of AC2    of the cycles), test-intc-top, the
+      handler after 17 cycles                               and replayed after the return (interface, Interrupt  restore proofs and ``hazard`` in make
+                                                            entry); an AC1 packet whose DTCM read has started    formal, make formal-planted
+                                                            stays while AC2 or R reads (``take-ac1-dtcm-kept``)
+===== ============================================ ======== ==================================================== ====================================== ========

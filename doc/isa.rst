@@ -518,6 +518,10 @@ after loop-back decisions.
 the whole of st1 from the frame at ssp and adds 4 to ssp. The new code is fetched in the mode
 of the restored st1.UM.
 
+An interrupt is taken in front of AC2. The packets in D, AD and AC1 are flushed, restored as
+a mispredict in front of AC2 restores them, and run again after the return, while the older
+packets finish. The take and its latency are given in the interface document (Interrupt entry).
+
 A ``reti`` ends the newest entry, whichever kind it was. The entry writes its kind into the new
 cfct: bit 12 for an interrupt line, bit 11 for the error NMI, and neither for an exception
 (a fault, ``trap``, an illegal instruction or pair, a privilege or MPU violation, or slot 14).
@@ -659,6 +663,12 @@ Timing
 D dispatches one packet per cycle. A packet that meets no hold retires in the cycle after the
 packet before it, and the table gives the cycles that a case adds to that count. The figures
 hold for code in the ITCM and data in the DTCM.
+
+A stage that waits keeps its packet and holds the full stages behind it, back to the first empty
+stage. The packet behind that empty stage moves on into it, so a wait in W, such as a store
+that waits for its DTCM bank, stops a younger packet only once every stage between the two is
+full. A packet that reads a register in AD still waits in D for an older writer of it that W
+keeps.
 
 ================================================================ ==============
 Case                                                             Cycles added

@@ -71,7 +71,8 @@ interrupt controller                 test-intc,            level and edge lines,
                                                            line's handler
 interrupt entry at the top           test-intc-top,        random takes from straight code and    runs
                                      test-intc-xmem        from nested repeats with the worst
-                                                           latency, idle with the clock stopped;
+                                                           latency, takes that drop a started
+                                                           AC1 read, idle with the clock stopped;
                                                            takes at packets waiting for
                                                            external loads or buffer space, each
                                                            load read once
@@ -122,10 +123,18 @@ entry kind that the model keeps in cfct, so ``irq_exception_in_handler`` and
 line or NMI handler lets a lower line in. ``make test-irq-random`` runs random programs with
 random lines.
 
-``make latency`` measures the interrupt latency from an ``irq_i`` edge to the handler's first
-packet in D from the trace, from straight code, inside ``rpt`` in two ``rptb`` levels and on its
-last run, behind a store, a load of the same word and a register-window access, from ``idle``
-and behind an external load, and fails above 14 cycles.
+``make latency`` measures the interrupt latency from an ``irq_i`` edge to the dispatch of the
+handler's first packet from D, which a monitor of the core prints, from straight code, inside
+``rpt`` in two ``rptb`` levels and on its last run, behind a store, a load of the same word and a
+register-window access, from ``idle``, behind an external load and while W holds, and fails
+above 14 cycles. The trace gives an upper bound and the fetch of the vector a lower bound of
+each figure. In ``whold`` every packet stores twice into one bank, so each spends two cycles in
+W, and DMA writes into the same banks take forced cycles from W. ``whold_reads`` adds a DTCM
+read to every packet, so that AC1, AC2 and R read while W holds. These two cases print the
+share of cycles from the line to the handler in which W held its packet. ``whold_forced`` and
+``whold_reads_forced`` run the same programs without DMA, while the bench raises the DTCM's
+forced-cycle flag three cycles of every four, so that W writes nothing and holds in those cycles
+as it does when a second core stores into the same bank.
 
 ``make test-jtag-top`` drives the JTAG pins from a host model with a TCK period that is no
 multiple of the core clock: IDCODE and BYPASS, memory reads and writes while a program runs
@@ -345,9 +354,10 @@ Proof                   States                                          Depth   
                         starts its AC1 read while an older packet still
                         has to write what it reads (W results are
                         bypassed to R and X), a hold stops its stage
-                        and every stage behind it, and every packet
-                        stays, moves one stage on, leaves W or is
-                        flushed, never lost or doubled
+                        and the full stages behind it up to the first
+                        empty one and never an empty stage, and every
+                        packet stays, moves one stage on, leaves W or
+                        is flushed, never lost or doubled
 ``repeat_pfu``          next packet, repeat, rptc, brc, rsa and rea     12           runs
                         after each dispatch equal a reference of the
                         repeat rules, the packet under rpt runs
@@ -391,7 +401,8 @@ at ``FORMAL_JOBS=3`` and a load average of 8 to 15 the slowest part, ``restore_f
 157 s, where the unsplit proofs had taken up to 1,026 s in the release CI rehearsal.
 
 ``make formal-planted`` shows that the split parts still find a fault. It puts one fault into a
-copy of ``hii_pfu`` for each split proof and runs that proof's parts on the copy:
+copy of ``hii_pfu`` for each split proof and runs that proof's parts on the copy, and a fourth
+fault for ``restore_mispredict``, which a W that holds while R resolves makes reachable:
 
 ======================= ================================================ ======================
 Proof                   Fault                                            Parts that fail
@@ -402,11 +413,19 @@ Proof                   Fault                                            Parts t
                         without the packets it leaves in place           7, 11 and 12
 ``restore_return``      a packet dispatched in the cycle a ret commits   ``restore_return_12``
                         keeps the old cfct (Design review, R3-7)         alone, in cycle 12
+``restore_mispredict``  a mispredict drops the repeat-state changes of   the proof, in cycle 11
+                        an older packet that W holds
 ======================= ================================================ ======================
 
 The ret fault is found only in cycle 12, so that part is needed for it. Each fault failed on the
 reference's checks of the repeat state or on the check of the saved flags, never on a time-out.
-``make formal-planted FORMAL_JOBS=2`` took 8 minutes at a load average of 21 to 34.
+``make formal-planted FORMAL_JOBS=2`` took 8 minutes at a load average of 21 to 34. With the
+fourth fault, ``make formal-planted FORMAL_JOBS=1`` took 12 minutes at a load average of about
+20, and every part failed as the table gives.
+
+``restore_covers`` also reaches an interrupt take while W holds its packet, an entry that moves
+from AD to AC1 while W holds, and a mispredict beside a packet that W holds. The assertion bench
+of the restore harness holds W three cycles of every four in every fourth program.
 
 We state these assumptions:
 
@@ -475,6 +494,8 @@ a double-bit error on a dual MAC's coefficient read             ``mac2_coef`` in
 a branch target straddling two lines, bus error on the second   ``cache_bus_error`` in test-top,            runs
                                                                 test-icache
 a DMA write to the word the core reads that cycle               ``dma_race`` in test-top                    runs
+interrupt latency while W holds three cycles of every four, as  ``whold_forced``, ``whold_reads_forced`` in runs
+two cores storing into one bank make it                         make latency (one core, W hold forced)
 =============================================================== =========================================== ========
 
 Review cases still open

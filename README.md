@@ -67,19 +67,26 @@ under the top-level bench and started from unknown values (see `syn/README.rst`)
 - The top-level bench is built once per parameter set, its generated code compiles on every
   core, objects are cached by content, and CI runs coverage with its thresholds in one schedule
   with the tests. The restore proofs are split by the cycle of their checks.
+- A stage that waits holds only the full stages behind it, and the packet behind the first
+  empty stage moves on into it. An interrupt take flushes the packets in D, AD and AC1 and
+  restores their state as a mispredict in front of AC2 would, so the entry and the handler's
+  first packets pass the older packets that wait in AC2 to W. The latency stays within 11 cycles
+  while W holds in 85 % of the cycles.
 
-The synthesis estimate below was made on this RTL, and it meets 64 MHz. Laid out, this RTL
-misses 64 MHz by 0.46 ns at the slow corner on the path into the accumulator parity flops
-(known issue `timing-pnr-x-acc`), where the release 1.0 RTL met. The netlist checks were made
-on the release 1.0 RTL, as the table says.
+The synthesis estimate below was made on this RTL, and it meets 64 MHz. The layout was made
+before the hold and take change: laid out, that RTL misses 64 MHz by 0.46 ns at the slow corner
+on the path into the accumulator parity flops (known issue `timing-pnr-x-acc`), where the
+release 1.0 RTL met. The netlist checks were made on the release 1.0 RTL, as the table says.
 
 What is still open is listed in `dv/known_issues.txt`, a line and a reason each. One is a
 known data fault: a call frame pushed onto two core registers of the register window writes
 only the first (`ccall_frame_window`, `call_frame_window`), and one pushed onto another unit's
 registers is read back wrongly by `ret` (`frame_window_units`). A fix of the first passed the
 tests but missed 64 MHz, and was not taken. Software must keep sp out of the register window.
-Also open: a `bcc` that D predicts taken without a BTB entry whose target is fetched costs 3, 6
-or 8 cycles, the mutants that survive, and the limits of each test and proof.
+Also open: an interrupt take keeps an AC1 packet whose DTCM read has started while an older
+packet in AC2 or R reads the DTCM (`take-ac1-dtcm-kept`), a `bcc` that D predicts taken without
+a BTB entry whose target is fetched costs 3, 6 or 8 cycles, the mutants that survive, and the
+limits of each test and proof.
 
 ## Documents
 
@@ -142,23 +149,23 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | programs, kernels and upsets at each parameter end | pass | 105 checks pass at each end; at the small end the directed programs that do not fit its TCMs are left out by rule | `make test-top-small`, `make test-top-large` |
 | correlation of ADC blocks streamed through the slave, against NumPy | bit-exact | bit-exact, 8 seeds of 64 blocks, release RTL | `make adc-long` |
 | random programs against the model, 200 from the ITCM and 100 from external memory, 800 packets each, with every directed program | pass | 528 of 528, release RTL (`xmem_call_frame` as its then known issue of the model, since mended) | `make top-long` |
-| random programs with random interrupt lines against the model | pass | 100 of 100, release RTL | `make irq-random` |
+| random programs with random interrupt lines against the model | pass | 100 of 100, this RTL and release RTL | `make irq-random` |
 | `rpt 63` in two `rptb` levels, `rptb \|\| lda` then an access through the pointer, back-to-back MACs | no lost cycle | none lost | `make test-cycles` |
 | a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost | `make test-cycles` |
 | a `bcc` to the next packet, taken or not | no lost cycle | none lost | `make test-cycles` |
 | a `ccall` that falls through, in a loop | no lost cycle | none lost (5 cycles on every pass in release 1.0) | `make test-cycles` |
 | a `bcc` without a BTB entry that D predicts taken (backward) | below the mispredict penalty of 5 cycles | 1 cycle when the queue still holds its target (`bcc_back_queued`, first pass of `bcc_loop`, 6 in release 1.0); 3, 6 or 8 cycles when the target is fetched (6 in `bcc_back_fetched`), missed after two attempts and listed as `perf-static-taken` | `make test-cycles` |
-| interrupt line to the handler's first packet in D, handler in the ITCM | at most 14 cycles | 10 cycles worst on this RTL, from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle and behind an external load | `make test-latency` |
+| interrupt line to the dispatch of the handler's first packet from D, handler in the ITCM | at most 14 cycles | this RTL: 9 cycles worst from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle and behind an external load; while W holds, 9 cycles with W held in 55 % of the cycles from line to handler (two stores per packet on one bank against DMA writes) and 11 cycles with W held in 85 % (the same with the DTCM's forced-cycle flag raised by the bench three cycles of every four, in place of a second core's stores); RTL before the hold and take change, with the same cases: 9 cycles worst without W holds (10 as the trace measured it then), 11 with W held in 52 % and 20 with W held in 84 % | `make test-latency` |
 | 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000), release RTL | `make upset` |
 | double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset and 100 of 100 never read (found by the scrubber), release RTL | `make upset`, `make test-upset-double` |
 | register and configuration register upsets detected | all | 1,000 of 1,000, release RTL, with the MPU regions, ICFG, XPAGE, ICCTRL, watchdog, scrub and debug setup among the flipped bits (180 of them reported as configuration events) | `make upset`, `make test-upset-reg` |
 | single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 2,000 of 2,000 single-bit and 500 of 500 double-bit, release RTL; 65 data upsets read in programs where the bench cannot tell a hit are not checked for their event | `make upset`, `make test-upset-cache` |
 | RTL line and branch coverage of the CI runs | 90 %, every uncovered item with its reason | lines 95.9 % (1,230 of 1,283), branches 96.9 % (1,949 of 2,011), functional bins 89.0 % (292 of 328, the five bins of a mispredict that refetches are now unreachable); every uncovered item has its reason in `dv/coverage/unreached.txt`; run in CI | `make coverage`, `bash .ci/run` |
-| interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven, each proof within five minutes | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; in the CI rehearsal (four at a time, load average about 12) the longest took 155 s (`dmem_progress_ecc`) and every restore part at most 86 s; `dmem_progress_ecc` took 324 s at a load average of 8 to 15 elsewhere (known issue `weak-formal-dmem-ecc-time`); `make formal-planted` fails every split proof on a planted fault | `make formal`, `make formal-planted` |
+| interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven, each proof within five minutes | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; in the CI rehearsal (four at a time, load average about 12) the longest took 155 s (`dmem_progress_ecc`) and every restore part at most 86 s; `dmem_progress_ecc` took 324 s at a load average of 8 to 15 elsewhere (known issue `weak-formal-dmem-ecc-time`); `make formal-planted` fails every split proof on a planted fault; on this RTL the proofs that the hold and take change touches (`hazard`, `hazard_covers`, `repeat_pfu`, every restore proof and `restore_covers`) were run again and pass, and `make formal-planted` fails every split proof and `restore_mispredict` (a mispredict that drops the repeat-state changes of a packet that W holds) on its planted faults | `make formal`, `make formal-planted` |
 | deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 106 rows (row 4 left the table when its line was rewritten): 100 killed in the CI rehearsal; 60, 72, 80 and 91 proven equal (SymbiYosys, yosys, eqy), 50 and 82 waived as not visible in simulation | `make mutants` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 21 minutes (1,249 s) on 8 cores with an empty HOME and an empty compiler cache: lint, elaboration, the 52 tests of `make test` and the 40 coverage runs with the report in 13 minutes (the longest, `test-jtag-top`, 289 s), mutants 8 minutes (release 1.0: 67 to 102 minutes without coverage) | `bash .ci/run` |
-| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the top meets by 0.21 ns (234,140 cells); release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); the units changed since were built alone on their branches (`syn/README.rst`) | `make synth-hii_dsp_top`, `make synth` |
-| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | this RTL: missed, setup -0.460 ns at the slow corner (-0.468 ns with OR_SEED 2), hold 0.152 ns, 0 of 290,443 nets unrouted, 0 DRC and 0 antenna violations (known issue `timing-pnr-x-acc`); release RTL: setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns | `make pnr` |
+| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the top meets by 0.02 ns (234,979 cells) and `hii_core` alone by 0.01 ns (165,071 cells), with `SYNTH_THREADS=2`; before the hold and take change the top met by 0.21 ns (234,140 cells) and `hii_core` alone missed by 0.38 ns with the same setting; release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); the units changed since were built alone on their branches (`syn/README.rst`) | `make synth-hii_dsp_top`, `make synth` |
+| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | RTL before the hold and take change (not laid out since): missed, setup -0.460 ns at the slow corner (-0.468 ns with OR_SEED 2), hold 0.152 ns, 0 of 290,443 nets unrouted, 0 DRC and 0 antenna violations (known issue `timing-pnr-x-acc`); release RTL: setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns | `make pnr` |
 | synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL (30 minutes on two threads), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof | `make equiv` |
 | routed netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL, in two steps: the routed netlist against the synthesized one, register by register (95 seconds), then that netlist against the RTL as `make equiv` does (36 minutes on three threads), with the same limits | `make equiv-routed`, after `make pnr` |
 | synthesized and routed netlists under the top-level bench | passes as the RTL does | kernels bit-exact (FIR 1.939), interrupt, DMA, random and JTAG programs pass on both netlists, release RTL (upset injection and coverage left out) | `make gate-sim`, for the routed netlist with `NETLIST_SYNTH=0 GATE_NETLIST=...` |
