@@ -515,8 +515,10 @@ the ITCM and nothing for the entry to wait for: 2 cycles of synchronizer, 1 of p
 priority, 1 to take, 1 of injection, then F0, F1, F2 and the queue, 10 cycles against the limit
 of 14. A first packet that spans two fetch words adds one, and each cycle that the entry waits
 in D adds one. A W that holds, for example on a DTCM bank that a store shares with DMA or with
-the other store of its packet, adds nothing. A packet waiting on the external data unit adds
-nothing either, since the entry flushes it. An entry taken before such a packet starts to wait is flushed with it and taken again, which
+the other store of its packet, adds nothing, except that an AC1 packet that the take keeps
+holds the entry in AD until AC2 moves on. With W held three cycles of every four this added up
+to 2 cycles (``make latency``). A packet waiting on the external data unit adds nothing, since
+the entry flushes it. An entry taken before such a packet starts to wait is flushed with it and taken again, which
 adds the cycles until X and W are empty and one of injection.
 
 Idle and clock gating

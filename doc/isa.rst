@@ -520,7 +520,8 @@ of the restored st1.UM.
 
 An interrupt is taken in front of AC2. The packets in D, AD and AC1 are flushed, restored as
 a mispredict in front of AC2 restores them, and run again after the return, while the older
-packets finish. The take and its latency are given in the interface document (Interrupt entry).
+packets finish. The take, the one case in which an AC1 packet stays, and the latency are given
+in the interface document (Interrupt entry).
 
 A ``reti`` ends the newest entry, whichever kind it was. The entry writes its kind into the new
 cfct: bit 12 for an interrupt line, bit 11 for the error NMI, and neither for an exception
