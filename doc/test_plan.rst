@@ -420,8 +420,8 @@ Proof                   Fault                                            Parts t
 The ret fault is found only in cycle 12, so that part is needed for it. Each fault failed on the
 reference's checks of the repeat state or on the check of the saved flags, never on a time-out.
 ``make formal-planted FORMAL_JOBS=2`` took 8 minutes at a load average of 21 to 34. With the
-fourth fault, ``make formal-planted FORMAL_JOBS=1`` took 12 minutes at a load average of about
-20, and every part failed as the table gives.
+fourth fault, ``make formal-planted FORMAL_JOBS=1`` took 12 and 8 minutes in two runs at a load
+average of 10 to 20, and every part failed as the table gives.
 
 ``restore_covers`` also reaches an interrupt take while W holds its packet, an entry that moves
 from AD to AC1 while W holds, and a mispredict beside a packet that W holds. The assertion bench
