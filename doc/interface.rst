@@ -476,21 +476,22 @@ The core takes an offered interrupt when all of these hold in one cycle:
 In the cycle it is taken, the packets in D, AD and AC1 are flushed, which have no visible effect
 yet, and their pointer and repeat-state changes are undone as a mispredict in front of AC2 would
 undo them. They run again after the return. The older packets in AC2 to W finish as before. A
-register-window read is made in the cycle its packet leaves AC1, so a flushed packet has made
-none. A packet in AC1 whose DTCM read has been requested is flushed with the others when no
-older packet in AC2 or R reads the DTCM, and otherwise stays and commits, because the data
-memory drops a requested read only together with the reads of AC2 and R. The entry keeps the
-slot and level of that cycle's offer, even if the line drops later, and its return address is
-the oldest flushed packet, or the packet that D would have dispatched next, after loop-back
-decisions. In the next cycle the entry pseudo-packet is injected at D. It waits there only for
-older packets in AC2 to W that it depends on: a serializing packet other than a register-window
-read (which made its access in AC1), and a writer of reta, cfct or ssp. A hold reaches back only
-to the first empty stage (instruction set, Timing), so the entry and the handler's first packets
-move on through AD and AC1 while older packets still wait in AC2 to W. The controller acknowledges the entry when it commits, so an entry flushed by an older fault
-or mispredict is taken again later. An interrupt entry whose frame push fails
-goes to slot 14 and is not acknowledged (see the instruction set, Entries and returns). An interrupt taken while ``idle`` is in AD
-or AC1 returns to the ``idle``. One taken while ``idle`` is in AC2 to W is entered after it, with
-the packet after ``idle`` as return address, and the core does not sleep.
+register-window read is made in the cycle its packet leaves AC1, so a flushed packet has made none.
+A packet in AC1 whose DTCM read has been requested is flushed with the others when no older packet
+in AC2 or R reads the DTCM, and otherwise stays and commits, because the data memory drops a
+requested read only together with the reads of AC2 and R. The entry keeps the slot and level of
+that cycle's offer, even if the line drops later, and its return address is the oldest flushed
+packet, or the packet that D would have dispatched next, after loop-back decisions. In the next
+cycle the entry pseudo-packet is injected at D. It waits there only for older packets in AC2 to W
+that it depends on: a serializing packet other than a register-window read (which made its access
+in AC1), and a writer of reta, cfct or ssp. A hold reaches back only to the first empty stage
+(instruction set, Timing), so the entry and the handler's first packets move on through AD and AC1
+while older packets still wait in AC2 to W. The controller acknowledges the entry when it commits,
+so an entry flushed by an older fault or mispredict is taken again later. An interrupt entry whose
+frame push fails goes to slot 14 and is not acknowledged (see the instruction set, Entries and
+returns). An interrupt taken while ``idle`` is in AD or AC1 returns to the ``idle``. One taken
+while ``idle`` is in AC2 to W is entered after it, with the packet after ``idle`` as return
+address, and the core does not sleep.
 
 When the oldest packet in flight waits on the external data unit, the interrupt is taken at that
 packet instead. This is a packet in W that waits for write-buffer space, or a packet in R that
@@ -510,16 +511,16 @@ and no longer once every answer is in. A packet that has read the register windo
 flushed this way, because its read had effects, and it is entered after as before. The take
 does not need D, which the waiting packet holds, so it adds nothing to the D-stage paths.
 
-Latency from a line to the dispatch of the handler's first packet from D, with the handler in
-the ITCM and nothing for the entry to wait for: 2 cycles of synchronizer, 1 of pending, 1 of
-priority, 1 to take, 1 of injection, then F0, F1, F2 and the queue, 10 cycles against the limit
-of 14. A first packet that spans two fetch words adds one, and each cycle that the entry waits
-in D adds one. A W that holds, for example on a DTCM bank that a store shares with DMA or with
-the other store of its packet, adds nothing, except that an AC1 packet that the take keeps
-holds the entry in AD until AC2 moves on. With W held three cycles of every four this added up
-to 2 cycles (``make latency``). A packet waiting on the external data unit adds nothing, since
-the entry flushes it. An entry taken before such a packet starts to wait is flushed with it and taken again, which
-adds the cycles until X and W are empty and one of injection.
+Latency from a line to the dispatch of the handler's first packet from D, with the handler in the
+ITCM and nothing for the entry to wait for: 2 cycles of synchronizer, 1 of pending, 1 of priority,
+1 to take, 1 of injection, then F0, F1, F2 and the queue, 10 cycles against the limit of 14. A
+first packet that spans two fetch words adds one, and each cycle that the entry waits in D adds
+one. A W that holds, for example on a DTCM bank that a store shares with DMA or with the other
+store of its packet, adds nothing, except that an AC1 packet that the take keeps holds the entry in
+AD until AC2 moves on. With W held three cycles of every four this added up to 2 cycles
+(``make latency``). A packet waiting on the external data unit adds nothing, since the entry
+flushes it. An entry taken before such a packet starts to wait is flushed with it and taken again,
+which adds the cycles until X and W are empty and one of injection.
 
 Idle and clock gating
 ~~~~~~~~~~~~~~~~~~~~~
