@@ -1,5 +1,5 @@
 # Interrupt latency from an irq_i rise to the dispatch of the handler's first packet from D,
-# measured from the retirement trace on the top-level bench
+# measured by the dispatch monitor on the top-level bench, also while W holds
 LATENCY_DIR := $(BUILD)/latency
 TESTS += latency
 
