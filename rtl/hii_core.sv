@@ -1014,13 +1014,20 @@ module hii_core
       end
     end
 
-    // Every request of the core is in its vectors
+    // Every request of the core is in its vectors. A read that a take has dropped is still
+    // shown for a cycle after its stage was flushed, but AC1 asks for nothing then.
     logic [2:0][1:0][MaxDtcmBanks-1:0] read_need;
     logic [1:0][1:0][MaxDtcmBanks-1:0] store_need;
 
-    assign read_need[0]  = word_banks(dm_rd_b_o.addr, dm_rd_b_o.valid, dm_rd_b_o.wide);
-    assign read_need[1]  = word_banks(dm_rd_c_o.addr, dm_rd_c_o.valid, dm_rd_c_o.wide);
-    assign read_need[2]  = word_banks(dm_rd_d_o.addr, dm_rd_d_o.valid, dm_rd_d_o.wide);
+    assign read_need[0] = word_banks(
+        dm_rd_b_o.addr, dm_rd_b_o.valid && dm_ac1_valid_o, dm_rd_b_o.wide
+    );
+    assign read_need[1] = word_banks(
+        dm_rd_c_o.addr, dm_rd_c_o.valid && dm_ac1_valid_o, dm_rd_c_o.wide
+    );
+    assign read_need[2] = word_banks(
+        dm_rd_d_o.addr, dm_rd_d_o.valid && dm_ac1_valid_o, dm_rd_d_o.wide
+    );
     assign store_need[0] = word_banks(dm_wr_e_o.addr, dm_wr_e_o.valid, dm_wr_e_o.wide);
     assign store_need[1] = word_banks(dm_wr_f_o.addr, dm_wr_f_o.valid, dm_wr_f_o.wide);
 
