@@ -665,11 +665,12 @@ D dispatches one packet per cycle. A packet that meets no hold retires in the cy
 packet before it, and the table gives the cycles that a case adds to that count. The figures
 hold for code in the ITCM and data in the DTCM.
 
-A stage that waits keeps its packet and holds the full stages behind it, back to the first empty
-stage. The packet behind that empty stage moves on into it, so a wait in W, such as a store
-that waits for its DTCM bank, stops a younger packet only once every stage between the two is
-full. A packet that reads a register in AD still waits in D for an older writer of it that W
-keeps.
+A stage that waits keeps its packet and holds the full stages behind it, towards D, back to the
+first empty stage. The stages behind that empty stage move on and fill it, so a bubble ahead of
+a held stage is closed while the hold lasts. For example, with W held by a store that has lost
+its bank and X empty, the packet in R moves into X and D goes on dispatching until every stage
+up to W holds a packet. This holds in both builds. A packet that reads a register in AD still
+waits in D for an older writer of it that W keeps.
 
 ================================================================ ==============
 Case                                                             Cycles added
@@ -693,17 +694,12 @@ conditional branch right after another conditional branch        1
 (alternate fill, below)
 ================================================================ ==============
 
-A hold stops the stage it comes from and the stages behind it, towards D, back to the first
-empty stage. The stages behind that empty stage move on and fill it, so a bubble ahead of a
-held stage is closed while the hold lasts. For example, with W held by a store that has lost
-its bank and X empty, the packet in R moves into X and D goes on dispatching until every stage
-up to W holds a packet. This holds in both builds.
-
 An interrupt or the error NMI is taken by flushing the packet in D and the packets in AD and
-AC1, which run again after the handler returns. A packet in AC1 that has already read the
-register window is kept and commits. The entry and the first packets of the handler then move
-through AD and AC1 while older packets still wait in AC2 to W, so a hold there delays the
-handler only once it reaches D. The conditions of a take and its latency are given in the
+AC1, which run again after the handler returns. A register-window read is made in the cycle its
+packet leaves AC1, so a packet in AC1 has made none and is flushed like the others. The entry
+and the first packets of the handler then move through AD and AC1 while older packets still wait
+in AC2 to W, so a hold there delays the handler only once it reaches D. The conditions of a
+take, the one case in which an AC1 packet is kept and commits, and the latency are given in the
 interface specification (Interrupt entry). The mispredict penalty above and the interrupt
 latency given there do not change.
 
@@ -770,7 +766,8 @@ build, so both cores can start one image at address 0 of their ITCMs::
 
 The cores share work through eight semaphores, SEM0 to SEM7 at 0x8338 to 0x833F. A read of a
 semaphore is a test-and-set. It returns 1 when it took the semaphore and 0 when either core
-owns it, and a store of any value by the owner releases it::
+owns it, and a store of any value by the owner releases it. An ``ldl`` reads two semaphores and
+can take both::
 
     take:  ld *(#0x8338), t0        ; SEM0, 1 when taken
            bcc.z t0, take
@@ -778,12 +775,14 @@ owns it, and a store of any value by the owner releases it::
            st t0, *(#0x8338)        ; release
 
 The take becomes final when the ``ld`` commits. A packet that faults after its read, or is
-flushed, releases what it took, so a fault inside the loop never leaves the semaphore owned.
-A bit operation that writes back (``bset``, ``bclr``, ``bnot``) reads and then stores the
-semaphore, so it releases what its own read took. A core rings the other core's doorbell, an
-interrupt line of the other core, by storing 1 to DBELL1 (0x8333) for core 1 or DBELL0 (0x8332)
-for core 0, and the rung core stores 0 to its own doorbell in its handler before it looks for
-the message.
+flushed, releases what it took, so a fault inside the loop never leaves the semaphore owned. A
+bit operation that writes back (``bset``, ``bclr``, ``bnot``) reads and then stores the
+semaphore, so it releases what its own read took. The cluster registers exist only with
+CORES = 2. In the default build a semaphore read returns 0 and takes nothing, so the loop above
+never ends there. A core rings the other core's doorbell, an interrupt line of the other core,
+by storing 1 to DBELL1 (0x8333) for core 1 or DBELL0 (0x8332) for core 0, and the rung core
+stores 0 to its own doorbell in its handler before it looks for the message (core 0 also reads
+it back, see the interface specification, Cluster registers).
 
 Every access to these registers waits until every older packet of its core has committed and
 every external store of the core has its write response, and younger packets wait for it. A
