@@ -98,7 +98,7 @@
 #define HII_ICFG_PRIO(p)      (((p) & 7u) << 4)
 #define HII_IPEND(j)          (0x8140u + (j))
 #define HII_IRUN              0x8144u
-#define HII_DBCFG             0x8146u /* fields as ICFG, cluster build */
+#define HII_DBCFG             0x8146u /* fields as ICFG, cluster build only */
 #define HII_DBPEND            0x8147u
 #define HII_DBPEND_PEND       (1u << 0)
 
@@ -161,7 +161,8 @@
 #define HII_SCRUB_ADDR        0x8322u
 #define HII_SCRUB_FIXED       0x8323u
 
-/* CLUSTER REGISTERS, shared by both cores of the cluster build */
+/* CLUSTER REGISTERS, shared by both cores. They exist only with CORES = 2, and in the
+ * default build they read zero, so a semaphore read returns 0 and takes nothing. */
 #define HII_CORE_ID           0x8330u
 #define HII_DBELL(k)          (0x8332u + (k))
 #define HII_DBELL_RING        (1u << 0)
