@@ -384,7 +384,7 @@ Kind Name           Event
 
 The first error is captured when FE_STATUS is not valid. Events of one cycle are taken in
 source order ITCM, DTCM, core, cache, AXI, MPU, ICFG, XPAGE, ICCTRL, scrub setup, debug
-registers, watchdog setup and cluster registers. Every event that finds the capture valid, or
+registers, cluster registers and watchdog setup. Every event that finds the capture valid, or
 loses to an earlier source in its cycle, sets the overflow bit. FE_ADDR holds the word address
 in a TCM, the program byte address for the cache, the address of the packet that used the
 bytes for a fetch bus error, the address of the
@@ -460,47 +460,56 @@ Address      Name        Reset   Fields
 0x8338 + s   SEM[s]      free    semaphore s, s = 0 to 7 (below)
 ============ =========== ======= =============================================================
 
-These registers exist in the cluster build only. In the default build 0x8330 to 0x833F read as
-zero and ignore writes like every unlisted address, and core accesses to them are timed as to
-any other register. In the cluster build the block is shared by the cores and answers at the
-same addresses to both, through both slave register windows and to debug for either core.
-Unlisted bits and addresses of the block read as zero and ignore writes.
+These registers exist only with CORES = 2. In the default build 0x8330 to 0x833F read as zero
+and ignore writes like every unlisted address, so CORE_ID reads 0 and a semaphore read returns
+0x0000 and takes nothing, and core accesses to them are timed as to any other register. In the
+cluster build the block is shared by the cores and answers at the same addresses to both,
+through both slave register windows and to debug for either core. Unlisted bits and addresses
+of the block read as zero and ignore writes.
 
 Each core has its own register bus, which carries one access per cycle, the core's first, then
 debug's for that core, then the slave's through that core's window. CORE_ID reads k to every
 access on core k's bus. The block, like the DTCM registers, takes one access from each bus in
 the same cycle, and Requests that meet gives the outcome where the two meet on one register.
 
-A core access to 0x8330 to 0x833F waits in AC1 until every older packet has committed, as every
-register-window access does, and also until its core's write buffer is empty and every posted
-store has its write response, as an external load does. A semaphore or doorbell access is
-therefore made after every older store of its core has reached its memory or device. Slave and
-debug accesses do not wait.
+A core access to 0x8330 to 0x833F, frame stores included, waits in AC1 until every older packet
+has committed, as every register-window access does, and also until its core's write buffer is
+empty and every posted store has its write response, as an external load does. A semaphore or
+doorbell access is therefore made after every older store of its core has reached its memory or
+device. Slave and debug accesses do not wait.
 
-A write to DBELL[k] from either core, the slave or debug stores bit 0. A core rings core k by
-writing 1 to DBELL[k], and core k clears its doorbell by writing 0. A read returns the stored bit.
-A ring while the bit is still set changes nothing, so core k clears its doorbell before it looks
-for messages and then takes every message that is waiting.
+A write to DBELL[k] from either core, the slave or debug stores bit 0, and a write in cycle c
+changes core k's doorbell line from cycle c + 1. A core rings core k by writing 1 to DBELL[k],
+and core k clears its doorbell by writing 0. A read returns the stored bit. A ring while the bit
+is still set changes nothing, so core k clears its doorbell before it looks for messages and
+then takes every message that is waiting. A ring by core 1 in the cycle of core 0's clear stands
+(Between the cores), so core 0 reads DBELL[0] back after its clear and clears it again while it
+reads 1, unless its doorbell is a level line.
 
 Each semaphore is free or owned by one core, and every semaphore is free after reset.
 
-- A core read of a free semaphore returns 0x0001 and makes it owned by that core. A core read
-  of an owned semaphore returns 0x0000, also to its owner, and changes nothing.
-- A write of any value by the owning core frees it. A write by the other core is ignored, and
-  so is a core write to a free semaphore.
+- A core read of a free semaphore returns 0x0001 and takes it for that core. A core read of an
+  owned semaphore returns 0x0000, also to its owner, and changes nothing. A 32-bit core read
+  takes each of its two semaphores as a 16-bit read of it would, with the even one in bits 15:0.
+- A take is made in the cycle its packet leaves AC1 and becomes final when the packet commits.
+  Until then it is pending, and it counts as owned by the reading core for every other rule.
+- When the reading packet is flushed, or leaves W without committing (a fault or a watchpoint
+  restart), its pending take is freed at the end of that cycle, so the semaphore reads free
+  from the next cycle. A fault or a restart inside a test-and-set therefore never leaves a
+  semaphore owned.
+- A core write of any value frees the semaphore when that core owns it (pending or final), when
+  it is free and when its parity is bad. A write by the other core of an owned semaphore is
+  ignored.
 - A slave or debug read returns 0x0000 for a free semaphore, 0x0001 for one owned by core 0
   and 0x0003 for one owned by core 1 (bit 0 owned, bit 1 the owner), with no side effect. A
-  slave or debug write of any value frees it.
-- A core read acquires in AC1, and the acquire becomes final when the reading packet commits.
-  A packet that is flushed after its read, or faults, frees in the cycle of the flush every
-  semaphore that it acquired and that is still owned by its core and not final, so a fault or a
-  watchpoint restart inside a test-and-set never leaves a semaphore owned. A semaphore freed by
-  the slave or debug before the commit stays free.
+  pending take reads as owned. A slave or debug write of any value frees the semaphore, a
+  pending one included, and the later commit of the reading packet leaves it free.
 
-DBELL[k] and each semaphore's state (owned, owner and final) hold a parity bit each as
+DBELL[k] and each semaphore's state (owned, owner and pending) hold a parity bit each as
 configuration entries (Configuration parity). A write stores fresh parity, and so does every
-change of a semaphore's state by an acquire, a commit or a flush, which counts as a write of the
-entry.
+change of a semaphore's state by a take, a commit or a flush, which counts as a write of the
+entry. Unlike the other entries, these are used from their stored bits rather than from the
+check's flag, so bad parity acts from the cycle in which the stored bit changes.
 
 Configuration parity
 ~~~~~~~~~~~~~~~~~~~~
@@ -533,18 +542,20 @@ DBG_CTRL                     14     0x0039       acts as its reset value 0: halt
                                                  is not in the halt group
 BPn, n 0 to 3                14     0x003A + n   breakpoint n does not match
 WPn, n 0 to 1                14     0x003E + n   watchpoint n does not match
-DBELL[k] (cluster build)     15     0x8332 + k   core k's doorbell line is high, so core k is called
-                                                 and looks for its messages
-SEM[s] (cluster build)       15     0x8338 + s   a core read returns 0x0000 and acquires nothing,
-                                                 a commit or flush changes nothing, and a write
-                                                 from either core, the slave or debug frees it
+DBELL[k] (cluster build)     15     0x8332 + k   core k's doorbell line is low, so core k is not
+                                                 called, and reads return the stored bit
+SEM[s] (cluster build)       15     0x8338 + s   a core read returns 0x0000 and takes nothing, a
+                                                 commit changes nothing, the flush of a pending
+                                                 take frees it, and a write from either core, the
+                                                 slave or debug frees it
 ============================ ====== ============ =====================================================
 
 Each unit checks its entries all the time, whether or not anything uses them. The check of an
 entry is a flag that is loaded every cycle from the stored bits and cleared by a write of the
 entry, so a write takes effect with good parity in its own cycle, and an upset is seen by every
 use of the entry from the cycle after the stored bit changed. In the cycle the bit changes, the
-entry is used as it stands.
+entry is used as it stands. The cluster registers are the exception, since their uses read the
+stored bits and see an upset in its own cycle (Cluster registers).
 
 An entry with bad parity is reported to the error unit once, as a kind 2 event of its source
 with the register's address in FE_ADDR (bits 23:16 zero) and FE_SYND 0. The event counts in
@@ -750,8 +761,10 @@ buffer, and each core keeps its own answers of flushed loads, which only its own
 The read address channel and the write address channel each take one request per cycle. When
 both tiles have a request waiting on a channel, the tile that was not granted last on that
 channel goes first, so the tiles alternate, and within a tile refill and load alternate as
-before. Write data follows the order of the write addresses. A response goes to the tile that
-ID bit 2 names, and its error is reported to that tile's error unit.
+before. Each tile keeps the write address and data of its store in registers of its own, and
+the master shows one tile's pair on AW and W until both have their handshake, so the write
+data follows the order of the write addresses. A response goes to the tile that ID bit 2 names,
+and its error is reported to that tile's error unit.
 
 Instruction cache
 -----------------
@@ -868,6 +881,9 @@ While a command of either register is busy, Capture-DR of either register loads 
 and a command shifted into either is ignored. A command acts on the selected core and its tile:
 run control and register commands on that core, and memory commands on its ITCM, the shared
 DTCM and its register window (the unit registers of its tile and the shared registers).
+A command that rst_ni cuts, or that starts while commands answer "core in reset" at once
+(Resets), ends with status 3 in the register it was started from, and the other register keeps
+its last result.
 
 Memory access works at any time. For memory, addr bit 21 selects the program space (byte
 address in bits 20:0, 16-bit access) over the data space (word address in bits 15:0, bits 20:16
@@ -967,22 +983,24 @@ with it as the next packet. A packet that also faults or traps is taken as a fau
 register-window read of another unit and an external load of the watched packet are made
 before it reaches W, so they are made again when the packet runs.
 
-In the cluster build, DBG_CTRL bit 7 puts its core in the halt group. When a core of the group
-begins to halt in cycle c while the other core is in the group and runs, the other core takes
-a halt request in cycle c + 2 at the latest and dispatches no program packet from that cycle on.
-It then halts as for a halt command, and its halted_o rises once its older packets have left W.
-A core begins to halt in the first cycle in which D holds back a program packet for one of
-these causes:
+In the cluster build, DBG_CTRL bit 7 puts its core in the halt group. The bit exists only with
+CORES = 2 and is covered by the parity of DBG_CTRL. A grouped core leads the group when it halts
+for a cause of its own:
 
-- a halt command reaches it,
-- a breakpoint matches,
-- the packet of a watchpoint restarts,
-- a step has dispatched its packet,
-- halt-on-reset acts after rst_ni.
+- a halt command,
+- a breakpoint,
+- a watchpoint,
+- a step,
+- halt-on-reset after rst_ni.
 
-A core that is already halted or halting is left as it is. Each core resumes and steps on its
-own command only, so a resume of one core leaves the other halted, and a step of a grouped core
-halts the other core if it runs.
+When the leader's halted_o rises in cycle c while the other core is in the group and runs, the
+other core takes a halt request in cycle c + 1 and dispatches no program packet from cycle c + 2
+on. It then halts as for a halt command, and its halted_o rises once its older packets have left
+W. A core halted this way does not lead, so it does not act back on the first core. Writing bit
+7 while the core is halted for a cause of its own makes it a leader at once, so the other
+grouped core halts if it runs. A core that is already halted or halting is left as it is. Each core resumes and steps
+on its own command only, so a resume of one core leaves the other halted, and a step of a
+grouped core halts the other core again if it runs.
 
 Register commands read the committed value. A write replaces one part and reaches every copy
 of the register (speculative and committed, with fresh parity) before the next packet. Bits
@@ -1207,19 +1225,33 @@ DMA or debug against both cores                 as against one core (above), wit
 correction write-back and a write of either     the write-back is cancelled. Every write of both
 core, DMA, debug or the scrubber to the word    cores, DMA, debug and the scrubber is compared with
                                                 the reads held in AC2 and R of both cores
-both cores read one free semaphore, same cycle  core 0 reads 0x0001 and owns it, core 1 reads
-                                                0x0000
-a core read of a semaphore and a write, flush   the read sees the state from before the cycle. A
-or commit of the other core, the slave or debug write frees only a semaphore owned before the
-on it, same cycle                               cycle, so a read that meets its owner's release
-                                                reads 0x0000, and an acquire in the cycle of a
-                                                slave or debug write stands
-two writes of one DBELL[k], same cycle          the write made on core k's register bus (by core k,
-                                                by debug for core k or by the slave through core
-                                                k's window) stands
-a ring of DBELL[k] and core k's clear, same     the clear stands and the line does not rise. The
-cycle                                           ring's message is still found, because core k reads
-                                                its messages after its clear
+both cores read one free semaphore, same cycle  core 0 reads 0x0001 and takes it, and core 1 reads
+                                                0x0000. Every core read of a cycle sees the stored
+                                                state with the takes of the lower-numbered core in
+                                                that cycle
+a core read of a semaphore and a release,       the read goes first and sees the state from before
+flush, commit or write of it, same cycle        the cycle, and the releases, flushes and writes of
+                                                the cycle apply after it. So a read that meets the
+                                                owner's release or the flush of a pending take
+                                                reads 0x0000, and the semaphore is free from the
+                                                next cycle
+a core take and a write of the other core on    the take counts as owned, so the write is ignored
+one semaphore, same cycle
+a core take and a slave or debug write on one   the read returns 0x0001, and the write frees the
+semaphore, same cycle                           semaphore after it. It stays free when the reading
+                                                packet commits
+two writes of one DBELL[k], same cycle          they apply in the order core 0, core 1, the slave
+                                                or debug on core 0's bus, the slave or debug on
+                                                core 1's bus, and the last stands. So a slave or
+                                                debug write stands over a core write, and of two
+                                                writes of one kind the one on core 1's bus stands
+a ring of DBELL[k] and core k's clear, same     core 1's write stands. For DBELL[1] the clear
+cycle                                           stands and the line does not rise, and the ring's
+                                                message is still found, because core 1 reads its
+                                                messages after its clear. For DBELL[0] the ring
+                                                stands and the bit stays set, and core 0 finds it
+                                                by reading DBELL[0] back after its clear (Cluster
+                                                registers)
 two writes through both register buses to one   the write on core 1's bus stands
 DTCM register, same cycle
 both tiles' requests on one AXI channel, same   the tile not granted last on that channel goes
