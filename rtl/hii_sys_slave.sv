@@ -69,12 +69,18 @@ module hii_sys_slave
   localparam int unsigned DtcmIndex = CORES;
   localparam int unsigned Targets = 2 * CORES + 1;
 
-  function automatic int unsigned target_index(port_e port, logic core);
-    unique case (port)
-      PortItcm: return CORES > 1 ? 32'(core) : 0;
-      PortDtcm: return DtcmIndex;
-      default:  return DtcmIndex + 1 + (CORES > 1 ? 32'(core) : 0);
-    endcase
+  // A request is on a target by its port and core fields
+  function automatic logic on_target(logic valid, port_e port, logic core, int unsigned target);
+    int unsigned owner;
+
+    owner = CORES > 1 ? 32'(core) : 0;
+    if (target == DtcmIndex) begin
+      return valid && port == PortDtcm;
+    end
+    if (target < DtcmIndex) begin
+      return valid && port == PortItcm && owner == target;
+    end
+    return valid && port == PortMmr && owner == target - DtcmIndex - 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -187,11 +193,7 @@ module hii_sys_slave
   logic [Targets-1:0] port_take;
   logic [Targets-1:0] port_sel_wr;
   logic [Targets-1:0] prio_wr_q;
-  int unsigned rd_target;
-  int unsigned wr_target;
 
-  assign rd_target = target_index(rd_req.port, rd_req.core);
-  assign wr_target = target_index(wr_req.port, wr_req.core);
   assign port_ready[DtcmIndex] = dtcm_ready_i;
 
   for (genvar core = 0; core < CORES; core++) begin : gen_core_ready
@@ -203,8 +205,8 @@ module hii_sys_slave
     logic rd_on;
     logic wr_on;
 
-    assign rd_on = rd_req.valid && rd_target == port;
-    assign wr_on = wr_req.valid && wr_target == port;
+    assign rd_on = on_target(rd_req.valid, rd_req.port, rd_req.core, port);
+    assign wr_on = on_target(wr_req.valid, wr_req.port, wr_req.core, port);
     assign port_sel_wr[port] = wr_on && (!rd_on || prio_wr_q[port]);
 
     always_comb begin
