@@ -173,7 +173,43 @@ Cluster review
 
 The later work of a second core sharing the DTCM and a dual-core lockstep checker was reviewed
 in the same way before its design, against the requirements and the released specification.
-Nothing of the cluster build runs yet, so every case is open and its tests are in the test plan
-(Cluster build).
+The cluster build (CORES = 2) now runs both cores at the top. The state of each case is that of
+the runs named, and the lockstep checker is not built yet.
 
-===== ============================================ ======== ==================================================== ===================================== =
+===== ============================================ ======== ==================================================== ========================================== =============
+Case  Failing case                                 Severity Fix                                                  Test or run                                State
+===== ============================================ ======== ==================================================== ========================================== =============
+DR-11 per-bank favoured bits deadlocked two 32-bit high     one favoured bit per even and odd bank pair, and a   ``dr11_pairs`` in make test-top-cluster    passes
+      stores on one bank pair, and an ldl split by          32-bit access gets both banks of its pair in one     (seeds 1 to 4, DMA on the same banks),
+      its own store read half of the other core's           cycle or neither, against every requester            make test-dmem-dual,
+      stl                                                   (interface, Between the cores)                       ``dmem_cluster_grants`` in make formal
+DR-12 a semaphore release or a doorbell overtook   high     every cluster register access waits in AC1 until its ``dr12_xmem`` in make test-top-cluster     passes
+      the core's posted external stores, so the             core's write buffer is empty and every posted store  (write responses 2 to 60 cycles late),
+      other core read stale external data under             has its response (interface, Cluster registers)      make test-core-cluster
+      the lock
+DR-13 with both cores storing twice per packet     medium   in both builds a hold freezes stages only back to    take and hold: the ``whold`` cases of make take and hold
+      into one bank, W holds kept the entry in D            the first empty one, and an interrupt take flushes   test-latency (11 cycles with W held in     pass on one
+      for 17 cycles, and a read could wait 3                D, AD and AC1, restored as a mispredict in front of  85 % of the cycles, one core),             core; the
+      cycles on the other core                              AC2 (interface, Interrupt entry). Every cycle lost   test-intc-top, ``hazard`` and the restore  2-cycle bound
+                                                            to the other core counts towards the 2-cycle         proofs in make formal; the bound:          is missed
+                                                            forcing bound                                        ``dmem_cluster_rwait`` and
+                                                                                                                 ``dmem_cluster_swait`` in make formal,
+                                                                                                                 make test-dmem-dual-bound
+DR-14 the kept answers of flushed external loads   high     each core keeps its own answers, matched only by its ``dr14_fifo`` in make test-top-cluster     passes
+      were shared, so one core's replay read a              own loads (each tile's external data unit)           (both cores on one FIFO, entries flushing
+      device FIFO again or took the other core's                                                                 their loads, every element taken once)
+      answer
+DR-15 in lockstep, core 1's clock gate followed    high     in lockstep, core 1's gate enable is core 0's        lockstep suite with idle woken by every    open
+      its own controller, so core 1 never woke              delayed by two flops on the free clock, with the     interrupt kind and by debug (comes with
+      from idle and every idle test flagged a               delay lines and the checker on the free clock        the lockstep checker)
+      mismatch
+===== ============================================ ======== ==================================================== ========================================== =============
+
+The interrupt latency of two cores storing into one bank at once, the case DR-13 names, is not
+run yet: the ``whold`` cases stand in for the second core with a forced-cycle flag raised by the
+bench. The 2-cycle bound of DR-13 was attempted twice. With the plan's order the two cores'
+reads can both be forced in one cycle on one bank, and then one of them loses a third cycle, so
+the bound cannot hold together with the plan's other rules. The build measures 7 cycles for
+reads and 6 for stores (make test-dmem-dual at seeds 1 to 7). A second order, which claims a
+bank only in a cycle the access's own core would grant it, measured 3 cycles, but its grant
+proof did not finish within 15 minutes and it was not taken.
