@@ -721,8 +721,25 @@ Cluster build
 The cluster build (CORES = 2) gets a top-level bench of its own, a unit bench for the shared
 units that change and two proofs. Every test above stays as it is and must pass on the default
 build (CORES = 1) unchanged, apart from cycle counts that the new hold and interrupt take
-shorten, which ``make latency`` and ``make test-cycles`` bound as before. Nothing here is
-written yet.
+shorten, which ``make latency`` and ``make test-cycles`` bound as before.
+
+This part was written before the cluster build, as its plan. What runs now is described with
+the benches it runs on: the two-core top-level bench and its programs (Top-level tests, Cluster
+build), the unit benches test-cluster, test-cluster-cores1, test-intc-doorbell,
+test-dmem-dual, test-dmem-holds, test-axi-cluster, test-slave-map, test-slave-cluster,
+test-jtag-cluster, test-dbg-cluster and test-core-cluster, and the proofs ``cluster`` (a
+semaphore never has two owners and a flushed take leaves it free), ``dmem_cluster_grants``,
+``dmem_cluster_dma``, ``dmem_cluster_rwait`` and ``dmem_cluster_swait`` in make formal. The
+programs of this plan that do not run yet are ``cluster_core_id``, ``cluster_irq_latency``,
+``cluster_irq_both``, ``cluster_axi``, ``cluster_errors``, ``cluster_dma``, ``cluster_jtag``,
+``cluster_fir_both``, ``dma_core1_decerr`` and ``jtag_debug1_bypass``, so the two-core
+interrupt latency, the FIR rate of both cores at once, error routing, DMA into core 1, the halt
+group on real cores and the default build's answers at core 1's addresses are not tested at the
+top. The others run under the names of the top-level bench: ``cluster_flag`` and
+``cluster_store_load`` as ``message_flag`` and ``store_load``, ``cluster_sem_count`` and
+``cluster_sem_fault`` as ``sem_counter`` and ``sem_fault``, ``cluster_sem_external`` and
+``cluster_doorbell_external`` as ``dr12_xmem`` and ``doorbell``, ``cluster_pair32`` as
+``dr11_pairs`` and ``cluster_fifo_flush`` as ``dr14_fifo``.
 
 ==================================== ===================== ====================================== ========
 Test                                 Target                Checks                                 State
