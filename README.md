@@ -64,8 +64,19 @@ under the top-level bench and started from unknown values (see `syn/README.rst`)
   now searches the queue.
 - The DMA and debug port of the DTCM is a unit of its own (`hii_dmem_dma`), proven equal to the
   unit it was split from.
-- A cluster build of two cores sharing the DTCM (top parameter `CORES = 2`) is being built
-  to `doc/interface.rst` (Cluster build). The default build stays at `CORES = 1`.
+- The cluster build (top parameter `CORES = 2`) runs two cores on one DTCM. `hii_tile` holds
+  a core with its private units (ITCM, cache, external data unit, MPU, interrupt controller,
+  error unit and debug run control), and the top shares the rest: the DTCM with a set of core
+  ports per core and an order between the cores, the AXI master (IDs by core, round robin per
+  channel), the system slave (core 1's ITCM and register window), the TAP (DEBUG1 at 0x09, a
+  halt group) and the cluster registers (CORE_ID, two doorbells, eight semaphores). Per-core
+  ports become vectors of the same names. The default build keeps its ports and behaviour.
+  The two-core bench checks each core against its own instruction-set model, with a shared
+  DTCM reference that allows exactly what the ordering rules allow. Not done yet: the 2-cycle
+  bound on a core's wait for the other core (7 cycles measured, known issue
+  `dmem-cluster-wait`), the FIR rate and the interrupt latency of both cores at once, top-level
+  tests of error routing, of DMA into core 1 and of the halt group on real cores, and the
+  cluster build's layout.
 - The top-level bench is built once per parameter set, its generated code compiles on every
   core, objects are cached by content, and CI runs coverage with its thresholds in one schedule
   with the tests. The restore proofs are split by the cycle of their checks.
@@ -75,10 +86,12 @@ under the top-level bench and started from unknown values (see `syn/README.rst`)
   first packets pass the older packets that wait in AC2 to W. The latency stays within 11 cycles
   while W holds in 85 % of the cycles.
 
-The synthesis estimate below was made on this RTL, and it meets 64 MHz. The layout was made
-before the hold and take change: laid out, that RTL misses 64 MHz by 0.46 ns at the slow corner
-on the path into the accumulator parity flops (known issue `timing-pnr-x-acc`), where the
-release 1.0 RTL met. The netlist checks were made on the release 1.0 RTL, as the table says.
+The synthesis estimates below were made on this RTL, and both builds meet 64 MHz in them. The
+layout was not made again on this RTL. The last one, on the RTL before the hold and take change
+and the cluster work, missed 64 MHz by 0.46 ns at the slow corner on the path into the
+accumulator parity flops (known issue `timing-pnr-x-acc`), where the release 1.0 RTL met, and
+two attempts at that path did not meet after layout. The netlist checks were made on the
+release 1.0 RTL, as the table says.
 
 What is still open is listed in `dv/known_issues.txt`, a line and a reason each. One is a
 known data fault: a call frame pushed onto two core registers of the register window writes
@@ -158,16 +171,21 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | a `ccall` that falls through, in a loop | no lost cycle | none lost (5 cycles on every pass in release 1.0) | `make test-cycles` |
 | a `bcc` without a BTB entry that D predicts taken (backward) | below the mispredict penalty of 5 cycles | 1 cycle when the queue still holds its target (`bcc_back_queued`, first pass of `bcc_loop`, 6 in release 1.0); 3, 6 or 8 cycles when the target is fetched (6 in `bcc_back_fetched`), missed after two attempts and listed as `perf-static-taken` | `make test-cycles` |
 | interrupt line to the dispatch of the handler's first packet from D, handler in the ITCM | at most 14 cycles | this RTL: 9 cycles worst from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle and behind an external load; while W holds, 9 cycles with W held in 55 % of the cycles from line to handler (two stores per packet on one bank against DMA writes) and 11 cycles with W held in 85 % (the same with the DTCM's forced-cycle flag raised by the bench three cycles of every four, in place of a second core's stores); RTL before the hold and take change, with the same cases: 9 cycles worst without W holds (10 as the trace measured it then), 11 with W held in 52 % and 20 with W held in 84 % | `make test-latency` |
+| two cores at the top, each against its own instruction-set model over a shared DTCM reference: kernels on separate and on shared banks, message passing, store then load, semaphores, doorbells, DR-11, DR-12 and DR-14 | pass | 40 of 40 program runs (10 programs at seeds 1 to 4), and 28 top-level programs and 4 random programs with core 1 held | `make test-top-cluster` |
+| wait of a core read or store on the other core, DMA and debug idle | at most 2 cycles, proven | missed: reads wait up to 7 cycles and stores up to 6 (seeds 1 to 7), and the 2-cycle proofs fail; 32-bit accesses never get half of their banks (proven), DMA and debug within 8 cycles (proven to depth 24); a second order measured 3 cycles but its proofs did not finish and it was not taken (known issue `dmem-cluster-wait`) | `make test-dmem-dual-bound`, `make formal` |
+| semaphores | never owned by two cores, a flushed take leaves it free, proven | proven (unbounded), and the same properties pass as concurrent assertions in simulation | `make formal`, `make formal-sva` |
+| both cores running the 64-tap FIR at once on separate banks | at least 1.9 MACs per cycle each | not measured yet (`kernels_separate` runs a 16-tap FIR on both cores and checks its outputs only) | none yet |
+| interrupt latency of each core, and of both, while both store twice per packet into one bank | at most 14 cycles | not measured on two cores yet; one core with the second core's stores stood in for by the bench: 11 cycles with W held in 85 % of the cycles | `make test-latency` |
 | 10,000 single-bit TCM upsets during kernel and random runs left bit-exact | at least 99.9 % | 100 % (10,000 of 10,000), release RTL | `make upset` |
 | double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset and 100 of 100 never read (found by the scrubber), release RTL | `make upset`, `make test-upset-double` |
 | register and configuration register upsets detected | all | 1,000 of 1,000, release RTL, with the MPU regions, ICFG, XPAGE, ICCTRL, watchdog, scrub and debug setup among the flipped bits (180 of them reported as configuration events) | `make upset`, `make test-upset-reg` |
 | single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 2,000 of 2,000 single-bit and 500 of 500 double-bit, release RTL; 65 data upsets read in programs where the bench cannot tell a hit are not checked for their event | `make upset`, `make test-upset-cache` |
-| RTL line and branch coverage of the CI runs | 90 %, every uncovered item with its reason | lines 95.9 % (1,230 of 1,283), branches 96.9 % (1,949 of 2,011), functional bins 89.0 % (292 of 328, the five bins of a mispredict that refetches are now unreachable); every uncovered item has its reason in `dv/coverage/unreached.txt`; run in CI | `make coverage`, `bash .ci/run` |
+| RTL line and branch coverage of the CI runs | 90 %, every uncovered item with its reason | this RTL: lines 95.9 % (1,361 of 1,419), branches 96.7 % (2,052 of 2,122), functional bins 89.0 % (292 of 328); every uncovered item has its reason in `dv/coverage/unreached.txt`; the two-core top-level bench is not a coverage run | `make coverage`, `make ci` |
 | interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven, each proof within five minutes | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; in the CI rehearsal (four at a time, load average about 12) the longest took 155 s (`dmem_progress_ecc`) and every restore part at most 86 s; `dmem_progress_ecc` took 324 s at a load average of 8 to 15 elsewhere (known issue `weak-formal-dmem-ecc-time`); `make formal-planted` fails every split proof on a planted fault; on this RTL the proofs that the hold and take change touches (`hazard`, `hazard_covers`, `repeat_pfu`, every restore proof and `restore_covers`) were run again and pass, and `make formal-planted` fails every split proof and `restore_mispredict` (a mispredict that drops the repeat-state changes of a packet that W holds) on its planted faults | `make formal`, `make formal-planted` |
-| deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 106 rows (row 4 left the table when its line was rewritten): 100 killed in the CI rehearsal; 60, 72, 80 and 91 proven equal (SymbiYosys, yosys, eqy), 50 and 82 waived as not visible in simulation | `make mutants` |
+| deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 130 rows: the 106 rows of release 1.0 and its follow-up (100 killed in the last CI rehearsal; 60, 72, 80 and 91 proven equal, 50 and 82 waived as not visible in simulation) and 24 rows for the cluster files and the hold and take change, of which 20 are killed and 123, 126, 127 and 143 survive as missing tests (listed in `dv/known_issues.txt`), so the target is missed | `make mutants` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 21 minutes (1,249 s) on 8 cores with an empty HOME and an empty compiler cache: lint, elaboration, the 52 tests of `make test` and the 40 coverage runs with the report in 13 minutes (the longest, `test-jtag-top`, 289 s), mutants 8 minutes (release 1.0: 67 to 102 minutes without coverage) | `bash .ci/run` |
-| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the top meets by 0.02 ns (234,979 cells) and `hii_core` alone by 0.01 ns (165,071 cells), with `SYNTH_THREADS=2`; before the hold and take change the top met by 0.21 ns (234,140 cells) and `hii_core` alone missed by 0.38 ns with the same setting; release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); the units changed since were built alone on their branches (`syn/README.rst`) | `make synth-hii_dsp_top`, `make synth` |
-| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | RTL before the hold and take change (not laid out since): missed, setup -0.460 ns at the slow corner (-0.468 ns with OR_SEED 2), hold 0.152 ns, 0 of 290,443 nets unrouted, 0 DRC and 0 antenna violations (known issue `timing-pnr-x-acc`); release RTL: setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns | `make pnr` |
+| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the default top meets by 0.05 ns (233,163 cells, latest path inside the fetch unit), and the cluster build by 0.10 ns (453,395 cells, latest path through the DTCM's cross-core grant); before the hold and take change the top met by 0.21 ns (234,140 cells); release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`); the units changed since were built alone on their branches (`syn/README.rst`) | `make synth-hii_dsp_top`, `make synth-cluster`, `make synth` |
+| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | this RTL and the cluster build: not laid out; RTL before the hold and take change: missed, setup -0.460 ns at the slow corner (-0.468 ns with OR_SEED 2), hold 0.152 ns, 0 of 290,443 nets unrouted, 0 DRC and 0 antenna violations, and two attempts at its path missed after layout (-0.549 ns) or overflowed the global router (known issue `timing-pnr-x-acc`); release RTL: setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns | `make pnr` |
 | synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL (30 minutes on two threads), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof | `make equiv` |
 | routed netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL, in two steps: the routed netlist against the synthesized one, register by register (95 seconds), then that netlist against the RTL as `make equiv` does (36 minutes on three threads), with the same limits | `make equiv-routed`, after `make pnr` |
 | synthesized and routed netlists under the top-level bench | passes as the RTL does | kernels bit-exact (FIR 1.939), interrupt, DMA, random and JTAG programs pass on both netlists, release RTL (upset injection and coverage left out) | `make gate-sim`, for the routed netlist with `NETLIST_SYNTH=0 GATE_NETLIST=...` |
