@@ -117,7 +117,9 @@ limits of each test and proof.
 
 `make test` runs every test under Verilator, in parallel on every core, and ends with a
 `N passed, N failed` line. `make lint` runs Verible, Verilator `-Wall`, slang and the chip-rule
-lint. `make elab` elaborates the top at its parameter ends. `make mutants` runs the deliberate
+lint. `make elab` elaborates the top at its parameter ends, with one core and with two.
+`make test-top-cluster` (part of `make test`) runs the programs of the cluster build on two
+cores, and `make synth-cluster` synthesizes that build. `make mutants` runs the deliberate
 test bugs of `dv/mutants`. `make formal` runs the proofs of `dv/formal` and `make formal-sva` the
 same properties as concurrent assertions in simulation; both are part of `make test`.
 `make formal-planted` checks that the split restore proofs still fail on planted faults.
