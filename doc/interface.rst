@@ -131,11 +131,11 @@ registers (the scrub setup and the cluster registers). Each error unit counts an
 in the default build, so CNT_DTCM_C and CNT_DTCM_U of core 1 count only errors found by core 1's
 reads.
 
-Each watchdog counts while its own core is not halted by debug, and raises that core's error
-NMI. err_nmi_o[k] follows core k's NMI_STATUS. The debug counters of a core count its own cycles
-and holds, and stop while that core is halted. Each core's clock gate stops that core alone, and
-the other tile and the shared units stay on clk_i. rst_ni resets both tiles and the shared
-units, and trst_ni resets the debug registers of both cores with the TAP and the crossing.
+Each watchdog counts while its own core is not halted by debug, and raises that core's error NMI.
+err_nmi_o[k] follows core k's NMI_STATUS. The debug counters of a core count the cycles and holds of
+that core, and stop while that core is halted. Each core's clock gate stops that core alone, and the
+other tile and the shared units stay on clk_i. rst_ni resets both tiles and the shared units, and
+trst_ni resets the debug registers of both cores with the TAP and the crossing.
 
 Memory-mapped registers
 -----------------------
@@ -158,8 +158,8 @@ Core registers
 ~~~~~~~~~~~~~~
 
 The core register with index i (see ``isa.rst``) is at 0x8000 + 2i for bits 15:0 and at
-0x8000 + 2i + 1 for bits 31:16. A write to the low half is the same as a ``mov`` of a 16-bit
-value to the register. A write to the high half replaces bits 31:16 and leaves the other bits,
+0x8000 + 2i + 1 for bits 31:16. A write to the low half replaces bits 15:0 and leaves the
+other bits. A write to the high half replaces bits 31:16 and leaves the other bits,
 so bits 39:32 of an accumulator are reached by ``mov`` only. The high half of a 16-bit register
 reads as zero and ignores writes, and rptc ignores writes. In user mode a window write to ssp
 or vbr faults with slot 3, and a write to st1 leaves INTM and UM unchanged.
@@ -382,19 +382,21 @@ Kind Name           Event
 7    scrub          uncorrectable word found by a scrubber
 ==== ============== =================================================================
 
-The first error is captured when FE_STATUS is not valid. Events of one cycle are taken in
-source order ITCM, DTCM, core, cache, AXI, MPU, ICFG, XPAGE, ICCTRL, scrub setup, debug
-registers, cluster registers and watchdog setup. Every event that finds the capture valid, or
-loses to an earlier source in its cycle, sets the overflow bit. FE_ADDR holds the word address
-in a TCM, the program byte address for the cache, the address of the packet that used the
-bytes for a fetch bus error, the address of the
-faulting packet for a register parity error, the register's data word address for a
-configuration parity error, or its debug register index for source 14 (FE_SYND is then 0), and the data word address for a load or store
-bus error. Every event counts in its array's counter, also while the capture is full.
-Counters saturate at 0xFFFF and are cleared by a write of any value.
+The first error is captured when FE_STATUS is not valid. Events of one cycle are taken in source
+order ITCM, DTCM, core, cache, AXI, MPU, ICFG, XPAGE, ICCTRL, scrub setup, debug registers, cluster
+registers and watchdog setup. Every event that finds the capture valid, or loses to an earlier
+source in its cycle, sets the overflow bit. FE_ADDR holds the word address in the DTCM, the index of
+the 32-bit word (byte address / 4) in the ITCM, the program byte address for the cache, the address
+of the packet that used the bytes for a fetch bus error, the address of the faulting packet for a
+register parity error, the register's data word address for a configuration parity error, or its
+debug register index for source 14 (FE_SYND is then 0), and the data word address for a load or
+store bus error. Every event counts in its array's counter, also while the capture is full. Each
+read that corrects a word counts, so a word read again before its correction is written back counts
+again. Counters saturate at 0xFFFF and are cleared by a write of any value.
 
 Kinds 1 and 2 are reported for the packet that reads the item, which faults precisely if it
-commits. Kinds 6 and 7, an uncorrectable error that no packet consumes, set NMI_STATUS bit 1,
+commits. A DTCM read by a packet that is flushed before it commits may or may not be counted and
+captured. Kinds 6 and 7, an uncorrectable error that no packet consumes, set NMI_STATUS bit 1,
 kind 5 sets bit 2 and a configuration parity event (kind 2, sources 8 to 15) sets bit 3. The
 watchdog counts down in units of 256 cycles while it is enabled and
 the core is not halted by debug. On reaching zero the first time it sets NMI_STATUS bit 0 and
@@ -434,7 +436,9 @@ Debug counters (0x8280), external data (0x8300), cache (0x8310) and DTCM (0x8320
 ============ =========== ======= =============================================================
 Address      Name        Reset   Fields
 ============ =========== ======= =============================================================
-0x8280       CYC_LO      0x0000  cycle counter bits 15:0 (reading it latches bits 31:16)
+0x8280       CYC_LO      0x0000  counts every clk_i cycle while the core is not halted, also
+                                 while it sleeps in idle, bits 15:0 (reading it latches bits
+                                 31:16)
 0x8281       CYC_HI      0x0000  latched cycle counter bits 31:16
 0x8282       STALL_LO    0x0000  cycles with a hold at D, bits 15:0 (latching as above)
 0x8283       STALL_HI    0x0000  bits 31:16
@@ -442,7 +446,10 @@ Address      Name        Reset   Fields
                                  load is issued or a store is posted; bit 15 reads as zero
 0x8310       ICCTRL      0x0000  bit 0 lock way 0, bit 1 cache enable
 0x8320       SCRUB_CTRL  0x0000  bit 0 DTCM scrub enable, bit 1 ITCM scrub enable
-0x8321       SCRUB_RATE  0x0100  cycles between DTCM scrub steps (the ITCM steps every 256)
+0x8321       SCRUB_RATE  0x0100  cycles from the start of one DTCM scrub step to the start of
+                                 the next, at least 4, or 5 after a step that writes a
+                                 correction back, plus the cycles a step waits for its bank
+                                 (the ITCM steps every 256)
 0x8322       SCRUB_ADDR  0x0000  next DTCM word to scrub, read only
 0x8323       SCRUB_FIXED 0x0000  DTCM words corrected by the scrubber, saturating, cleared by
                                  a write
@@ -685,7 +692,7 @@ entry         the packet is an entry pseudo-packet
 user          mode of the packet
 fault         non-zero when the packet faulted; it then reports no writes
 regs[0..11]   registers changed: index and value (40 bits, zero-extended for narrow ones)
-mems[0..3]    DTCM words written: word address and data
+mems[0..3]    DTCM and register-window words written: word address and data
 ============= ===========================================================================
 
 Each run of a packet repeated by ``rpt`` retires as its own packet. A register whose value did
@@ -769,20 +776,19 @@ and its error is reported to that tile's error unit.
 Instruction cache
 -----------------
 
-A hit answers two cycles after the fetch request is granted, as the ITCM does, one word per
-cycle, also across line boundaries. A line is installed only when both refill beats answer
-OKAY. Otherwise the set stays as it was, except that entries with a code error are made
-invalid. A way that holds the line is refilled in place. With the lock bit set, way 1 is
-replaced. Otherwise an invalid way goes first (way 0 first), then the least recently used way.
-A code error reports one event per lookup, tag before data, with the program byte address of
-the word, and only while the cache is enabled. While the cache is disabled every fetch
-refills its line and nothing is installed. The tags are kept, so software runs ``isync``
-before enabling the cache again. An ICCTRL write applies to lookups from the next cycle. While ICCTRL has bad parity
-(Configuration parity), the cache acts exactly as disabled with the lock bit clear, whatever its
-stored bits, and a write of ICCTRL ends this from the next cycle. The
-sweep that invalidates every tag after reset and after ``isync`` takes ICACHE_KB x 32 cycles,
-and no fetch is granted meanwhile. A refill in flight at ``isync`` finishes and answers first,
-then its line is swept.
+A hit answers two cycles after the fetch request is granted, as the ITCM does, one word per cycle,
+also across line boundaries. A line is installed only when both refill beats answer OKAY. Otherwise
+the set stays as it was, except that entries with a code error are made invalid. A way that holds
+the line is refilled in place. With the lock bit set, way 1 is replaced. Otherwise an invalid way
+goes first (way 0 first), then the least recently used way. A code error reports one event per
+lookup, tag before data, with the program byte address of the word, and only while the cache is
+enabled. While the cache is disabled every fetch refills its line and nothing is installed. The tags
+are kept, so software runs ``isync`` before enabling the cache again. An ICCTRL write applies to
+lookups from the next cycle. While ICCTRL has bad parity (Configuration parity), the cache acts
+exactly as disabled with the lock bit clear, whatever its stored bits, and a write of ICCTRL ends
+this from the next cycle. The sweep that invalidates every tag after reset and after ``isync`` takes
+ICACHE_KB x 32 cycles, and no fetch through the cache is granted meanwhile, while fetch from the
+ITCM goes on. A refill in flight at ``isync`` finishes and answers first, then its line is swept.
 
 AXI4 slave
 ----------
@@ -1037,7 +1043,7 @@ debug command      the clk_i side runs to its end and its result is dropped, and
 Both resets are asserted asynchronously. rst_ni is released through a synchronizer on clk_i,
 and so is trst_ni for the debug registers. The TAP and the TCK side of the crossing take the
 release of trst_ni directly, as described under JTAG. The first fetch after reset is from
-boot_addr_i once fetch_en_i is high.
+the value of boot_addr_i in the first cycle after the release in which fetch_en_i is high.
 
 Requests that meet
 ------------------

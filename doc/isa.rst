@@ -50,8 +50,9 @@ Other indices are reserved, and an instruction that names one is illegal. Reset 
 register except st1, which resets to 0x4000 (supervisor mode, interrupts masked).
 
 A write of a narrower value to a wider register zero-extends it, except that a write to an
-accumulator extends by st1.SXMD (sign when set, zero when clear). A read of a register into a
-narrower destination takes the low bits.
+accumulator extends by st1.SXMD (sign when set, zero when clear) (a register-window store writes
+only its half, see the interface specification). A read of a register into a narrower destination
+takes the low bits.
 
 Every register holds a parity bit, which is checked wherever the register is read. A packet
 that reads a register with a parity error faults with slot 10. A write that replaces only part
@@ -90,15 +91,16 @@ st2      8       circular addressing enable of c
 ======== ======= ===============================================================================
 
 Unlisted bits read as zero and ignore writes. In user mode a write to st1 leaves INTM and UM
-unchanged.
+unchanged. A write of st1 refetches the next packet under the new mode.
 
 cfct
 ~~~~
 
 cfct holds the control-flow context saved by a call or an entry: bits 7:0 the remaining
 single-repeat count, bit 11 NMI entry, bit 12 line entry, bit 13 rpt active, bit 14 block-repeat
-level 0 active, bit 15 block-repeat level 1 active. Bits 11 and 12 say which kind of entry the
-next ``reti`` ends, and they are set only by an entry (see Entries and returns).
+level 0 active, bit 15 block-repeat level 1 active. Bits 11 and 12 say which kind of entry the next
+``reti`` ends, and they are set only by an entry (see Entries and returns). Bits 10:8 hold what is
+written and have no effect.
 
 Encoding
 --------
@@ -252,7 +254,7 @@ Opcode Byte 1                                Syntax and operation
 0x09   ``fn[1:0] aS[1:0] aD[1:0] 0 0``       dual 16-bit ``add2/sub2/addsub/subadd aS, aD``
 0x0A   ``aS[1:0] aD[1:0] tN[1:0] trn 0``     ``cmpsel aS, aD, tN[, trn1]``
 0x0B   ``kind[1:0] aS[1:0] aD[1:0] tN[1:0]`` ``sfta/sftl/rol aS, tN, aD``: shift by t register
-0x0C   ``op aS[1:0] aD[1:0] tN[1:0] 0``      op 0 ``exp aS, tN`` (aD is 0), op 1 ``norm aS, aD, tN``
+0x0C   ``op aS[1:0] aD[1:0] tN[1:0] 0``      op 0 ``exp aS, tN`` (the aD field is ignored), op 1 ``norm aS, aD, tN``
 0x0D   ``0 0 X[5:0]``                        ``push X``
 0x0E   ``0 0 X[5:0]``                        ``pop X``
 0x0F   ``k[7:0]``                            ``rpt #k``: the next packet runs k + 1 times
@@ -400,14 +402,15 @@ OV flags are not changed.
 Loads, stores and moves
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``ld`` writes a memory word to X (extended for an accumulator). ``ldh`` places it in bits 31:16
-of an accumulator. ``ldl`` and ``stl`` move 32 bits. An accumulator takes them sign-extended
-when st1.SXMD is set, and a 24-bit register takes bits 23:0. ``st`` stores bits 15:0 of X.
-``stl`` of an accumulator stores bits 31:0. ``ld #k16, X`` and ``ldl #k32, X`` write a
-constant. ``mov X, Y`` copies X to Y with the width rules above. Between two accumulators the
-assembler uses the ALU form and between two AU registers the AU form, and ``mov.reg``,
-``mov.alu`` and ``mov.au`` choose one explicitly. ``mov Xmem, Ymem`` copies a
-memory word. ``st #k16, Smem`` stores a constant. A destination of rptc is illegal.
+``ld`` writes a memory word to X (extended for an accumulator). ``ldh`` places it in bits 31:16 of
+an accumulator. ``ldl`` and ``stl`` move 32 bits. An accumulator takes them sign-extended when
+st1.SXMD is set, and a 24-bit register takes bits 23:0. ``st`` stores bits 15:0 of X. ``stl`` of an
+accumulator stores bits 31:0. ``ld #k16, X`` and ``ldl #k32, X`` write a constant. ``mov X, Y``
+copies X to Y with the width rules above. Between two accumulators the assembler uses the ALU form
+and between two AU registers the AU form, and ``mov.reg``, ``mov.alu`` and ``mov.au`` choose one
+explicitly. ``mov Xmem, Ymem`` copies a memory word. ``st #k16, Smem`` stores a constant. A
+destination of rptc is illegal. A load or pop into the pointer that its own operand steps leaves the
+stepped pointer, and the loaded value is lost.
 
 ``push X`` of a 16-bit register subtracts 1 from sp and stores X at the new sp. A register
 wider than 16 bits (an accumulator, reta, rsa, rea, vbr) is pushed as 32 bits: sp is set to
@@ -584,10 +587,11 @@ the next packet.
 Packets
 -------
 
-A packet is the instruction at the head of the queue and, when the following instruction has P
-set, that instruction too. Both run as one: every register and memory read of the packet sees
-the state before the packet, and every write happens after them. When both instructions store
-to one address, the second instruction's value is kept.
+A packet is the instruction at the head of the queue and, when the following instruction has P set,
+that instruction too. Both run as one: every register and memory read of the packet sees the state
+before the packet, and every write happens after them. When both instructions store to one address,
+the second instruction's value is kept. When a register-window store and a register write of one
+packet name one register, the window store's value is kept.
 
 Whether an instruction pairs is decided by its opcode and the P bit of the byte that follows
 it, not by whether the instruction is legal. An instruction that is illegal for a reserved
@@ -609,16 +613,16 @@ A packet is an illegal pair, and faults with slot 2 without any effect, when:
 
 An rpt or rptb as the second instruction is a flow instruction second and so illegal.
 
-Decode reads the bytes of the packet and, after a pairable first instruction, the byte that
-follows it to see its P bit. When any of these bytes carries a fetch error (an uncorrectable
-code error, a bus error, an MPU denial, a region with bad parity or an access fault) the packet faults with that cause. The
-error of the lowest byte decides. When the error is in the first instruction or in the byte
-after it, the faulting packet's length is the first instruction's length. A fetch fault takes
-priority over an illegal instruction or pair, and that over a privilege fault. An illegal
-instruction with a pairable opcode whose next byte carries a fetch error therefore faults with
-that error's slot, while a reserved opcode in front of such a byte faults with slot 2. Loads,
-stores, immediates, register moves and memory-to-memory moves use no unit, only ports. A
-32-bit operand uses one read or write port.
+Decode reads the bytes of the packet and, after a pairable first instruction, the byte that follows
+it to see its P bit. When any of these bytes carries a fetch error (an uncorrectable code error, a
+bus error, an MPU denial, a region with bad parity or an access fault) the packet faults with that
+cause. The error of the lowest byte decides. When the error is in the first byte, the faulting
+packet's length is 1, and when it is in a later byte of the first instruction or in the byte after
+it, the first instruction's length. A fetch fault takes priority over an illegal instruction or
+pair, and that over a privilege fault. An illegal instruction with a pairable opcode whose next byte
+carries a fetch error therefore faults with that error's slot, while a reserved opcode in front of
+such a byte faults with slot 2. Loads, stores, immediates, register moves and memory-to-memory moves
+use no unit, only ports. A 32-bit operand uses one read or write port.
 
 The flow instructions ``b``, ``b.l``, ``bcc``, ``call``, ``call.l``, ``ccall``, ``ret``,
 ``reti``, ``idle``, ``trap``, ``isync``, ``ei``, ``di`` and ``rptb.l`` are not pairable, nor
@@ -637,9 +641,11 @@ move                 bnot), which read through the same path
 AD unit    1         lda and the address-stage AU op
 ========== ========= ===========================================================================
 
-Reads use the data read ports C and D (Smem, Lmem, Xmem, Ymem, one each) and the coefficient
-port B (Cmem). Writes use ports E and F (a store, a bit operation's write-back, the Ymem of a
-move). A packet has at most two data reads, one coefficient read and two writes.
+Reads use the data read ports C and D (Smem, Lmem, Xmem, Ymem, one each) and the coefficient port B
+(Cmem). Writes use ports E and F (a store, a bit operation's write-back, the Ymem of a move). The
+first instruction reads on C and writes on E and the second reads on D and writes on F, except that
+a memory bit operation or memory move reads on C wherever it stands, which moves the other
+instruction's read to D. A packet has at most two data reads, one coefficient read and two writes.
 
 The stage in which each register class is read and written matters for the interlocks
 (doc/interface.rst gives the timing).
@@ -703,10 +709,11 @@ take, the one case in which an AC1 packet is kept and commits, and the latency a
 interface specification (Interrupt entry). The mispredict penalty above and the interrupt
 latency given there do not change.
 
-The queue holds a block-repeat body whose last packet starts at most 50 bytes after its first
-byte, so that the body takes at most 56 bytes. From the second pass of such a body on, no fetch
-request is made until D dispatches the last packet of the loop. A body that is longer is
-fetched again on every pass, and fetch jumps to its start as a prediction.
+The queue holds a block-repeat body whose last packet starts at most 50 bytes after its first byte,
+so that the body takes at most 56 bytes. From the second pass of such a body on, fetch only fills
+the rest of the queue with the words after the body, and then makes no request until D dispatches
+the last packet of the loop. A body that is longer is fetched again on every pass, and fetch jumps
+to its start as a prediction.
 
 A loop closed by a backward branch that the BTB predicts taken is kept in the same way when the
 branch starts at most 50 bytes after the loop's first byte. When D dispatches the predicted
