@@ -710,8 +710,8 @@ fetched again on every pass, and fetch jumps to its start as a prediction.
 
 A loop closed by a backward branch that the BTB predicts taken is kept in the same way when the
 branch starts at most 50 bytes after the loop's first byte. When D dispatches the predicted
-branch and the queue already holds the first word at its target, the queue keeps the loop from
-that word on. From the next pass on, the queue head returns to the loop's start in the cycle D
+branch, the queue keeps the loop from the first word at its target, once that word has
+arrived. From the next pass on, the queue head returns to the loop's start in the cycle D
 dispatches the branch, and fetch stops once the queue is full. The retention ends when the head
 leaves the loop, when a block-repeat level becomes active, or at a redirect the queue does not
 hold. A loop closed by a backward branch without a BTB entry is kept in the same way from the
@@ -737,8 +737,10 @@ into the next word and 8 when they reach into the word after that.
 When a ``bcc`` to another address or a ``ccall`` reaches the head of the queue, fetch reads the
 first three words of the path that is not predicted into one of two alternate buffers, one word
 per cycle, ahead of sequential fetch and after the words of an older fill. A mispredict restarts
-the queue from that buffer. A buffer keeps its words after its branch has left, and a later fill
-of the same path, such as the exit of a loop, takes them and makes only its first request.
+the queue from that buffer, unless the queue holds the three words at the target as well.
+A buffer keeps the words that have arrived after its branch has left, and a later fill of the
+same path, such as the exit of a loop, takes them, makes its first request and requests only
+the words it lacks.
 ``isync`` and any slave or debug access to the ITCM drop the kept words.
 
 D holds a conditional branch while more than four words of its own fill and of an older fill are

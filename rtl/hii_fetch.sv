@@ -137,6 +137,7 @@ module hii_fetch
 
   // QUEUE AND BTB
   logic iq_hit;
+  logic alt_ready;
   logic [QueueCountWidth-1:0] iq_free;
   logic [QueueCountWidth-1:0] queue_in_flight;
   logic fill_valid;
@@ -190,6 +191,7 @@ module hii_fetch
       .alt_taken_i        (restart_mark),
       .alt_taken_offset_i (restart_mark_offset),
       .redirect_i         (redirect_i),
+      .alt_whole_i        (alt_ready),
       .redirect_hit_o     (iq_hit),
       .loop_i             (loop_i),
       .loop_back_o        (loop_back_o),
@@ -254,18 +256,20 @@ module hii_fetch
 
   // KEPT WORDS
   // A buffer keeps its words after its branch has left. A new fill of the same path takes
-  // them from either buffer instead of fetching them again, which is what a loop branch
-  // does on every pass. The match stays off the path to the fetch port: the fill's first
-  // request is made anyway and dropped. Only complete fills without a BTB mark are kept, and
-  // isync drops them. A slave or debug access to the ITCM drops them too, and no fill is
-  // kept that starts before a partial write has had time to land, so that kept words are
-  // never older than the words a redirect outside the queue fetches.
+  // the words that have landed from either buffer and requests only the rest, instead of
+  // fetching them again, which is what a loop branch does on every pass. The match stays off
+  // the path to the fetch port: the fill's first request is made anyway and dropped. Words
+  // still in flight for the buffer that is reused are dropped and requested again. Only fills
+  // without a BTB mark are kept, and isync drops them. A slave or debug access to the ITCM
+  // drops them too, and no fill is kept that starts before a partial write has had time to
+  // land, so that kept words are never older than the words a redirect outside the queue
+  // fetches.
   settle_t          quiet_q;
   settle_t          quiet_d;
   logic       [1:0] kept_q;
   logic       [1:0] kept_d;
   logic             quiet;
-  logic       [1:0] alt_whole;
+  logic       [1:0] alt_keep;
   logic       [1:0] alt_match;
   logic             reuse;
   logic             reuse_from;
@@ -274,9 +278,9 @@ module hii_fetch
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
-      alt_whole[g] = kept_q[g] && alt_q[g].words == 2'(AltWords) &&
-          alt_q[g].done == alt_q[g].words && alt_mark_q[g] == '0;
-      alt_match[g] = alt_whole[g] && alt_q[g].target == alt_fill_i.target &&
+      alt_keep[g] = kept_q[g] && alt_q[g].words == 2'(AltWords) && alt_q[g].done != 2'd0 &&
+          (alt_mark_q[g] & ~(AltWords'('1) << alt_q[g].done)) == '0;
+      alt_match[g] = alt_keep[g] && alt_q[g].target == alt_fill_i.target &&
           alt_q[g].user == alt_fill_i.user;
     end
     reuse = alt_fill_i.valid && |alt_match;
@@ -543,6 +547,19 @@ module hii_fetch
     end
   end
 
+  // The buffer of a mispredict holds its whole path once the word arriving now has landed.
+  // Only inputs and registers are read here, because the queue's redirect search uses it.
+  alt_state_t redirect_alt;
+  logic       redirect_alt_word;
+
+  always_comb begin
+    redirect_alt = alt_q[redirect_i.alt_tag];
+    redirect_alt_word = (itcm_rsp_i.valid || icache_rsp_i.valid || hole_q[1]) &&
+        head_entry.live && head_entry.to_alt && head_entry.tag == redirect_i.alt_tag;
+    alt_ready = redirect_alt.busy && (redirect_alt.done == redirect_alt.words ||
+        (redirect_alt.done + 2'd1 == redirect_alt.words && redirect_alt_word));
+  end
+
   // FLIGHT BUFFER AND ALTERNATE BUFFERS
   always_comb begin
     flight_d = flight_q;
@@ -584,6 +601,7 @@ module hii_fetch
     if (reuse) begin
       alt_d[alt_fill_i.tag] = alt_q[reuse_from];
       alt_d[alt_fill_i.tag].busy = 1'b1;
+      alt_d[alt_fill_i.tag].issued = alt_q[reuse_from].done;
     end
 
     quiet_d = itcm_ext_i ? '0 : quiet_q + (32'(quiet_q) != WriteSettle);

@@ -34,6 +34,7 @@ module hii_iq
     /* verilator lint_off UNUSEDSIGNAL */
     input  redirect_t redirect_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      alt_whole_i,    // the redirect's buffer holds its path with this cycle's word
     output logic      redirect_hit_o,
 
     input  loop_level_t [1:0] loop_i,
@@ -180,11 +181,16 @@ module hii_iq
   // The oldest kept word holding the target on a contiguous path, under the same mode and
   // without a fetch error. Corrections made in D and isync always refetch, so that a stale
   // btb_taken mark is never found again. A branch predicted in D also finds the words the
-  // head has passed, from hist_q on.
+  // head has passed, from hist_q on. A mispredict whose alternate buffer holds its whole path
+  // only takes a copy here that is whole as well, because the buffer hands over every word at
+  // once and the queue's missing words can still be in flight.
   index_t base_rel;
+  ptr_t copy_words;
+  logic [Entries-1:0] copy_whole;
   logic [Entries-1:0] match;
   logic kind_hits;
   logic predict;
+  logic prefer_alt;
   ptr_t search_base;
   ptr_t search_live;
   logic hit;
@@ -195,11 +201,15 @@ module hii_iq
     target_offset = redirect_i.target[1:0];
     kind_hits = redirect_i.kind inside {RedirLoop, RedirMispred, RedirFlush, RedirPredict};
     predict = redirect_i.kind == RedirPredict;
+    prefer_alt = redirect_i.kind == RedirMispred && redirect_i.use_alt && alt_whole_i;
     search_base = predict ? hist_q : base_q;
     search_live = wr_q - search_base;
     for (int i = 0; i < Entries; i++) begin
       base_rel = index_t'(i) - index_t'(search_base);
-      match[i] = kind_hits && {1'b0, base_rel} < search_live &&
+      copy_words = search_live - {1'b0, base_rel};
+      copy_whole[i] = copy_words >= ptr_t'(AltWords) || entry_q[i].taken ||
+          copy_words == ptr_t'(AltWords - 1) && entry_q[index_t'(i+1)].taken;
+      match[i] = kind_hits && {1'b0, base_rel} < search_live && (!prefer_alt || copy_whole[i]) &&
           entry_q[i].word == redirect_i.target[PcWidth-1:2] &&
           entry_q[i].first <= target_offset &&
           (!entry_q[i].taken || entry_q[i].taken_offset >= target_offset) &&
@@ -294,8 +304,9 @@ module hii_iq
   // BRANCH LOOP
   // A backward taken branch predicted by the BTB makes fetch follow the loop, so each pass
   // arrives as a new copy of the body. A branch predicted in D whose target the queue holds
-  // moves the head back instead. In the cycle after the head has followed such a branch to a
-  // start at most RetainSpan bytes back, the body is kept and marked, and from the next pass
+  // moves the head back instead. Once the head has followed such a branch to a start at most
+  // RetainSpan bytes back and holds the word there, the body is kept and marked, also when that
+  // word arrives some cycles after the branch was consumed, and from the next pass
   // on the head returns to the mark as D consumes the branch, in the same cycle, and D makes
   // no redirect for it. Fetch meanwhile fills the queue and then waits. The retention ends
   // when the head leaves the body, when a block-repeat level is active, or on the same
@@ -431,11 +442,12 @@ module hii_iq
     branch_ptr_d = branch_arm ? rd_q : branch_ptr_q;
     branch_start_d = branch_arm ? pc_q : branch_start_q;
     branch_pc_d = branch_arm ? jump_pc_q : branch_pc_q;
+    // A jump whose target word is still on its way is kept until the word arrives
     jump_d = (consume && jump && !restart && !hit && !loop_back && !branch_back) ||
-        (hit && predict);
+        (hit && predict) || (jump_q && pending_q && !restart && !hit);
     // The predicted branch is consumed with its redirect or in the cycle before
     jump_pc_d = hit && predict && !consume_i ? jump_pc_q : pc_q;
-    jump_predict_d = hit && predict;
+    jump_predict_d = hit && predict || (jump_q && pending_q && !restart && !hit && jump_predict_q);
     branch_predict_d = branch_arm ? jump_predict_q : branch_predict_q;
 
     // A body is kept from the head that arms it

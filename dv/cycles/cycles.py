@@ -18,6 +18,7 @@ DISPATCH_TO_RETIRE = 6  # cycles from D to W
 RETIRED = re.compile(r"^(\d+): pc=([0-9a-f]+) ", re.M)
 FETCHED = re.compile(r"^fetch (\d+): addr=([0-9a-f]+)", re.M)
 DMA_BURST = re.compile(r"^itcm dma (\d+): burst", re.M)
+REFILL = re.compile(r"^(\d+): AR id=\d+ addr=([0-9a-f]+)", re.M)
 # Cycles the second of two conditional branches waits in D for its alternate fill, from the
 # Timing section's rule, in the cases of bcc_pair.s
 PAIR_HOLD = {"adj": 1, "gap": 0, "jump": 1, "back": 2}
@@ -30,6 +31,11 @@ NEXT_TAKEN = 4
 # holds its target and when the target is fetched (Timing section)
 PREDICT_QUEUED = 1
 PREDICT_FETCHED = 6
+# Fall-through passes of bcc_fall_queued.s that must be measured
+FALL_PASSES = 3
+# bcc_slow_loops.s: passes of each loop, and the first pass from which the queue is full
+SLOW_PASSES = 24
+SLOW_STEADY = 6
 # Cases that check another case's program
 PROGRAM = {"bcc_next_taken": "bcc_next"}
 
@@ -55,6 +61,7 @@ class Run:
                         for m in RETIRED.finditer(run.stdout)]
         self.fetched = [int(m.group(1)) for m in FETCHED.finditer(run.stdout)]
         self.dma_bursts = [int(m.group(1)) for m in DMA_BURST.finditer(run.stdout)]
+        self.refills = [int(m.group(1)) for m in REFILL.finditer(run.stdout)]
 
     def indices(self, label):
         pc = self.labels[label]
@@ -189,6 +196,39 @@ def ccall_loop(run):
                 f"{MISPREDICT_LIMIT}; passes not taken after the first two lose "
                 f"{sorted(set(lost))} cycles each, expected 0")
 
+def bcc_fall_queued(run):
+    # Every pass that falls through follows a taken one, so the BTB predicts it taken
+    fall = run.labels["fall"]
+    costs = [run.retired[i + 1][0] - run.retired[i][0] - 1 for i in run.indices("branch")
+             if run.retired[i + 1][1] == fall]
+    ok = len(costs) >= FALL_PASSES and max(costs) <= MISPREDICT_LIMIT
+    return ok, (f"{len(costs)} fall-through passes mispredicted {sorted(set(costs))} cycles, "
+                f"limit {MISPREDICT_LIMIT}")
+
+
+def bcc_slow_loops(run):
+    # From the sixth pass on, each pass may make only the first request of its branch's fill
+    ok = bool(run.refills)
+    worst = []
+    for label in sorted(name for name in run.labels if name.startswith("branch_")):
+        passes = run.indices(label)
+        if len(passes) != SLOW_PASSES:
+            return False, f"{label} retired {len(passes)} times, expected {SLOW_PASSES}"
+        start = run.retired[passes[SLOW_STEADY - 1]][0]
+        stop = run.retired[passes[-2]][0]
+        refills = len([cycle for cycle in run.refills if start < cycle <= stop])
+        allowed = len(passes) - SLOW_STEADY - 1
+        if refills > allowed:
+            ok = False
+            worst.append(f"{label[len('branch_'):]}: {refills}")
+    text = f"{SLOW_PASSES - SLOW_STEADY - 1} steady passes per loop"
+    if not run.refills:
+        text += ", no refill seen, the bus log is missing"
+    elif worst:
+        text += ", refills above one a pass at offset_alignment " + ", ".join(worst[:6])
+    return ok, text
+
+
 def branch_pair(run, first_label, second_label):
     """Cycles the second branch waits after the first, and the cost of its mispredict."""
     first, second = run.indices(first_label)[0], run.indices(second_label)[0]
@@ -238,6 +278,9 @@ CASES = [
     ("ccall_loop", ccall_loop),
     ("bcc_pair", bcc_pair),
     ("bcc_dma", bcc_dma, "+itcm_dma"),
+    ("bcc_fall_queued", bcc_fall_queued),
+    # seed 3 answers refills 10 to 40 cycles late
+    ("bcc_slow_loops", bcc_slow_loops, "+bus_log", "+seed=3"),
 ]
 
 
