@@ -195,12 +195,17 @@ module tb_core_check #(
     model_state_t state;
     string diffs;
     string reserved;
+    logic [63:0] named;  // indices already in this record
 
     packets++;
     if (tb_top.show_trace) $display("%0d: core %0d %s", tb_top.cycle, CORE, trace_text(tr));
     reserved = "";
+    named = '0;
     for (int i = 0; i < TraceRegWrites; i++) begin
       if (!tr.regs[i].valid) continue;
+      if (named[tr.regs[i].idx])
+        reserved = {reserved, $sformatf(" %s named twice;", reg_name(tr.regs[i].idx))};
+      named[tr.regs[i].idx] = 1'b1;
       if (!reg_exists(tr.regs[i].idx))
         reserved = {reserved, $sformatf(" write to reserved index %02h;", tr.regs[i].idx)};
       else shadow_regs[tr.regs[i].idx] = tr.regs[i].value & reg_mask(tr.regs[i].idx);

@@ -1423,14 +1423,18 @@ module tb_top #(
     string diffs;
     string reserved;
     logic [5:0] idx;
+    logic [63:0] named;  // indices already in this record
 
     packets++;
     if (show_trace) $display("%0d: %s", cycle, trace_text(tr));
 
     reserved = "";
+    named = '0;
     for (int i = 0; i < TraceRegWrites; i++) begin
       if (tr.regs[i].valid) begin
         idx = tr.regs[i].idx;
+        if (named[idx]) reserved = {reserved, $sformatf(" %s named twice;", reg_name(idx))};
+        named[idx] = 1'b1;
         if (!reg_exists(idx))
           reserved = {reserved, $sformatf(" write to reserved index %02h;", idx)};
         else shadow_regs[idx] = tr.regs[i].value & reg_mask(idx);
