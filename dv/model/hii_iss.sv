@@ -297,6 +297,8 @@ package hii_iss_pkg;
     int unsigned pkt_len;
     logic [5:0] wr_idx[$];
     logic [39:0] wr_val[$];
+    logic [5:0] step_idx[$];  // pointer steps, committed after the other register writes
+    logic [39:0] step_val[$];
     logic [15:0] mw_addr[$];
     logic [15:0] mw_data[$];
     logic [7:0] flag_mask;
@@ -580,6 +582,12 @@ package hii_iss_pkg;
       wr_val.push_back(value);
     endfunction
 
+    // A load or pop into the pointer that its own operand steps leaves the stepped pointer
+    function void wr_step(logic [5:0] idx, logic [39:0] value);
+      step_idx.push_back(idx);
+      step_val.push_back(value);
+    endfunction
+
     function void set_flag(int unsigned pos, bit value);
       flag_mask[pos] = 1'b1;
       flag_val[pos]  = value;
@@ -860,13 +868,13 @@ package hii_iss_pkg;
         end
         7: begin
           np = bitrev16(bitrev16(p) + bitrev16(regs[RegT0][15:0]));
-          wr(ptr_idx(ptr), 40'(np));
+          wr_step(ptr_idx(ptr), 40'(np));
         end
         8: addr = p + k;
         9: begin
           np   = step_ptr(ptr, p, sx16(k), pct);
           addr = np;
-          wr(ptr_idx(ptr), 40'(np));
+          wr_step(ptr_idx(ptr), 40'(np));
         end
         10: begin
           step   = sx16(k);
@@ -878,7 +886,7 @@ package hii_iss_pkg;
       endcase
       if (update) begin
         np = step_ptr(ptr, p, step, pct);
-        wr(ptr_idx(ptr), 40'(np));
+        wr_step(ptr_idx(ptr), 40'(np));
       end
       if (wide) addr[0] = 1'b0;
       return addr;
@@ -1581,12 +1589,12 @@ package hii_iss_pkg;
             a  = regs[RegSp][15:0] & 16'hFFFE;
             w  = rd_word(a);
             w2 = rd_word(a + 16'd1);
-            wr(RegSp, 40'(a + 16'd2));
+            wr_step(RegSp, 40'(a + 16'd2));
             wr(x, extend_for(x, 40'({w2, w}), 32));
           end else begin
             a = regs[RegSp][15:0];
             w = rd_word(a);
-            wr(RegSp, 40'(a + 16'd1));
+            wr_step(RegSp, 40'(a + 16'd1));
             wr(x, extend_for(x, 40'(w), 16));
           end
         end
@@ -1817,6 +1825,8 @@ package hii_iss_pkg;
       foreach (regs[n]) prior[n] = regs[n];
       wr_idx.delete();
       wr_val.delete();
+      step_idx.delete();
+      step_val.delete();
       mw_addr.delete();
       mw_data.delete();
       flag_mask = '0;
@@ -1897,6 +1907,8 @@ package hii_iss_pkg;
         entry_return = (pf == FaultTrap) ? pc + 24'(pkt_len) : pc;
         wr_idx.delete();
         wr_val.delete();
+        step_idx.delete();
+        step_val.delete();
         mw_addr.delete();
         mw_data.delete();
         return rec;
@@ -1908,6 +1920,7 @@ package hii_iss_pkg;
         rec.release_line = regs[RegCfct][CfctLineEntry];
       end
       foreach (wr_idx[n]) commit_reg(wr_idx[n], wr_val[n]);
+      foreach (step_idx[n]) commit_reg(step_idx[n], step_val[n]);
       if (flag_mask != '0) begin
         regs[RegSt0][7:0] = (regs[RegSt0][7:0] & ~flag_mask) | (flag_val & flag_mask);
         regs[RegSt0] = regs[RegSt0] & 40'(St0WriteMask);
