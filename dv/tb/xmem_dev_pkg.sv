@@ -141,16 +141,23 @@ package xmem_dev_pkg;
 
   // Read addresses of loads that no retired packet has taken yet. A load whose packet an entry
   // flushed is kept for the replay of that packet after the matching reti, so the replay is
-  // paired with the read the device saw first, and the handler's loads with later reads.
+  // paired with the read the device saw first, and the handler's loads with later reads. The
+  // replay is the first packet after that reti. When that packet does not take a kept read (a
+  // handler moved reta), the read is abandoned, and no later load may be paired with it.
   class xmem_load_log;
     bus_load_t loads[$];
     bus_load_t claimed[$];  // taken by the model in the packet it steps
+    bus_load_t abandoned[$];  // kept reads whose replay did not come, not yet counted
     int unsigned depth;  // entries not yet returned
     int unsigned kept_count;
+    int unsigned abandoned_count;
+    bit replay_due;  // the next packet is the replay of the level a reti returned to
 
     function new();
       depth = 0;
       kept_count = 0;
+      abandoned_count = 0;
+      replay_due = 0;
     endfunction
 
     function bit take(logic [31:0] addr, output bus_load_t load);
@@ -184,6 +191,19 @@ package xmem_dev_pkg;
 
     function void reti();
       if (depth != 0) depth--;
+      replay_due = 1;
+    endfunction
+
+    // After the packet that follows a reti: the reads kept at its level that it did not take
+    function void replay_done();
+      replay_due = 0;
+      for (int i = loads.size() - 1; i >= 0; i--) begin
+        if (loads[i].kept && loads[i].level == depth) begin
+          abandoned.push_front(loads[i]);
+          loads.delete(i);
+          abandoned_count++;
+        end
+      end
     endfunction
   endclass
 

@@ -407,6 +407,10 @@ module xmem_monitor
             stores.size(),
             BufferStores
             ));
+    if (log.replay_due && !rec.entry) begin
+      log.replay_done();
+      take_abandoned();
+    end
     if (rec.entry) log.entry();
     else if (rec.fault == FaultNone && model.pbyte(rec.pc) [6:0] == 7'h02) log.reti();
     if (reset_armed && !rec.entry && rec.fault == FaultNone && rec.pc == reset_pc) begin
@@ -420,6 +424,20 @@ module xmem_monitor
       join_none
     end
     return diffs;
+  endfunction
+
+  // An abandoned read of a FIFO or RESULT was made on the device, so the model's device counts
+  // it too and later loads read the elements after it
+  function automatic void take_abandoned();
+    int unsigned index;
+    while (log.abandoned.size() != 0) begin
+      bus_load_t dropped;
+      dropped = log.abandoned.pop_front();
+      if (!xmem_dev::is_device(dropped.addr) || dropped.addr[2]) continue;
+      index = int'((dropped.addr - DevBase) >> 3);
+      if (index == RegResult) model_dev.result_reads++;
+      else if (index >= RegFifoA) model_dev.pops[index-RegFifoA]++;
+    end
   endfunction
 
   // The read the model paired with a FIFO load, else the oldest read at the load's AXI address
@@ -526,10 +544,11 @@ module xmem_monitor
           stores_checked,
           store_errors,
           $sformatf(
-              "%0d issued in a write response cycle, %0d buffered at most, %0d kept loads, %s",
+              "%0d issued in a write response cycle, %0d buffered at most, %0d kept loads (%0d abandoned), %s",
               same_cycle_issues,
               most_buffered,
               log.kept_count,
+              log.abandoned_count,
               $sformatf(
                   "%0d stores lost at reset, %0d landed", lost_stores, landed_stores
               )
