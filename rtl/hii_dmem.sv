@@ -104,6 +104,7 @@ module hii_dmem #(
         .WIDTH(CodeWidth)
     ) u_sram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (sram_req[bank]),
         .we_i   (sram_we[bank]),
         .addr_i (sram_addr[bank]),

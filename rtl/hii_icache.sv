@@ -220,6 +220,7 @@ module hii_icache
       .WIDTH(Ways * EntryCodeWidth)
   ) u_tag (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (tag_req),
       .we_i   (tag_we),
       .addr_i (tag_addr),
@@ -233,6 +234,7 @@ module hii_icache
         .WIDTH(DataCodeWidth)
     ) u_data (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (data_req[way]),
         .we_i   (data_we[way]),
         .addr_i (data_addr),

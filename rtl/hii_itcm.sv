@@ -55,6 +55,7 @@ module hii_itcm #(
       .WIDTH(CodeWidth)
   ) u_sram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (sram_req),
       .we_i   (sram_we),
       .addr_i (sram_addr),

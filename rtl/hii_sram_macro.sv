@@ -7,6 +7,7 @@ module hii_sram_macro #(
     localparam int unsigned AddrWidth = unsigned'($clog2(DEPTH))
 ) (
     input  logic                 clk_i,
+    input  logic                 rst_ni,
     input  logic                 req_i,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] addr_i,
@@ -15,17 +16,21 @@ module hii_sram_macro #(
     output logic [    WIDTH-1:0] rdata_o
 );
 
+  logic enable;
   logic write;
   logic read;
 
-  assign write = req_i & we_i;
-  assign read  = req_i & ~we_i;
+  // The reset closes the enables at the pins, ahead of the address and data flops that the
+  // same reset clears, so its asynchronous assertion cannot write a row that no request named
+  assign enable = req_i & rst_ni;
+  assign write  = enable & we_i;
+  assign read   = enable & ~we_i;
 
   // BIST port tied off, and A_DLY at the setting the datasheet recommends
   `define HII_SRAM_BM_BIST(cell) \
   cell u_macro ( \
       .A_CLK      (clk_i), \
-      .A_MEN      (req_i), \
+      .A_MEN      (enable), \
       .A_WEN      (write), \
       .A_REN      (read), \
       .A_ADDR     (addr_i), \
@@ -81,7 +86,7 @@ module hii_sram_macro #(
     // This macro has no bit mask, so every write must cover the whole word
     RM_IHPSG13_1P_8192x32_c4 u_macro (
         .A_CLK (clk_i),
-        .A_MEN (req_i),
+        .A_MEN (enable),
         .A_WEN (write),
         .A_REN (read),
         .A_ADDR(addr_i),

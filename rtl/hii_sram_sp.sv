@@ -7,6 +7,7 @@ module hii_sram_sp #(
     localparam int unsigned AddrWidth = unsigned'($clog2(DEPTH))
 ) (
     input  logic                 clk_i,
+    input  logic                 rst_ni,
     input  logic                 req_i,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] addr_i,
@@ -14,9 +15,12 @@ module hii_sram_sp #(
     output logic [    WIDTH-1:0] rdata_o
 );
 
+  logic req;
   logic read;
 
-  assign read = req_i & ~we_i;
+  // Closed at once by the reset, as at the macro pins
+  assign req  = req_i & rst_ni;
+  assign read = req & ~we_i;
 
 `ifndef HII_SRAM_MACRO
 
@@ -25,7 +29,7 @@ module hii_sram_sp #(
   logic [WIDTH-1:0] rdata_q;
 
   always_ff @(posedge clk_i) begin
-    if (req_i && we_i) begin
+    if (req && we_i) begin
       mem_q[addr_i] <= wdata_i;
     end
   end
@@ -116,7 +120,7 @@ module hii_sram_sp #(
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
-      if (req_i && we_i) begin
+      if (req && we_i) begin
         mem_q[addr_i] <= wdata_i;
       end
     end
@@ -148,7 +152,8 @@ module hii_sram_sp #(
         .WIDTH(64)
     ) u_macro (
         .clk_i  (clk_i),
-        .req_i  (req_i),
+        .rst_ni (rst_ni),
+        .req_i  (req),
         .we_i   (we_i),
         .addr_i (addr_i[AddrWidth-1:1]),
         .wdata_i(wdata_row),
@@ -188,13 +193,14 @@ module hii_sram_sp #(
     for (genvar index = 0; index < Banks; index++) begin : gen_banks
       logic bank_req;
 
-      assign bank_req = req_i && bank == BankWidth'(index);
+      assign bank_req = req && bank == BankWidth'(index);
 
       hii_sram_macro #(
           .DEPTH(SplitDepth),
           .WIDTH(SplitLowWidth)
       ) u_low (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .req_i  (bank_req),
           .we_i   (we_i),
           .addr_i (addr_i[12:0]),
@@ -209,6 +215,7 @@ module hii_sram_sp #(
             .WIDTH(SplitHighWidth)
         ) u_high (
             .clk_i  (clk_i),
+            .rst_ni (rst_ni),
             .req_i  (bank_req && addr_i[12] == 1'(side)),
             .we_i   (we_i),
             .addr_i (addr_i[11:0]),
@@ -264,7 +271,8 @@ module hii_sram_sp #(
             .WIDTH(TileWidth)
         ) u_tile (
             .clk_i  (clk_i),
-            .req_i  (req_i && row == RowSelectWidth'(tile_row)),
+            .rst_ni (rst_ni),
+            .req_i  (req && row == RowSelectWidth'(tile_row)),
             .we_i   (we_i),
             .addr_i (tile_addr),
             .wdata_i(wdata_padded[column*TileWidth+:TileWidth]),
@@ -290,6 +298,6 @@ module hii_sram_sp #(
 `endif
 
   `HII_ASSERT_INIT(DepthAtLeastTwo_A, DEPTH >= 2)
-  `HII_ASSERT(AddressInRange_A, req_i |-> 32'(addr_i) < DEPTH, clk_i, 1'b1)
+  `HII_ASSERT(AddressInRange_A, req |-> 32'(addr_i) < DEPTH, clk_i, 1'b1)
 
 endmodule

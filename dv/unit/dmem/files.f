@@ -13,3 +13,4 @@ tb_dmem.sv
 ../../../rtl/hii_dmem_cross.sv
 dmem_model.sv
 tb_dmem_cluster.sv
+tb_dmem_reset.sv

@@ -3,3 +3,4 @@ $(eval $(call unit_test,dmem-small,tb_dmem,-GDTCM_WORDS=8192 -GBANKS=8,+hii_sram
 $(eval $(call unit_test,dmem-dual,tb_dmem_cluster,,+hii_sram_init=zero))
 $(eval $(call unit_test,dmem-dual-small,tb_dmem_cluster,-GDTCM_WORDS=8192 -GBANKS=8,+hii_sram_init=zero))
 $(eval $(call unit_test,dmem-dual-bound,tb_dmem_cluster,,+hii_sram_init=zero +cross_bound))
+$(eval $(call unit_test,dmem-reset,tb_dmem_reset,$(QUICK_BUILD),+hii_sram_init=zero))

@@ -4,3 +4,4 @@
 ../../../rtl/hii_itcm_scrub.sv
 ../../../rtl/hii_itcm.sv
 tb_itcm.sv
+tb_itcm_reset.sv
