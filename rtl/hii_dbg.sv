@@ -11,7 +11,7 @@ module hii_dbg
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    input  logic                           dbg_rst_ni,           // trst_ni, synchronized to clk_i
+    input  logic                           dbg_rst_ni,           // trst_ni, asynchronous
     // command from the crossing
     input  logic                           cmd_valid_i,
     input  dbg_cmd_t                       cmd_i,
@@ -125,7 +125,19 @@ module hii_dbg
   // ---------------------------------------------------------------------------
   // DEBUG REGISTERS
   // ---------------------------------------------------------------------------
-  // Reset by trst_ni only, so that halt-on-reset and the breakpoints outlive rst_ni
+  // Reset by trst_ni only, so that halt-on-reset and the breakpoints outlive rst_ni. The
+  // reset is asserted at a clk_i edge as well as released at one, so a register and its
+  // parity bit clear together and run control sees the enables change only at an edge.
+  logic reg_rst_n;
+
+  hii_rst_sync #(
+      .SYNC_ASSERT(1'b1)
+  ) u_reg_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(dbg_rst_ni),
+      .rst_no(reg_rst_n)
+  );
+
   logic [CtrlBits-1:0] ctrl_q;
   logic [Breakpoints-1:0][23:0] bp_addr_q;
   logic [Watchpoints-1:0][15:0] wp_addr_q;
@@ -157,52 +169,75 @@ module hii_dbg
     end
   end
 
-  logic ctrl_write;
-  logic [Breakpoints-1:0][Parts-1:0] bp_write;
-  logic [Watchpoints-1:0][Parts-1:0] wp_write;
+  logic ctrl_write_d, ctrl_write_q;
+  logic [Breakpoints-1:0][Parts-1:0] bp_write_d, bp_write_q;
+  logic [Watchpoints-1:0][Parts-1:0] wp_write_d, wp_write_q;
+  word_t write_data_q;
 
   always_comb begin
-    ctrl_write = local_write && reg_part == PartLow && reg_index == RegDbgCtrl;
-    bp_write   = '0;
-    wp_write   = '0;
+    ctrl_write_d = local_write && reg_part == PartLow && reg_index == RegDbgCtrl;
+    bp_write_d   = '0;
+    wp_write_d   = '0;
     for (int unsigned bp = 0; bp < Breakpoints; bp++) begin
       if (local_write && reg_index == RegBp0 + RegIdxWidth'(bp)) begin
-        bp_write[bp][0] = reg_part == PartLow;
-        bp_write[bp][1] = reg_part == PartHigh;
+        bp_write_d[bp][0] = reg_part == PartLow;
+        bp_write_d[bp][1] = reg_part == PartHigh;
       end
     end
     for (int unsigned wp = 0; wp < Watchpoints; wp++) begin
       if (local_write && reg_index == RegWp0 + RegIdxWidth'(wp)) begin
-        wp_write[wp][0] = reg_part == PartLow;
-        wp_write[wp][1] = reg_part == PartHigh;
+        wp_write_d[wp][0] = reg_part == PartLow;
+        wp_write_d[wp][1] = reg_part == PartHigh;
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge dbg_rst_ni) begin
-    if (!dbg_rst_ni) begin
+  // WRITE STAGE
+  // A write reaches the registers one cycle after its command, from flops that rst_ni does
+  // not clear. rst_ni can drop local_write close to an edge, and the stage then settles for
+  // a whole cycle, so a register and its parity bit take the write together or not at all.
+  always_ff @(posedge clk_i or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
+      ctrl_write_q <= 1'b0;
+      bp_write_q   <= '0;
+      wp_write_q   <= '0;
+    end else begin
+      ctrl_write_q <= ctrl_write_d;
+      bp_write_q   <= bp_write_d;
+      wp_write_q   <= wp_write_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (local_write) begin
+      write_data_q <= cmd_i.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       ctrl_q    <= '0;
       bp_addr_q <= '0;
       wp_addr_q <= '0;
       wp_mask_q <= '0;
     end else begin
-      if (ctrl_write) begin
-        ctrl_q <= cmd_i.data[CtrlBits-1:0];
+      if (ctrl_write_q) begin
+        ctrl_q <= write_data_q[CtrlBits-1:0];
       end
       for (int unsigned bp = 0; bp < Breakpoints; bp++) begin
-        if (bp_write[bp][0]) begin
-          bp_addr_q[bp][15:0] <= cmd_i.data;
+        if (bp_write_q[bp][0]) begin
+          bp_addr_q[bp][15:0] <= write_data_q;
         end
-        if (bp_write[bp][1]) begin
-          bp_addr_q[bp][23:16] <= cmd_i.data[7:0];
+        if (bp_write_q[bp][1]) begin
+          bp_addr_q[bp][23:16] <= write_data_q[7:0];
         end
       end
       for (int unsigned wp = 0; wp < Watchpoints; wp++) begin
-        if (wp_write[wp][0]) begin
-          wp_addr_q[wp] <= cmd_i.data;
+        if (wp_write_q[wp][0]) begin
+          wp_addr_q[wp] <= write_data_q;
         end
-        if (wp_write[wp][1]) begin
-          wp_mask_q[wp] <= cmd_i.data;
+        if (wp_write_q[wp][1]) begin
+          wp_mask_q[wp] <= write_data_q;
         end
       end
     end
@@ -223,27 +258,27 @@ module hii_dbg
   logic [Entries-1:0] entry_error;
   logic [Entries-1:0] entry_bad;
 
-  always_ff @(posedge clk_i or negedge dbg_rst_ni) begin
-    if (!dbg_rst_ni) begin
+  always_ff @(posedge clk_i or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       ctrl_par_q <= 1'b0;
       bp_par_q   <= '0;
       wp_par_q   <= '0;
     end else begin
-      if (ctrl_write) begin
-        ctrl_par_q <= ^cmd_i.data[CtrlBits-1:0];
+      if (ctrl_write_q) begin
+        ctrl_par_q <= ^write_data_q[CtrlBits-1:0];
       end
       for (int unsigned bp = 0; bp < Breakpoints; bp++) begin
-        if (bp_write[bp][0]) begin
-          bp_par_q[bp][0] <= ^cmd_i.data;
+        if (bp_write_q[bp][0]) begin
+          bp_par_q[bp][0] <= ^write_data_q;
         end
-        if (bp_write[bp][1]) begin
-          bp_par_q[bp][1] <= ^cmd_i.data[7:0];
+        if (bp_write_q[bp][1]) begin
+          bp_par_q[bp][1] <= ^write_data_q[7:0];
         end
       end
       for (int unsigned wp = 0; wp < Watchpoints; wp++) begin
         for (int unsigned part = 0; part < Parts; part++) begin
-          if (wp_write[wp][part]) begin
-            wp_par_q[wp][part] <= ^cmd_i.data;
+          if (wp_write_q[wp][part]) begin
+            wp_par_q[wp][part] <= ^write_data_q;
           end
         end
       end
@@ -252,22 +287,22 @@ module hii_dbg
 
   assign ctrl_error = ^{ctrl_q, ctrl_par_q};
   assign entry_error[EntryCtrl] = ctrl_error;
-  assign entry_write[EntryCtrl] = ctrl_write;
+  assign entry_write[EntryCtrl] = ctrl_write_q;
 
   for (genvar bp = 0; bp < Breakpoints; bp++) begin : gen_bp_parity
     assign bp_error[bp][0] = config_parity_error(bp_addr_q[bp][15:0], bp_par_q[bp][0]);
     assign bp_error[bp][1] = config_parity_error(word_t'(bp_addr_q[bp][23:16]), bp_par_q[bp][1]);
     assign entry_error[EntryBp0+bp] = |bp_error[bp];
-    assign entry_write[EntryBp0+bp] = (bp_write[bp][0] && !bp_error[bp][1]) ||
-        (bp_write[bp][1] && !bp_error[bp][0]);
+    assign entry_write[EntryBp0+bp] = (bp_write_q[bp][0] && !bp_error[bp][1]) ||
+        (bp_write_q[bp][1] && !bp_error[bp][0]);
   end
 
   for (genvar wp = 0; wp < Watchpoints; wp++) begin : gen_wp_parity
     assign wp_error[wp][0] = config_parity_error(wp_addr_q[wp], wp_par_q[wp][0]);
     assign wp_error[wp][1] = config_parity_error(wp_mask_q[wp], wp_par_q[wp][1]);
     assign entry_error[EntryWp0+wp] = |wp_error[wp];
-    assign entry_write[EntryWp0+wp] = (wp_write[wp][0] && !wp_error[wp][1]) ||
-        (wp_write[wp][1] && !wp_error[wp][0]);
+    assign entry_write[EntryWp0+wp] = (wp_write_q[wp][0] && !wp_error[wp][1]) ||
+        (wp_write_q[wp][1] && !wp_error[wp][0]);
   end
 
   hii_cfg_check #(
@@ -605,8 +640,8 @@ module hii_dbg
 
   // A debug register changes only by a write or trst_ni, or by an upset that its parity shows
   `HII_ASSERT(ChangeOnWrite_A, $changed({ctrl_q, bp_addr_q, wp_addr_q, wp_mask_q}) |-> $past
-                               (local_write) || !dbg_rst_ni || !$past(dbg_rst_ni) || |entry_error,
-              clk_i, rst_ni)
-  `HII_COVER(PartWriteOverBadPart_C, |(bp_write & bp_error), clk_i, rst_ni)
+                               (|{ctrl_write_q, bp_write_q, wp_write_q}) || !reg_rst_n || !$past
+                               (reg_rst_n) || |entry_error, clk_i, rst_ni)
+  `HII_COVER(PartWriteOverBadPart_C, |(bp_write_q & bp_error), clk_i, rst_ni)
 
 endmodule

@@ -109,18 +109,11 @@ module hii_dsp_top
   // RESET
   // ---------------------------------------------------------------------------
   logic rst_n;
-  logic dbg_rst_n;
 
   hii_rst_sync u_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
-  );
-
-  hii_rst_sync u_dbg_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(trst_ni),
-      .rst_no(dbg_rst_n)
   );
 
   // ---------------------------------------------------------------------------
@@ -195,7 +188,7 @@ module hii_dsp_top
     ) u_tile (
         .clk_i            (clk_i),
         .rst_ni           (rst_n),
-        .dbg_rst_ni       (dbg_rst_n),
+        .dbg_rst_ni       (trst_ni),
         .test_en_i        (test_en_i),
         .fetch_en_i       (fetch_en_i[core]),
         .boot_addr_i      (boot_addr_i[core]),

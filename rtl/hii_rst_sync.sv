@@ -1,7 +1,9 @@
-// Reset synchronizer with asynchronous assertion and synchronous release.
+// Reset synchronizer with synchronous release and an asynchronous or synchronous assertion.
 `include "hii_assert.svh"
 
-module hii_rst_sync (
+module hii_rst_sync #(
+    parameter bit SYNC_ASSERT = 1'b0  // the output also falls at a clk_i edge
+) (
     input  logic clk_i,
     input  logic rst_ni,
     output logic rst_no
@@ -20,7 +22,20 @@ module hii_rst_sync (
     end
   end
 
-  assign rst_no = sync_q;
+  if (SYNC_ASSERT) begin : gen_sync_assert
+    // The cleared pair holds a short pulse until clk_i samples it. The two stages after it
+    // have no reset, because their only job is to move the assertion onto a clk_i edge, and
+    // they take the reset value at the second edge while the input is low.
+    logic [1:0] stage_q;
+
+    always_ff @(posedge clk_i) begin
+      stage_q <= {stage_q[0], sync_q};
+    end
+
+    assign rst_no = stage_q[1];
+  end else begin : gen_async_assert
+    assign rst_no = sync_q;
+  end
 
   `HII_ASSERT(ReleaseAfterTwo_A, $rose(rst_no) |-> $past(meta_q), clk_i, rst_ni)
 

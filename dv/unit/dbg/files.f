@@ -8,3 +8,4 @@ tb_dbg_mem.sv
 tb_dbg.sv
 tb_dbg_cluster.sv
 tb_run_top.sv
+tb_dbg_trst.sv

@@ -24,7 +24,6 @@ module tb_dbg;
   logic clk = 1'b0;
   logic rst_n_in;
   logic rst_n;
-  logic dbg_rst_n;
   logic tck = 1'b0;
   logic trst_n_in;
   logic tms = 1'b1;
@@ -77,11 +76,6 @@ module tb_dbg;
       .rst_no(rst_n)
   );
 
-  hii_rst_sync u_dbg_rst_sync (
-      .clk_i (clk),
-      .rst_ni(trst_n_in),
-      .rst_no(dbg_rst_n)
-  );
 
   hii_jtag_tap u_tap (
       .tck_i        (tck),
@@ -117,7 +111,7 @@ module tb_dbg;
   ) u_dbg (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .dbg_rst_ni     (dbg_rst_n),
+      .dbg_rst_ni     (trst_n_in),
       .cmd_valid_i    (cmd_valid),
       .cmd_i          (cmd),
       .cmd_done_o     (cmd_done),

@@ -33,7 +33,6 @@ module tb_dbg_cluster;
   logic clk = 1'b0;
   logic rst_n_in;
   logic rst_n;
-  logic dbg_rst_n;
   logic tck = 1'b0;
   logic trst_n_in;
   logic tms = 1'b1;
@@ -76,11 +75,6 @@ module tb_dbg_cluster;
       .rst_no(rst_n)
   );
 
-  hii_rst_sync u_dbg_rst_sync (
-      .clk_i (clk),
-      .rst_ni(trst_n_in),
-      .rst_no(dbg_rst_n)
-  );
 
   hii_jtag_tap #(
       .CORES(Cores)
@@ -133,7 +127,7 @@ module tb_dbg_cluster;
     ) u_dbg (
         .clk_i          (clk),
         .rst_ni         (rst_n),
-        .dbg_rst_ni     (dbg_rst_n),
+        .dbg_rst_ni     (trst_n_in),
         .cmd_valid_i    (cmd_valid[core]),
         .cmd_i          (cmd),
         .cmd_done_o     (cmd_done[core]),

@@ -1,6 +1,7 @@
 $(eval $(call unit_test,dbg,tb_dbg))
 $(eval $(call unit_test,dbg-cluster,tb_dbg_cluster))
 $(eval $(call unit_test,dbg-mem,tb_dbg_mem,,+hii_sram_init=zero))
+$(eval $(call unit_test,dbg-trst,tb_dbg_trst,$(QUICK_BUILD)))
 $(eval $(call unit_test,run,tb_run_top,,+hii_sram_init=zero +run_image=$(BUILD)/run/run_prog.img))
 
 # The run-control program is assembled before the bench runs
