@@ -49,24 +49,26 @@ set_load 0.02 $data_outputs
 
 # ASYNCHRONOUS INPUTS OF THE TOP
 # At the top, rst_ni only reaches hii_rst_sync, whose output is the timed reset
-# of the clk_i domain, so the port itself needs no recovery check. The same
-# holds for trst_ni on the clk_i side and for irq_i, which enters through
-# hii_sync. Inside the core rst_ni is the synchronized reset and stays timed.
-# trst_ni resets the TAP and the TCK side of the debug crossing directly. Its
-# recovery and removal against tck_i are left untimed, because the host holds
-# TCK low for at least half a period around the release.
+# of the clk_i domain, so the port itself needs no recovery check. irq_i enters
+# through hii_sync. trst_ni clears the TAP and the TCK side of the debug
+# crossing directly and reaches clk_i only through the reset synchronizer of
+# the debug registers. Its recovery and removal against tck_i are left untimed,
+# because the host holds TCK low for at least half a period around the release.
+# Inside the core rst_ni is the synchronized reset and stays timed.
 if {$jtag_top} {
   set_false_path -from [get_ports {rst_ni trst_ni}]
   set_false_path -from [get_ports irq_i*]
 }
 
 # JTAG PORTS
-# TDO changes on the falling edge of TCK, as IEEE 1149.1 requires
+# The host drives TMS and TDI from the falling edge of TCK and samples TDO on the
+# rising edge, and TDO changes on the falling edge (IEEE 1149.1). Each port path
+# thus has half a TCK period (50 ns), of which the host keeps 30 % of the period.
 if {$jtag_top} {
   set jtag_inputs [get_ports {tms_i tdi_i}]
   set jtag_outputs [get_ports {tdo_o tdo_oe_o}]
-  set_input_delay -max [expr {$in_max_share * $tck_period}] -clock tck_i $jtag_inputs
-  set_input_delay -min [expr {$in_min_share * $tck_period}] -clock tck_i $jtag_inputs
-  set_output_delay -max [expr {$out_max_share * $tck_period}] -clock tck_i -clock_fall $jtag_outputs
-  set_output_delay -min [expr {$out_min_share * $tck_period}] -clock tck_i -clock_fall $jtag_outputs
+  set_input_delay -max [expr {$in_max_share * $tck_period}] -clock tck_i -clock_fall $jtag_inputs
+  set_input_delay -min [expr {$in_min_share * $tck_period}] -clock tck_i -clock_fall $jtag_inputs
+  set_output_delay -max [expr {$out_max_share * $tck_period}] -clock tck_i $jtag_outputs
+  set_output_delay -min [expr {$out_min_share * $tck_period}] -clock tck_i $jtag_outputs
 }
