@@ -60,6 +60,22 @@ if {$jtag_top} {
   set_false_path -from [get_ports irq_i*]
 }
 
+# RAM ENABLE GATES
+# The RAM wrapper closes every macro enable with the synchronized reset at the
+# pins. The gate must close before any flop that the same reset clears can move
+# a macro's address or data, so the path from the synchronizer to the enable
+# pins is held to 2 ns. The reset tree must not reach those flops sooner.
+set ram_gate_delay 2.0
+
+if {$jtag_top} {
+  set reset_flop [get_cells -quiet u_rst_sync.sync_q*]
+  set ram_enables [get_pins -hierarchical -quiet {*u_macro/A_MEN *u_macro/A_WEN *u_macro/A_REN}]
+  if {[llength $reset_flop] != 1 || [llength $ram_enables] == 0} {
+    error "hii.sdc: reset synchronizer or SRAM enable pins not found"
+  }
+  set_max_delay $ram_gate_delay -from $reset_flop -to $ram_enables
+}
+
 # JTAG PORTS
 # The host drives TMS and TDI from the falling edge of TCK and samples TDO on the
 # rising edge, and TDO changes on the falling edge (IEEE 1149.1). Each port path
