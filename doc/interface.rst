@@ -1028,16 +1028,23 @@ debug command      side had already sent its result back. A write that a memory 
                    side has reported its reset to the TCK side, about four TCK cycles
                    after the release with both clocks running.
 trst_ni            the TAP, the TCK side of the crossing and the debug registers at
-                   indices 0x39 to 0x3F, so it must be asserted at power-up.
+                   indices 0x39 to 0x3F, so it must be asserted at power-up while
+                   clk_i runs.
 trst_ni during a   the TCK side is idle at once. A command whose request has reached
 debug command      the clk_i side runs to its end and its result is dropped, and one
                    whose request has not is never run, so no access is half done.
 ================== =====================================================================
 
-Both resets are asserted asynchronously. rst_ni is released through a synchronizer on clk_i,
-and so is trst_ni for the debug registers. The TAP and the TCK side of the crossing take the
-release of trst_ni directly, as described under JTAG. The first fetch after reset is from
-boot_addr_i once fetch_en_i is high.
+Both resets are asserted asynchronously. rst_ni is released through a synchronizer on clk_i.
+A memory write that is presented when rst_ni falls either completes with its own address and
+data or is not made, and no other word of the ITCM, the DTCM or the cache changes. The TAP and
+the TCK side of the crossing take trst_ni directly, as described under JTAG. The debug
+registers take it through a synchronizer on clk_i in both directions: they clear at the second
+rising edge of clk_i after trst_ni falls, together with their parity bits, and leave reset at
+the second edge after it rises. A pulse shorter than a clk_i period is held until clk_i samples
+it, and clk_i must run for the registers to clear. A register command that rst_ni cuts writes
+its register whole or not at all. The first fetch after reset is from boot_addr_i once
+fetch_en_i is high.
 
 Requests that meet
 ------------------

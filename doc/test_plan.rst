@@ -41,6 +41,12 @@ DTCM holds, two cores                test-dmem-holds       no combinational path
                                                            AC1 or W hold (yosys, flops cut)
 ITCM                                 test-itcm,            fetch, ECC, partial DMA writes         runs
                                      test-itcm-small
+TCM writes cut by rst_ni             test-dmem-reset,      rst_ni falls between edges in the      runs
+                                     test-itcm-reset       cycle of a core store or DMA write,
+                                                           the address and data move to cleared
+                                                           values an edge before the valid bit
+                                                           drops, and no word but the named one
+                                                           changes
 front end                            test-fe               queue, BTB, alternate buffers, loops   runs
 decoder                              test-decode           every opcode, illegal pairs            runs
 address generation                   test-agu              every mode, circular, bit-reversed     runs
@@ -143,6 +149,13 @@ debug path                           test-dbg,             memory commands throu
                                                            arbitration on the real ITCM and DTCM,
                                                            debug register parity (no match, both
                                                            parts, rst_ni, trst_ni)
+debug registers across resets        test-dbg-trst         trst_ni pulses between clk_i edges     runs
+                                                           while the core runs: registers, parity
+                                                           bits and enables change only at an
+                                                           edge, no parity event; rst_ni in the
+                                                           cycle of a register write leaves the
+                                                           old or the new value (a split write
+                                                           cannot be shown at zero delay)
 debug of two cores                   test-dbg-cluster      one TAP and crossing with two debug    runs
                                                            units: commands reach their own core,
                                                            each register keeps its own result,
