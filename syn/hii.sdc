@@ -64,8 +64,8 @@ if {$jtag_top} {
 # The RAM wrapper closes every macro enable with the synchronized reset at the
 # pins. The gate must close before any flop that the same reset clears can move
 # a macro's address or data, so the path from the synchronizer to the enable
-# pins is held to 2 ns. The reset tree must not reach those flops sooner.
-set ram_gate_delay 2.0
+# pins is held to 3 ns. The reset tree must not reach those flops sooner.
+set ram_gate_delay 3.0
 
 if {$jtag_top} {
   set reset_flop [get_cells -quiet u_rst_sync.sync_q*]
