@@ -26,13 +26,15 @@ module hii_rst_sync #(
     // The cleared pair holds a short pulse until clk_i samples it. The two stages after it
     // have no reset, because their only job is to move the assertion onto a clk_i edge, and
     // they take the reset value at the second edge while the input is low.
-    logic [1:0] stage_q;
+    logic first_q;
+    logic second_q;
 
     always_ff @(posedge clk_i) begin
-      stage_q <= {stage_q[0], sync_q};
+      first_q  <= sync_q;
+      second_q <= first_q;
     end
 
-    assign rst_no = stage_q[1];
+    assign rst_no = second_q;
   end else begin : gen_async_assert
     assign rst_no = sync_q;
   end
