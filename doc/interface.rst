@@ -1036,8 +1036,9 @@ debug command      the clk_i side runs to its end and its result is dropped, and
 ================== =====================================================================
 
 Both resets are asserted asynchronously. rst_ni is released through a synchronizer on clk_i.
-A memory write that is presented when rst_ni falls either completes with its own address and
-data or is not made, and no other word of the ITCM, the DTCM or the cache changes. The TAP and
+A memory write that is presented when rst_ni falls is made with its own address and data or is
+lost, and no other word of the ITCM, the DTCM or the cache changes. A write that the reset cuts
+at the edge can leave its own word with a bad code, which a read or the scrubber reports. The TAP and
 the TCK side of the crossing take trst_ni directly, as described under JTAG. The debug
 registers take it through a synchronizer on clk_i in both directions: they clear at the second
 rising edge of clk_i after trst_ni falls, together with their parity bits, and leave reset at
