@@ -1035,16 +1035,16 @@ debug command      the clk_i side runs to its end and its result is dropped, and
                    whose request has not is never run, so no access is half done.
 ================== =====================================================================
 
-Both resets are asserted asynchronously. rst_ni is released through a synchronizer on clk_i.
-A memory write that is presented when rst_ni falls is made with its own address and data or is
+Both resets are asserted asynchronously. rst_ni is released through a synchronizer on clk_i. A
+memory write that is presented when rst_ni falls is made with its own address and data or is
 lost, and no other word of the ITCM, the DTCM or the cache changes. A write that the reset cuts
-at the edge can leave its own word with a bad code, which a read or the scrubber reports. The TAP and
-the TCK side of the crossing take trst_ni directly, as described under JTAG. The debug
-registers take it through a synchronizer on clk_i in both directions: they clear at the second
-rising edge of clk_i after trst_ni falls, together with their parity bits, and leave reset at
-the second edge after it rises. A pulse shorter than a clk_i period is held until clk_i samples
-it, and clk_i must run for the registers to clear. A register command that rst_ni cuts writes
-its register whole or not at all. The first fetch after reset is from boot_addr_i once
+at the edge can leave its own word with a bad code, which a read or the scrubber reports. The
+TAP and the TCK side of the crossing take trst_ni directly, as described under JTAG. The debug
+registers take both its assertion and its release through a synchronizer on clk_i. They clear at
+the second rising edge of clk_i after trst_ni falls, together with their parity bits, and leave
+reset at the second edge after it rises. A pulse shorter than a clk_i period is held until clk_i
+samples it, and clk_i must run for the registers to clear. A register command that rst_ni cuts
+writes its register whole or not at all. The first fetch after reset is from boot_addr_i once
 fetch_en_i is high.
 
 Requests that meet
