@@ -1042,7 +1042,7 @@ at the edge can leave its own word with a bad code, which a read or the scrubber
 TAP and the TCK side of the crossing take trst_ni directly, as described under JTAG. The debug
 registers take both its assertion and its release through a synchronizer on clk_i. They clear at
 the second rising edge of clk_i after trst_ni falls, together with their parity bits, and leave
-reset at the second edge after it rises. A pulse shorter than a clk_i period is held until clk_i
+reset at the fourth edge after it rises. A pulse shorter than a clk_i period is held until clk_i
 samples it, and clk_i must run for the registers to clear. A register command that rst_ni cuts
 writes its register whole or not at all. The first fetch after reset is from boot_addr_i once
 fetch_en_i is high.
