@@ -154,6 +154,15 @@ cycle, and they end as after two 16-bit stores in that order. Each half otherwis
 a 16-bit access to its address, so an unlisted word reads as zero and a read-only register
 ignores its half of a store. The AXI slave and debug make 16-bit accesses only.
 
+A packet can make up to three window reads (its two data operands and its coefficient operand)
+and two window stores, and each reaches its own registers. The core makes the reads in AC1, one
+per cycle, before any store of the packet. The order of the reads within the packet is not
+specified, so software that needs the order of reads with side effects (CYC_LO and CYC_HI, for
+example) makes them in separate packets or as one 32-bit load. Both stores into core registers are written when the packet commits. Of two
+stores into other units' registers, the first instruction's store is made when the packet
+commits and the second instruction's in the next cycle, so the second one's value is kept
+where they meet on one register.
+
 Core registers
 ~~~~~~~~~~~~~~
 
@@ -609,10 +618,11 @@ The core takes an offered interrupt when all of these hold in one cycle:
 In the cycle it is taken, the packets in D, AD and AC1 are flushed, which have no visible effect
 yet, and their pointer and repeat-state changes are undone as a mispredict in front of AC2 would
 undo them. They run again after the return. The older packets in AC2 to W finish as before. A
-register-window read is made in the cycle its packet leaves AC1, so a flushed packet has made none.
-A packet in AC1 whose DTCM read has been requested is flushed with the others when no older packet
-in AC2 or R reads the DTCM, and otherwise stays and commits, because the data memory drops a
-requested read only together with the reads of AC2 and R. The entry keeps the slot and level of
+packet makes its last register-window read in the cycle it leaves AC1 and any earlier one in the
+cycles before. A packet in AC1 that has made a register-window read stays and commits, because
+the read had effects. A packet in AC1 whose DTCM read has been requested is flushed with the
+others when no older packet in AC2 or R reads the DTCM, and otherwise stays and commits, because
+the data memory drops a requested read only together with the reads of AC2 and R. The entry keeps the slot and level of
 that cycle's offer, even if the line drops later, and its return address is the oldest flushed
 packet, or the packet that D would have dispatched next, after loop-back decisions. In the next
 cycle the entry pseudo-packet is injected at D. It waits there only for older packets in AC2 to W

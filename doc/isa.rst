@@ -520,8 +520,8 @@ of the restored st1.UM.
 
 An interrupt is taken in front of AC2. The packets in D, AD and AC1 are flushed, restored as
 a mispredict in front of AC2 restores them, and run again after the return, while the older
-packets finish. The take, the one case in which an AC1 packet stays, and the latency are given
-in the interface document (Interrupt entry).
+packets finish. The take, the cases in which an AC1 packet stays, and the latency are given in
+the interface document (Interrupt entry).
 
 A ``reti`` ends the newest entry, whichever kind it was. The entry writes its kind into the new
 cfct: bit 12 for an interrupt line, bit 11 for the error NMI, and neither for an exception
@@ -587,7 +587,10 @@ Packets
 A packet is the instruction at the head of the queue and, when the following instruction has P
 set, that instruction too. Both run as one: every register and memory read of the packet sees
 the state before the packet, and every write happens after them. When both instructions store
-to one address, the second instruction's value is kept.
+to one address, the second instruction's value is kept. When a register-window store and a
+register write of one packet name one register, the window store's value is kept. A load or pop
+into the pointer that its own operand steps leaves the stepped pointer, and the loaded value is
+lost.
 
 Whether an instruction pairs is decided by its opcode and the P bit of the byte that follows
 it, not by whether the instruction is legal. An instruction that is illegal for a reserved
@@ -681,6 +684,7 @@ X result used in X by the next packet, such as back-to-back      0
 MACs on one accumulator, which take the sum from the X/W
 register
 each run of a packet under ``rpt``                               0
+each register-window read of a packet after its first            1
 loop-back of a block-repeat level whose body the queue holds,    0
 and the exit from the loop
 taken branch predicted by the BTB, up to the second packet at    0
@@ -695,12 +699,11 @@ conditional branch right after another conditional branch        1
 ================================================================ ==============
 
 An interrupt or the error NMI is taken by flushing the packet in D and the packets in AD and
-AC1, which run again after the handler returns. A register-window read is made in the cycle its
-packet leaves AC1, so a packet in AC1 has made none and is flushed like the others. The entry
-and the first packets of the handler then move through AD and AC1 while older packets still wait
-in AC2 to W, so a hold there delays the handler only once it reaches D. The conditions of a
-take, the one case in which an AC1 packet is kept and commits, and the latency are given in the
-interface specification (Interrupt entry). The mispredict penalty above and the interrupt
+AC1, which run again after the handler returns. The entry and the first packets of the handler
+then move through AD and AC1 while older packets still wait in AC2 to W, so a hold there delays
+the handler only once it reaches D. The conditions of a take, the cases in which an AC1 packet
+is kept and commits, and the latency are given in the interface specification (Interrupt
+entry). The mispredict penalty above and the interrupt
 latency given there do not change.
 
 The queue holds a block-repeat body whose last packet starts at most 50 bytes after its first

@@ -254,7 +254,7 @@ module hii_core
   fault_e            w_fault;
   logic              w_commit;
   logic              w_flush;
-  reg_write_t  [6:0] w_ext;
+  ext_writes_t       w_ext;
   reg_write_t  [9:0] w_pfu;
   flow_state_t       com_state;
   flow_par_t         com_par_bad;
@@ -451,8 +451,14 @@ module hii_core
   logic            x_parity_fault;
   reg_idx_e        x_parity_reg;
   logic            ac1_live;
-  logic     [31:0] mmr_rdata;
+  logic            ac1_window_go;
+  logic            ac1_window_hold;  // window reads of the AC1 packet are left after this one
+  logic            ac1_window_started;
+  logic     [31:0] mmr_rdata_b;
+  logic     [31:0] mmr_rdata_c;
+  logic     [31:0] mmr_rdata_d;
   logic            mmr_error;
+  logic            mmr_tail;
   logic            ac1_mpu_read_ok;
   logic            ac1_mpu_write_ok;
   logic            ac1_mpu_ok;
@@ -506,7 +512,11 @@ module hii_core
   end
 
   assign ac1_live = pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone && ac1_read_ok &&
-      !ac1_cluster_wait;
+      !ac1_cluster_wait && !ac1_window_hold;
+
+  // Window reads before the last one are made while the packet's DTCM reads wait
+  assign ac1_window_go = pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone && ac1_read_ok &&
+      !ac1_cluster_wait && ac1_mpu_ok && !dm_ac1_hold_i && !flush[StAc1];
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic dm_read_t dtcm_read(input memop_t op, input logic live);
@@ -523,8 +533,8 @@ module hii_core
   // packet while an older packet in AC2 or R reads the DTCM, and otherwise flushes the
   // memory's read stages in the next cycle. That flush comes from a flop, to keep the take
   // off the data memory's paths, and meanwhile the stage, empty after the take, still shows
-  // the dropped request unchanged and asks for nothing. A register-window read is made only
-  // in the cycle its packet leaves AC1, so a flushed packet has made none.
+  // the dropped request unchanged and asks for nothing. A packet that has made a register-window
+  // read is kept too, and it reads the DTCM only with its last window read.
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic reads_dtcm(input packet_t pkt);
     return pkt.valid && (dtcm_read(pkt.rd_b, 1'b1).valid || dtcm_read(pkt.rd_c, 1'b1).valid ||
@@ -546,7 +556,7 @@ module hii_core
   assign ac1_dtcm = reads_dtcm(pkt_q[StAc1]);
   assign ac1_started = ac1_dtcm && (ac1_live || ac1_started_q);
   assign dm_reads_ahead = reads_dtcm(pkt_q[StAc2]) || reads_dtcm(pkt_q[StR]);
-  assign ac1_keep = ac1_started && dm_reads_ahead;
+  assign ac1_keep = ac1_started && dm_reads_ahead || ac1_window_started;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -554,7 +564,7 @@ module hii_core
       dm_drop_q <= 1'b0;
     end else begin
       ac1_started_q <= ac1_started && hold[StAc1] && !flush[StAc1];
-      dm_drop_q <= preempt && ac1_started && !dm_reads_ahead;
+      dm_drop_q <= preempt && ac1_started && !ac1_keep;
     end
   end
 
@@ -585,7 +595,9 @@ module hii_core
       end
     end
     side_in[StAc2].watch = ac1_watch;
-    side_in[StAc2].mmr_data = mmr_rdata;
+    side_in[StAc2].mmr_data_b = mmr_rdata_b;
+    side_in[StAc2].mmr_data_c = mmr_rdata_c;
+    side_in[StAc2].mmr_data_d = mmr_rdata_d;
     side_in[StAc2].mmr_error = mmr_error;
     pkt_in[StR] = pkt_q[StAc2];
     side_in[StR] = side_q[StAc2];
@@ -643,9 +655,9 @@ module hii_core
     packet_t pkt;
     pkt = r_pkt_out;
     side_in[StX] = r_side_out;
-    side_in[StX].opnd_b = operand(pkt.rd_b, dm_rdata_b_i, side_q[StR].mmr_data, r_ext_data[0]);
-    side_in[StX].opnd_c = operand(pkt.rd_c, dm_rdata_c_i, side_q[StR].mmr_data, r_ext_data[1]);
-    side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i, side_q[StR].mmr_data, r_ext_data[2]);
+    side_in[StX].opnd_b = operand(pkt.rd_b, dm_rdata_b_i, side_q[StR].mmr_data_b, r_ext_data[0]);
+    side_in[StX].opnd_c = operand(pkt.rd_c, dm_rdata_c_i, side_q[StR].mmr_data_c, r_ext_data[1]);
+    side_in[StX].opnd_d = operand(pkt.rd_d, dm_rdata_d_i, side_q[StR].mmr_data_d, r_ext_data[2]);
     // A ccall pushes its frame only when taken, so a frame fault is taken only then
     if (pkt.fault == FaultNone && r_frame_fault != FaultNone &&
         (pkt.wr_e.valid || pkt.wr_f.valid)) begin
@@ -811,12 +823,20 @@ module hii_core
       .st_ext_e_o(st_ext_e),
       .st_ext_f_o(st_ext_f),
       .ac1_pkt_i(pkt_q[StAc1]),
+      .ac1_go_i(ac1_window_go),
       .ac1_advance_i(dm_ac1_advance_o && pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone &&
                      ac1_mpu_ok),
-      .mmr_rdata_o(mmr_rdata),
+      .ac1_leave_i(pkt_q[StAc1].valid && (!hold[StAc1] || flush[StAc1])),
+      .ac1_hold_o(ac1_window_hold),
+      .ac1_started_o(ac1_window_started),
+      .mmr_rdata_b_o(mmr_rdata_b),
+      .mmr_rdata_c_o(mmr_rdata_c),
+      .mmr_rdata_d_o(mmr_rdata_d),
       .mmr_error_o(mmr_error),
       .mmr_req_o(mmr_req_o),
       .mmr_rsp_i(mmr_rsp_i),
+      .mmr_tail_o(mmr_tail),
+      .r_pkt_i(pkt_q[StR]),
       .w_pkt_i(pkt_q[StW]),
       .w_side_i(side_q[StW]),
       .w_leave_i(w_leave && !w_watch),
@@ -925,7 +945,7 @@ module hii_core
       .d_stop_i      (run_stop),
       .pkt_i         (pkt_q),
       .mmr_i         (stage_mmr),
-      .dm_ac1_hold_i (dm_ac1_hold_i || ac1_cluster_wait),
+      .dm_ac1_hold_i (dm_ac1_hold_i || ac1_cluster_wait || ac1_window_hold),
       .dm_w_hold_i   (w_hold),
       .r_ext_wait_i  (r_ext_wait),
       .w_space_wait_i(w_space_wait),
@@ -1087,7 +1107,7 @@ module hii_core
     assign mmr_commit_o = read_open_q && w_commit;
     assign mmr_cancel_o = read_open_q && read_cancel;
 
-    `HII_ASSERT(ReadOneOpen_A, !(read_made && read_open_q), clk_i, rst_ni)
+    `HII_ASSERT(ReadOneOpen_A, !(read_made && read_open_q && !ac1_window_started), clk_i, rst_ni)
     `HII_ASSERT(ReadOpenInFlight_A,
                 read_open_q |-> pkt_q[StAc1].valid || pkt_q[StAc2].valid || pkt_q[StR].valid ||
                     pkt_q[StX].valid || pkt_q[StW].valid,
@@ -1191,7 +1211,8 @@ module hii_core
   `HII_ASSERT(DropAlone_A, !dm_drop_q || !pkt_q[StAc1].valid && !dm_reads_ahead, clk_i, rst_ni)
   `HII_ASSERT(MpuFaultNoStore_A,
               !w_mpu_fault || !(dm_wr_e_o.valid || dm_wr_f_o.valid || mmr_write), clk_i, rst_ni)
-  `HII_ASSERT(WindowWriteCommits_A, !mmr_write || w_commit, clk_i, rst_ni)
+  `HII_ASSERT(WindowWriteCommits_A, !mmr_write || w_commit || mmr_tail, clk_i, rst_ni)
+  `HII_ASSERT(WindowReadKept_A, !(ac1_window_started && flush[StAc1]), clk_i, rst_ni)
   logic core_busy;
 
   assign core_busy = dm_rd_b_o.valid || dm_rd_c_o.valid || dm_rd_d_o.valid || dm_wr_e_o.valid ||

@@ -8,6 +8,11 @@ package hii_core_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned NumStages = 7;
 
+  // W writes outside the AGU steps and the flow unit: six DU results and two window stores
+  localparam int unsigned ExtWrites = 8;
+
+  typedef reg_write_t [ExtWrites-1:0] ext_writes_t;
+
   typedef enum logic [2:0] {
     StD   = 3'd0,
     StAd  = 3'd1,
@@ -83,7 +88,9 @@ package hii_core_pkg;
     reg_idx_e    par_reg;      // register whose parity check faulted the packet
     logic [63:0] frame;        // {st1, cfct, reta[23:16], reta[15:0]} before the packet
     logic        mmr;          // a memop addresses the register window
-    logic [31:0] mmr_data;     // register window read, replaces the memory operand
+    logic [31:0] mmr_data_b;   // register window reads, replace the memory operands
+    logic [31:0] mmr_data_c;
+    logic [31:0] mmr_data_d;
     logic        mmr_error;
     logic        mpu_deny;     // the MPU denies the frame stores of a ccall
     fault_e      frame_fault;  // AD fault of a ccall's frame, taken only if the ccall is taken
@@ -157,11 +164,10 @@ package hii_core_pkg;
   endfunction
 
   // Writes from X results and the register window into the flow registers
-  function automatic flow_state_t apply_writes(input flow_state_t state,
-                                               input reg_write_t [6:0] writes);
+  function automatic flow_state_t apply_writes(input flow_state_t state, input ext_writes_t writes);
     flow_state_t result;
     result = state;
-    for (int unsigned index = 0; index < 7; index++) begin
+    for (int unsigned index = 0; index < ExtWrites; index++) begin
       if (writes[index].valid) begin
         unique case (writes[index].idx)
           RegSt1:  result.st1 = writes[index].value[15:0];

@@ -33,11 +33,20 @@ module hii_core_regs
     output acc_t st_ext_f_o,
     // AC1: register window reads
     input packet_t ac1_pkt_i,
+    input logic ac1_go_i,  // AC1 may make a window read that is not its last
     input logic ac1_advance_i,
-    output logic [31:0] mmr_rdata_o,
+    input logic ac1_leave_i,  // the AC1 packet moves on or is flushed
+    output logic ac1_hold_o,  // more than one window read is left
+    output logic ac1_started_o,  // the AC1 packet has made a window read
+    output logic [31:0] mmr_rdata_b_o,
+    output logic [31:0] mmr_rdata_c_o,
+    output logic [31:0] mmr_rdata_d_o,
     output logic mmr_error_o,
     output mmr_req_t mmr_req_o,
     input mmr_rsp_t mmr_rsp_i,
+    output logic mmr_tail_o,  // the second unit register store of the last packet
+    // R: merge read of the second window store
+    input packet_t r_pkt_i,
     // W
     input packet_t w_pkt_i,
     input side_t w_side_i,
@@ -49,7 +58,7 @@ module hii_core_regs
     input reg_write_t [5:0] du_writes_i,
     input logic [31:0] st_data_e_i,
     input logic [31:0] st_data_f_i,
-    output reg_write_t [6:0] w_ext_o,
+    output ext_writes_t w_ext_o,
     input reg_write_t [9:0] w_pfu_i,
     output reg_write_t [TraceRegWrites-1:0] w_bus_o,
     output dm_write_t dm_wr_e_o,
@@ -140,55 +149,77 @@ module hii_core_regs
   // ---------------------------------------------------------------------------
   // WINDOW ACCESSES
   // ---------------------------------------------------------------------------
-  // Window accesses serialize, so while one is in AC1 or W no other packet
-  // uses the read ports.
+  // Window accesses serialize, so while one is in AC1 to W no other packet
+  // uses the read port or the register bus. AC1 makes one window read per
+  // cycle, in the order C, D, B, and holds until the last one.
+  localparam int unsigned NumReads = 3;
+  localparam int unsigned ReadC = 0;
+  localparam int unsigned ReadD = 1;
+  localparam int unsigned ReadB = 2;
+
   // verilator lint_off UNUSEDSIGNAL
-  memop_t   ac1_op;
-  logic     ac1_window;
-  memop_t   w_op;
-  memop_t   x_op;
+  memop_t   [NumReads-1:0] ac1_reads;
+  memop_t                  ac1_op;
+  memop_t                  x_op;
+  memop_t                  r_op;
+  memop_t   [         1:0] w_ops;
   // verilator lint_on UNUSEDSIGNAL
-  logic     w_window;
-  logic     w_other_mmr;
-  logic     w_other_hi;
-  logic     x_window;
-  reg_idx_e ac1_idx;
-  reg_idx_e w_idx;
-  reg_idx_e x_idx;
+  logic     [NumReads-1:0] ac1_left;  // window reads still to make
+  logic     [NumReads-1:0] ac1_now;  // the one made in this cycle
+  logic     [NumReads-1:0] ac1_served_q;
+  logic                    ac1_more;
+  logic                    ac1_read_now;
+  logic                    ac1_window;
+  logic                    x_window;
+  logic                    r_window;
+  logic     [         1:0] w_core;  // E and F store into the core window
+  logic     [         1:0] w_unit;  // E and F store into another unit's registers
+  logic     [         1:0] x_core;
+  reg_idx_e                ac1_idx;
+  reg_idx_e                x_idx;
+  reg_idx_e                r_idx;
+  reg_idx_e                x_f_idx;
 
   always_comb begin
-    ac1_op = '0;
-    if (ac1_pkt_i.rd_c.valid && in_mmr(ac1_pkt_i.rd_c.addr)) begin
-      ac1_op = ac1_pkt_i.rd_c;
-    end else if (ac1_pkt_i.rd_d.valid && in_mmr(ac1_pkt_i.rd_d.addr)) begin
-      ac1_op = ac1_pkt_i.rd_d;
-    end else if (ac1_pkt_i.rd_b.valid && in_mmr(ac1_pkt_i.rd_b.addr)) begin
-      ac1_op = ac1_pkt_i.rd_b;
+    ac1_reads = {ac1_pkt_i.rd_b, ac1_pkt_i.rd_d, ac1_pkt_i.rd_c};
+    for (int unsigned index = 0; index < NumReads; index++) begin
+      ac1_left[index] = ac1_pkt_i.valid && ac1_reads[index].valid &&
+          in_mmr(ac1_reads[index].addr) && !ac1_served_q[index];
     end
-    ac1_window = ac1_pkt_i.valid && ac1_op.valid && in_core_window(ac1_op.addr);
+    ac1_now  = ac1_left & ~(ac1_left - NumReads'(1));
+    ac1_more = (ac1_left & ~ac1_now) != '0;
+    ac1_op   = '0;
+    for (int unsigned index = 0; index < NumReads; index++) begin
+      if (ac1_now[index]) begin
+        ac1_op = ac1_reads[index];
+      end
+    end
+    ac1_window = ac1_op.valid && in_core_window(ac1_op.addr);
     ac1_idx = reg_idx_e'(ac1_op.addr[6:1]);
 
-    w_op = '0;
-    w_other_hi = 1'b0;
-    if (w_pkt_i.wr_e.valid && in_mmr(w_pkt_i.wr_e.addr)) begin
-      w_op = w_pkt_i.wr_e;
-    end else if (w_pkt_i.wr_f.valid && in_mmr(w_pkt_i.wr_f.addr)) begin
-      w_op = w_pkt_i.wr_f;
-      w_other_hi = 1'b1;
-    end
-    w_window = w_pkt_i.valid && w_op.valid && in_core_window(w_op.addr);
-    w_other_mmr = w_pkt_i.valid && w_op.valid && !in_core_window(w_op.addr);
-    w_idx = reg_idx_e'(w_op.addr[6:1]);
-
-    x_op = '0;
-    if (x_pkt_i.wr_e.valid && in_mmr(x_pkt_i.wr_e.addr)) begin
-      x_op = x_pkt_i.wr_e;
-    end else if (x_pkt_i.wr_f.valid && in_mmr(x_pkt_i.wr_f.addr)) begin
-      x_op = x_pkt_i.wr_f;
-    end
+    // X reads the rest of the register that E stores into, and R that of F
+    x_op = x_pkt_i.wr_e;
     x_window = x_pkt_i.valid && x_op.valid && in_core_window(x_op.addr);
     x_idx = reg_idx_e'(x_op.addr[6:1]);
+    x_core[0] = x_window;
+    x_core[1] = x_pkt_i.valid && x_pkt_i.wr_f.valid && in_core_window(x_pkt_i.wr_f.addr);
+    x_f_idx = reg_idx_e'(x_pkt_i.wr_f.addr[6:1]);
+
+    r_op = r_pkt_i.wr_f;
+    r_window = r_pkt_i.valid && r_op.valid && in_core_window(r_op.addr);
+    r_idx = reg_idx_e'(r_op.addr[6:1]);
+
+    w_ops = {w_pkt_i.wr_f, w_pkt_i.wr_e};
+    for (int unsigned index = 0; index < 2; index++) begin
+      w_core[index] = w_pkt_i.valid && w_ops[index].valid && in_core_window(w_ops[index].addr);
+      w_unit[index] = w_pkt_i.valid && w_ops[index].valid && in_mmr(w_ops[index].addr) &&
+          !in_core_window(w_ops[index].addr);
+    end
   end
+
+  assign ac1_read_now = ac1_more ? ac1_go_i : ac1_advance_i;
+  assign ac1_hold_o = ac1_more;
+  assign ac1_started_o = |ac1_served_q;
 
   // Copy of the committed circular registers and st2 for X-stage sources, with
   // even parity. A packet can name two of them while the AGU has one read port,
@@ -260,7 +291,7 @@ module hii_core_regs
 
   reg_idx_e rd_idx;
 
-  assign rd_idx       = dbg_sel_i ? dbg_idx_i : x_window ? x_idx : ac1_idx;
+  assign rd_idx       = dbg_sel_i ? dbg_idx_i : x_window ? x_idx : r_window ? r_idx : ac1_idx;
   assign agu_rd_idx_o = rd_idx;
   assign du_rd_idx_o  = rd_idx;
 
@@ -280,41 +311,121 @@ module hii_core_regs
   assign dbg_value_o  = window_value(dbg_idx_i, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i);
   assign dbg_exists_o = reg_exists(dbg_idx_i);
 
+  // Parity of the register on the read port
+  function automatic logic read_fail(input reg_idx_e idx, input logic du_bad, input logic agu_bad,
+                                     input flow_par_t flow_bad, input logic vbr_bad);
+    if (is_du_reg(idx)) begin
+      return du_bad;
+    end else if (is_agu_reg(idx)) begin
+      return agu_bad;
+    end
+    return |(flow_field(idx) & flow_bad) || idx == RegVbr && vbr_bad;
+  endfunction
+
   // AC1 read: a pair reads both halves of one register
   // a window read returns 32 bits at most
   // verilator lint_off UNUSEDSIGNAL
-  acc_t ac1_value;
+  acc_t        ac1_value;
   // verilator lint_on UNUSEDSIGNAL
+  logic [31:0] ac1_data;
+  logic        ac1_error;
+  logic        ac1_fail;
 
   always_comb begin
-    ac1_value   = window_value(ac1_idx, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i);
-    mmr_rdata_o = '0;
-    mmr_error_o = 1'b0;
+    ac1_value = window_value(ac1_idx, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i);
+    ac1_data  = '0;
+    ac1_error = 1'b0;
     if (ac1_window) begin
       if (ac1_op.wide) begin
-        mmr_rdata_o = ac1_value[31:0];
+        ac1_data = ac1_value[31:0];
       end else begin
-        mmr_rdata_o = {16'h0000, ac1_op.addr[0] ? ac1_value[31:16] : ac1_value[15:0]};
+        ac1_data = {16'h0000, ac1_op.addr[0] ? ac1_value[31:16] : ac1_value[15:0]};
       end
-    end else if (ac1_pkt_i.valid && ac1_op.valid) begin
-      mmr_rdata_o = {mmr_rsp_i.rdata_hi, mmr_rsp_i.rdata};
-      mmr_error_o = mmr_rsp_i.error;
+    end else if (ac1_op.valid) begin
+      ac1_data  = {mmr_rsp_i.rdata_hi, mmr_rsp_i.rdata};
+      ac1_error = mmr_rsp_i.error;
+    end
+    ac1_fail = ac1_window &&
+        read_fail(ac1_idx, du_rd_par_bad_i, agu_rd_par_bad_i, com_par_bad_i, vbr_par_bad_i);
+  end
+
+  // Reads made before the last one, kept until the packet leaves AC1
+  logic     [NumReads-1:0][31:0] ac1_early_q;
+  logic                          ac1_error_q;
+  logic                          ac1_fail_q;
+  reg_idx_e                      ac1_fail_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ac1_served_q   <= '0;
+      ac1_early_q    <= '0;
+      ac1_error_q    <= 1'b0;
+      ac1_fail_q     <= 1'b0;
+      ac1_fail_idx_q <= RegA0;
+    end else if (ac1_leave_i) begin
+      ac1_served_q <= '0;
+      ac1_error_q  <= 1'b0;
+      ac1_fail_q   <= 1'b0;
+    end else if (ac1_more && ac1_go_i) begin
+      ac1_served_q <= ac1_served_q | ac1_now;
+      for (int unsigned index = 0; index < NumReads; index++) begin
+        if (ac1_now[index]) begin
+          ac1_early_q[index] <= ac1_data;
+        end
+      end
+      ac1_error_q <= ac1_error_q || ac1_error;
+      if (!ac1_fail_q) begin
+        ac1_fail_q     <= ac1_fail;
+        ac1_fail_idx_q <= ac1_idx;
+      end
     end
   end
 
-  // requests to the other units' registers
+  assign mmr_rdata_b_o = ac1_served_q[ReadB] ? ac1_early_q[ReadB] : ac1_data;
+  assign mmr_rdata_c_o = ac1_served_q[ReadC] ? ac1_early_q[ReadC] : ac1_data;
+  assign mmr_rdata_d_o = ac1_served_q[ReadD] ? ac1_early_q[ReadD] : ac1_data;
+  assign mmr_error_o   = ac1_error_q || ac1_error;
+
+  // Requests to the other units' registers. Two stores of one packet there
+  // take two cycles: the first at commit, the second from a register in the
+  // cycle after, when no younger packet can have reached AC1.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic mmr_req_t unit_store(input memop_t op, input logic [31:0] data,
+                                          input logic user);
+    mmr_req_t req;
+    req          = '0;
+    req.valid    = 1'b1;
+    req.write    = 1'b1;
+    req.pair     = op.wide;
+    req.addr     = op.addr;
+    req.wdata    = data[15:0];
+    req.wdata_hi = data[31:16];
+    req.user     = user;
+    return req;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  mmr_req_t tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+    end else if (w_commit_i && w_unit[0] && w_unit[1]) begin
+      tail_q <= unit_store(w_pkt_i.wr_f, st_data_f_i, w_pkt_i.user);
+    end else begin
+      tail_q <= '0;
+    end
+  end
+
   always_comb begin
     mmr_req_o = '0;
-    if (w_other_mmr && w_commit_i) begin
-      mmr_req_o.valid = 1'b1;
-      mmr_req_o.write = 1'b1;
-      mmr_req_o.pair = w_op.wide;
-      mmr_req_o.addr = w_op.addr;
-      mmr_req_o.wdata = w_other_hi ? st_data_f_i[15:0] : st_data_e_i[15:0];
-      mmr_req_o.user = w_pkt_i.user;
-
-      mmr_req_o.wdata_hi = w_other_hi ? st_data_f_i[31:16] : st_data_e_i[31:16];
-    end else if (ac1_pkt_i.valid && ac1_op.valid && !ac1_window && ac1_advance_i) begin
+    if (tail_q.valid) begin
+      mmr_req_o = tail_q;
+    end else if (w_unit[0] && w_commit_i) begin
+      mmr_req_o = unit_store(w_pkt_i.wr_e, st_data_e_i, w_pkt_i.user);
+    end else if (w_unit[1] && w_commit_i) begin
+      mmr_req_o = unit_store(w_pkt_i.wr_f, st_data_f_i, w_pkt_i.user);
+    end else if (ac1_op.valid && !ac1_window && ac1_read_now) begin
       mmr_req_o.valid = 1'b1;
       mmr_req_o.write = 1'b0;
       mmr_req_o.pair  = ac1_op.wide;
@@ -322,6 +433,8 @@ module hii_core_regs
       mmr_req_o.user  = ac1_pkt_i.user;
     end
   end
+
+  assign mmr_tail_o = tail_q.valid;
 
   // ---------------------------------------------------------------------------
   // X SOURCES
@@ -397,25 +510,27 @@ module hii_core_regs
   endfunction
 
   // A store into the core window that writes part of a register reads the
-  // rest in X, where it is checked, and W merges that copy. Reading it again
-  // in W would give an upset of the last cycle fresh parity.
+  // rest, where it is checked, and W merges that copy. Reading it again in W
+  // would give an upset of the last cycle fresh parity. X reads for E and R
+  // for F, and R's check is reported with X's.
+  function automatic logic merge_needed(input memop_t op, input reg_idx_e idx);
+    return !op.wide || idx <= RegA3;
+  endfunction
+
   acc_t x_merge_value;
-  logic x_merge_read;
   logic x_merge_fail;
+  logic r_merge_fail;
   acc_t merge_q;
+  acc_t merge_f_q;
+  logic merge_f_fail_q;
 
   always_comb begin
     x_merge_value =
         bypass(x_idx, window_value(x_idx, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i), w_bus_o);
-    x_merge_read = x_window && (!x_op.wide || x_idx <= RegA3) && !on_bus(x_idx, w_bus_o);
-    if (is_du_reg(x_idx)) begin
-      x_merge_fail = du_rd_par_bad_i;
-    end else if (is_agu_reg(x_idx)) begin
-      x_merge_fail = agu_rd_par_bad_i;
-    end else begin
-      x_merge_fail = |(flow_field(x_idx) & com_par_bad_i) || x_idx == RegVbr && vbr_par_bad_i;
-    end
-    x_merge_fail = x_merge_fail && x_merge_read;
+    x_merge_fail = x_window && merge_needed(x_op, x_idx) && !on_bus(x_idx, w_bus_o) &&
+        read_fail(x_idx, du_rd_par_bad_i, agu_rd_par_bad_i, com_par_bad_i, vbr_par_bad_i);
+    r_merge_fail = r_window && merge_needed(r_op, r_idx) &&
+        read_fail(r_idx, du_rd_par_bad_i, agu_rd_par_bad_i, com_par_bad_i, vbr_par_bad_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -426,8 +541,18 @@ module hii_core_regs
     end
   end
 
+  // Older packets have left X and W while the window store is in R
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_f_q      <= '0;
+      merge_f_fail_q <= 1'b0;
+    end else if (r_window) begin
+      merge_f_q      <= window_value(r_idx, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i);
+      merge_f_fail_q <= r_merge_fail;
+    end
+  end
+
   reg_mask_t x_fail;
-  logic      ac1_fail;
 
   always_comb begin
     x_fail = '0;
@@ -446,20 +571,13 @@ module hii_core_regs
           outside_bad(x_pkt_i.st_f.src, com_par_bad_i, vbr_par_bad_i, circ_par_bad);
     end
     x_fail[x_idx] |= x_merge_fail;
-
-    if (is_du_reg(ac1_idx)) begin
-      ac1_fail = du_rd_par_bad_i;
-    end else if (is_agu_reg(ac1_idx)) begin
-      ac1_fail = agu_rd_par_bad_i;
-    end else begin
-      ac1_fail = |(flow_field(ac1_idx) & com_par_bad_i) || ac1_idx == RegVbr && vbr_par_bad_i;
-    end
+    x_fail[x_f_idx] |= x_core[1] && merge_f_fail_q;
   end
 
   assign x_parity_fault_o   = |x_fail;
   assign x_parity_reg_o     = first_reg(x_fail);
-  assign ac1_parity_fault_o = ac1_window && ac1_fail;
-  assign ac1_parity_reg_o   = ac1_idx;
+  assign ac1_parity_fault_o = ac1_fail_q || ac1_fail;
+  assign ac1_parity_reg_o   = ac1_fail_q ? ac1_fail_idx_q : ac1_idx;
 
   // ---------------------------------------------------------------------------
   // W: REGISTER WRITES
@@ -477,58 +595,91 @@ module hii_core_regs
     return result;
   endfunction
 
+  localparam int unsigned NumDuWrites = ExtWrites - 2;
+  localparam int unsigned WindowE = NumDuWrites;
+  localparam int unsigned WindowF = NumDuWrites + 1;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic acc_t store_into(input acc_t base, input memop_t op, input logic [31:0] data);
+    acc_t value;
+    value = base;
+    if (op.wide) begin
+      value[31:0] = data;
+    end else if (op.addr[0]) begin
+      value[31:16] = data[15:0];
+    end else begin
+      value[15:0] = data[15:0];
+    end
+    return value;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // A store into the core window writes one half, or both for a pair. Two
+  // stores into one register make one write, the second store's half last.
+  reg_write_t window_e;
+  reg_write_t window_f;
+  logic       window_same;
+
   always_comb begin
-    reg_write_t window_write;
-    for (int unsigned index = 0; index < 6; index++) begin
+    window_same = w_core[0] && w_core[1] && w_pkt_i.wr_e.addr[6:1] == w_pkt_i.wr_f.addr[6:1];
+
+    window_e.valid = w_commit_i && w_core[0] && !window_same;
+    window_e.idx = reg_idx_e'(w_pkt_i.wr_e.addr[6:1]);
+    window_e.value = store_into(merge_q, w_pkt_i.wr_e, st_data_e_i);
+
+    window_f.valid = w_commit_i && w_core[1];
+    window_f.idx = reg_idx_e'(w_pkt_i.wr_f.addr[6:1]);
+    window_f.value =
+        store_into(window_same ? window_e.value : merge_f_q, w_pkt_i.wr_f, st_data_f_i);
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < NumDuWrites; index++) begin
       w_ext_o[index] = '0;
       if (w_commit_i) begin
         w_ext_o[index] = normalize(du_writes_i[index], w_pkt_i.user, w_side_i.state.st1);
       end
     end
-
-    // a store into the core window writes one half, or both for a pair
-    window_write.valid = w_commit_i && w_window;
-    window_write.idx   = w_idx;
-    window_write.value = merge_q;
-    if (w_op.wide) begin
-      window_write.value[31:0] = w_other_hi ? st_data_f_i : st_data_e_i;
-    end else if (w_op.addr[0]) begin
-      window_write.value[31:16] = w_other_hi ? st_data_f_i[15:0] : st_data_e_i[15:0];
-    end else begin
-      window_write.value[15:0] = w_other_hi ? st_data_f_i[15:0] : st_data_e_i[15:0];
-    end
-    w_ext_o[6] = normalize(window_write, w_pkt_i.user, w_side_i.state.st1);
+    w_ext_o[WindowE] = normalize(window_e, w_pkt_i.user, w_side_i.state.st1);
+    w_ext_o[WindowF] = normalize(window_f, w_pkt_i.user, w_side_i.state.st1);
 
     // the slot 14 entry puts ssp back at the top of the DTCM
     if (w_commit_i && w_side_i.entry == EntryFallback) begin
-      w_ext_o[6].valid = 1'b1;
-      w_ext_o[6].idx   = RegSsp;
-      w_ext_o[6].value = acc_t'(DTCM_WORDS);
+      w_ext_o[WindowE].valid = 1'b1;
+      w_ext_o[WindowE].idx   = RegSsp;
+      w_ext_o[WindowE].value = acc_t'(DTCM_WORDS);
     end
 
     if (dbg_write_i.valid) begin
-      w_ext_o[6] = normalize(dbg_write_i, 1'b0, w_side_i.state.st1);
+      w_ext_o[WindowE] = normalize(dbg_write_i, 1'b0, w_side_i.state.st1);
     end
   end
 
-  // Broadcast bus: every write packed into the lowest free entries
-  localparam int unsigned NumCand = 7 + AdWrites + 10;
+  // Broadcast bus: every write packed into the lowest free entries. The
+  // register files take the last entry of an index, so the window stores come
+  // last and a pointer step comes after a load into that pointer.
+  localparam int unsigned NumCand = ExtWrites + AdWrites + 10;
+  localparam int unsigned CandAd = NumDuWrites;
+  localparam int unsigned CandPfu = CandAd + AdWrites;
+  localparam int unsigned CandWindow = CandPfu + 10;
 
   reg_write_t  [NumCand-1:0] cand;
   int unsigned               cand_count;
 
   always_comb begin
-    for (int unsigned index = 0; index < 7; index++) begin
+    for (int unsigned index = 0; index < NumDuWrites; index++) begin
       cand[index] = w_ext_o[index];
     end
     for (int unsigned index = 0; index < AdWrites; index++) begin
-      cand[7+index].valid = w_commit_i && w_pkt_i.ad_wr[index].valid;
-      cand[7+index].idx   = ptr_reg(w_pkt_i.ad_wr[index].ptr);
-      cand[7+index].value = acc_t'(w_pkt_i.ad_wr[index].value);
+      cand[CandAd+index].valid = w_commit_i && w_pkt_i.ad_wr[index].valid;
+      cand[CandAd+index].idx   = ptr_reg(w_pkt_i.ad_wr[index].ptr);
+      cand[CandAd+index].value = acc_t'(w_pkt_i.ad_wr[index].value);
     end
     for (int unsigned index = 0; index < 10; index++) begin
-      cand[7+AdWrites+index] = w_pfu_i[index];
+      cand[CandPfu+index] = w_pfu_i[index];
     end
+    cand[CandWindow] = w_ext_o[WindowE];
+    cand[CandWindow+1] = w_ext_o[WindowF];
 
     w_bus_o = '0;
     cand_count = 0;
@@ -538,6 +689,34 @@ module hii_core_regs
           w_bus_o[cand_count] = cand[index];
         end
         cand_count++;
+      end
+    end
+  end
+
+  // The trace lists each register once, with the entry that stands. It packs
+  // the candidates itself, so the merge stays off the bus.
+  logic       [       NumCand-1:0] cand_stands;
+  reg_write_t [TraceRegWrites-1:0] trace_regs;
+
+  always_comb begin
+    int unsigned count;
+    for (int unsigned index = 0; index < NumCand; index++) begin
+      cand_stands[index] = cand[index].valid;
+      for (int unsigned later = index + 1; later < NumCand; later++) begin
+        if (cand[later].valid && cand[later].idx == cand[index].idx) begin
+          cand_stands[index] = 1'b0;
+        end
+      end
+    end
+
+    trace_regs = '0;
+    count = 0;
+    for (int unsigned index = 0; index < NumCand; index++) begin
+      if (cand_stands[index]) begin
+        if (count < TraceRegWrites) begin
+          trace_regs[count] = cand[index];
+        end
+        count++;
       end
     end
   end
@@ -606,7 +785,7 @@ module hii_core_regs
                       w_pkt_i.flow.kind == FlowTrap ? FaultTrap : FaultNone;
     end
     if (w_commit_i) begin
-      trace_d.regs = w_bus_o;
+      trace_d.regs = trace_regs;
       count = 0;
       if (traced_store(w_pkt_i.wr_e)) begin
         trace_d.mems[count] = '{
@@ -659,12 +838,18 @@ module hii_core_regs
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HII_ASSERT(BusFits_A, cand_count <= TraceRegWrites, clk_i, rst_ni)
-  `HII_ASSERT(WindowAlone_A, !(w_window && ac1_window), clk_i, rst_ni)
-  `HII_ASSERT(MergeReadAlone_A, !(x_window && (ac1_window || w_window)), clk_i, rst_ni)
+  `HII_ASSERT(WindowAlone_A, !((|w_core || |w_unit) && ac1_left != '0), clk_i, rst_ni)
+  `HII_ASSERT(MergeReadAlone_A, !(x_window && (ac1_window || r_window || |w_core)), clk_i, rst_ni)
+  `HII_ASSERT(MergeReadFAlone_A, !(r_window && (ac1_window || |w_core)), clk_i, rst_ni)
+  `HII_ASSERT(TailAlone_A, !(tail_q.valid && (w_commit_i && (|w_unit) || ac1_left != '0)), clk_i,
+              rst_ni)
+  `HII_ASSERT(LastReadLeaves_A, ac1_more && ac1_go_i && !ac1_leave_i |=> ac1_left != '0, clk_i,
+              rst_ni)
   `HII_ASSERT(NoWriteUnlessCommit_A, w_commit_i || dbg_write_i.valid || !(|w_bus_o), clk_i, rst_ni)
   `HII_ASSERT(DebugWriteAlone_A, !(dbg_write_i.valid && (w_pkt_i.valid || ac1_pkt_i.valid)), clk_i,
               rst_ni)
-  `HII_ASSERT(DebugReadAlone_A, !(dbg_sel_i && (x_window || w_window || ac1_window)), clk_i, rst_ni)
+  `HII_ASSERT(DebugReadAlone_A, !(dbg_sel_i && (x_window || r_window || |w_core || ac1_window)),
+              clk_i, rst_ni)
   `HII_ASSERT(StoreOnlyClean_A, w_store_i || !(dm_wr_e_o.valid || dm_wr_f_o.valid), clk_i, rst_ni)
 
 endmodule

@@ -54,7 +54,7 @@ module hii_pfu
     input  logic                        dbg_write_i,      // w_ext_i holds a debug register write
     output logic                        w_commit_o,
     output logic                        w_flush_o,        // flush everything younger than W
-    input  reg_write_t  [          6:0] w_ext_i,          // normalized DU and window writes
+    input  ext_writes_t                 w_ext_i,          // normalized DU and window writes
     output reg_write_t  [          9:0] w_pfu_o,          // flow registers the packet changed
     output flow_state_t                 com_state_o,      // committed copies
     output flow_par_t                   com_par_bad_o,    // committed copies failing parity

@@ -16,7 +16,7 @@ module hii_pfu_commit
     input  fault_e            w_fault_i,     // packet fault or register parity
     input  logic              w_watch_i,     // a debug watchpoint stops the packet
     input  logic              dbg_write_i,   // w_ext_i holds a debug register write
-    input  reg_write_t  [6:0] w_ext_i,       // normalized DU and window writes
+    input  ext_writes_t       w_ext_i,       // normalized DU and window writes
     input  flow_state_t       com_i,         // committed copies
     input  flow_par_t         com_par_i,
     input  pc_t               vbr_i,
@@ -41,10 +41,10 @@ module hii_pfu_commit
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
-  function automatic logic written(input reg_write_t [6:0] writes, input reg_idx_e idx);
+  function automatic logic written(input ext_writes_t writes, input reg_idx_e idx);
     logic hit;
     hit = 1'b0;
-    for (int unsigned index = 0; index < 7; index++) begin
+    for (int unsigned index = 0; index < ExtWrites; index++) begin
       hit |= writes[index].valid && writes[index].idx == idx;
     end
     return hit;
@@ -241,7 +241,7 @@ module hii_pfu_commit
 
   always_comb begin
     ext_fields = '0;
-    for (int unsigned index = 0; index < 7; index++) begin
+    for (int unsigned index = 0; index < ExtWrites; index++) begin
       if (w_ext_i[index].valid) begin
         ext_fields |= flow_field(w_ext_i[index].idx);
       end
@@ -260,7 +260,7 @@ module hii_pfu_commit
       com_d_o = apply_writes(com_i, w_ext_i);
     end
     if (w_commit || dbg_write_i) begin
-      for (int unsigned index = 0; index < 7; index++) begin
+      for (int unsigned index = 0; index < ExtWrites; index++) begin
         if (w_ext_i[index].valid && w_ext_i[index].idx == RegVbr) begin
           vbr_d_o = {w_ext_i[index].value[PcWidth-1:3], 3'b000};
           vbr_par_d_o = ^w_ext_i[index].value[PcWidth-1:3];

@@ -93,15 +93,12 @@ accumulator parity flops (known issue `timing-pnr-x-acc`), where the release 1.0
 two attempts at that path did not meet after layout. The netlist checks were made on the
 release 1.0 RTL, as the table says.
 
-What is still open is listed in `dv/known_issues.txt`, a line and a reason each. One is a
-known data fault: a call frame pushed onto two core registers of the register window writes
-only the first (`ccall_frame_window`, `call_frame_window`), and one pushed onto another unit's
-registers is read back wrongly by `ret` (`frame_window_units`). A fix of the first passed the
-tests but missed 64 MHz, and was not taken. Software must keep sp out of the register window.
-Also open: an interrupt take keeps an AC1 packet whose DTCM read has started while an older
-packet in AC2 or R reads the DTCM (`take-ac1-dtcm-kept`), a `bcc` that D predicts taken without
-a BTB entry whose target is fetched costs 3, 6 or 8 cycles, the mutants that survive, and the
-limits of each test and proof.
+What is still open is listed in `dv/known_issues.txt`, a line and a reason each. It includes
+an interrupt take that keeps an AC1 packet whose DTCM read has started while an older packet
+in AC2 or R reads the DTCM (`take-ac1-dtcm-kept`), a `bcc` that D predicts taken without a BTB
+entry whose target is fetched, which costs 3, 6 or 8 cycles, the mutants that survive, and the
+limits of each test and proof. A call or return frame on the register window reaches every
+register it names, as two accesses of one packet do.
 
 ## Documents
 
