@@ -174,7 +174,7 @@ module hii_core_regs
   logic                    r_window;
   logic     [         1:0] w_core;  // E and F store into the core window
   logic     [         1:0] w_unit;  // E and F store into another unit's registers
-  logic     [         1:0] x_core;
+  logic                    x_f_core;  // F stores into the core window
   reg_idx_e                ac1_idx;
   reg_idx_e                x_idx;
   reg_idx_e                r_idx;
@@ -201,8 +201,7 @@ module hii_core_regs
     x_op = x_pkt_i.wr_e;
     x_window = x_pkt_i.valid && x_op.valid && in_core_window(x_op.addr);
     x_idx = reg_idx_e'(x_op.addr[6:1]);
-    x_core[0] = x_window;
-    x_core[1] = x_pkt_i.valid && x_pkt_i.wr_f.valid && in_core_window(x_pkt_i.wr_f.addr);
+    x_f_core = x_pkt_i.valid && x_pkt_i.wr_f.valid && in_core_window(x_pkt_i.wr_f.addr);
     x_f_idx = reg_idx_e'(x_pkt_i.wr_f.addr[6:1]);
 
     r_op = r_pkt_i.wr_f;
@@ -513,9 +512,11 @@ module hii_core_regs
   // rest, where it is checked, and W merges that copy. Reading it again in W
   // would give an upset of the last cycle fresh parity. X reads for E and R
   // for F, and R's check is reported with X's.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic merge_needed(input memop_t op, input reg_idx_e idx);
     return !op.wide || idx <= RegA3;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   acc_t x_merge_value;
   logic x_merge_fail;
@@ -571,7 +572,7 @@ module hii_core_regs
           outside_bad(x_pkt_i.st_f.src, com_par_bad_i, vbr_par_bad_i, circ_par_bad);
     end
     x_fail[x_idx] |= x_merge_fail;
-    x_fail[x_f_idx] |= x_core[1] && merge_f_fail_q;
+    x_fail[x_f_idx] |= x_f_core && merge_f_fail_q;
   end
 
   assign x_parity_fault_o   = |x_fail;
