@@ -297,8 +297,13 @@ package hii_iss_pkg;
     int unsigned pkt_len;
     logic [5:0] wr_idx[$];
     logic [39:0] wr_val[$];
+    // pointer steps, written after the other register writes of the packet
+    logic [5:0] step_idx[$];
+    logic [39:0] step_val[$];
     logic [15:0] mw_addr[$];
     logic [15:0] mw_data[$];
+    // registers as the packet's window stores see them: the state before the packet
+    logic [39:0] window_regs[64];
     logic [7:0] flag_mask;
     logic [7:0] flag_val;
     bit flow_taken;
@@ -580,6 +585,11 @@ package hii_iss_pkg;
       wr_val.push_back(value);
     endfunction
 
+    function void wr_step(logic [5:0] idx, logic [39:0] value);
+      step_idx.push_back(idx);
+      step_val.push_back(value);
+    endfunction
+
     function void set_flag(int unsigned pos, bit value);
       flag_mask[pos] = 1'b1;
       flag_val[pos]  = value;
@@ -657,10 +667,11 @@ package hii_iss_pkg;
       if (addr >= MmrCoreBase && addr < MmrCoreBase + 16'h0080) begin
         idx = addr[6:1];
         if (!reg_exists(idx) || idx == RegRptc) return;
-        value = regs[idx];
+        value = window_regs[idx];
         if (addr[0]) value[31:16] = data;
         else value[15:0] = data;
         commit_reg(idx, value);
+        window_regs[idx] = regs[idx];
       end
     endfunction
 
@@ -878,7 +889,7 @@ package hii_iss_pkg;
       endcase
       if (update) begin
         np = step_ptr(ptr, p, step, pct);
-        wr(ptr_idx(ptr), 40'(np));
+        wr_step(ptr_idx(ptr), 40'(np));
       end
       if (wide) addr[0] = 1'b0;
       return addr;
@@ -1581,12 +1592,12 @@ package hii_iss_pkg;
             a  = regs[RegSp][15:0] & 16'hFFFE;
             w  = rd_word(a);
             w2 = rd_word(a + 16'd1);
-            wr(RegSp, 40'(a + 16'd2));
+            wr_step(RegSp, 40'(a + 16'd2));
             wr(x, extend_for(x, 40'({w2, w}), 32));
           end else begin
             a = regs[RegSp][15:0];
             w = rd_word(a);
-            wr(RegSp, 40'(a + 16'd1));
+            wr_step(RegSp, 40'(a + 16'd1));
             wr(x, extend_for(x, 40'(w), 16));
           end
         end
@@ -1817,6 +1828,8 @@ package hii_iss_pkg;
       foreach (regs[n]) prior[n] = regs[n];
       wr_idx.delete();
       wr_val.delete();
+      step_idx.delete();
+      step_val.delete();
       mw_addr.delete();
       mw_data.delete();
       flag_mask = '0;
@@ -1897,6 +1910,8 @@ package hii_iss_pkg;
         entry_return = (pf == FaultTrap) ? pc + 24'(pkt_len) : pc;
         wr_idx.delete();
         wr_val.delete();
+        step_idx.delete();
+        step_val.delete();
         mw_addr.delete();
         mw_data.delete();
         return rec;
@@ -1907,7 +1922,9 @@ package hii_iss_pkg;
         rec.release_nmi  = regs[RegCfct][CfctNmiEntry];
         rec.release_line = regs[RegCfct][CfctLineEntry];
       end
+      foreach (regs[n]) window_regs[n] = regs[n];
       foreach (wr_idx[n]) commit_reg(wr_idx[n], wr_val[n]);
+      foreach (step_idx[n]) commit_reg(step_idx[n], step_val[n]);
       if (flag_mask != '0) begin
         regs[RegSt0][7:0] = (regs[RegSt0][7:0] & ~flag_mask) | (flag_val & flag_mask);
         regs[RegSt0] = regs[RegSt0] & 40'(St0WriteMask);

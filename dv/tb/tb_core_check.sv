@@ -201,6 +201,9 @@ module tb_core_check #(
     reserved = "";
     for (int i = 0; i < TraceRegWrites; i++) begin
       if (!tr.regs[i].valid) continue;
+      for (int j = 0; j < i; j++)
+      if (tr.regs[j].valid && tr.regs[j].idx == tr.regs[i].idx)
+        reserved = {reserved, $sformatf(" %s named twice in the trace;", reg_name(tr.regs[i].idx))};
       if (!reg_exists(tr.regs[i].idx))
         reserved = {reserved, $sformatf(" write to reserved index %02h;", tr.regs[i].idx)};
       else shadow_regs[tr.regs[i].idx] = tr.regs[i].value & reg_mask(tr.regs[i].idx);

@@ -1431,6 +1431,9 @@ module tb_top #(
     for (int i = 0; i < TraceRegWrites; i++) begin
       if (tr.regs[i].valid) begin
         idx = tr.regs[i].idx;
+        for (int j = 0; j < i; j++)
+        if (tr.regs[j].valid && tr.regs[j].idx == idx)
+          reserved = {reserved, $sformatf(" %s named twice in the trace;", reg_name(idx))};
         if (!reg_exists(idx))
           reserved = {reserved, $sformatf(" write to reserved index %02h;", idx)};
         else shadow_regs[idx] = tr.regs[i].value & reg_mask(idx);
