@@ -301,6 +301,8 @@ package hii_iss_pkg;
     logic [39:0] step_val[$];
     logic [15:0] mw_addr[$];
     logic [15:0] mw_data[$];
+    // registers as the packet's window stores see them: the state before the packet
+    logic [39:0] window_regs[64];
     logic [7:0] flag_mask;
     logic [7:0] flag_val;
     bit flow_taken;
@@ -665,10 +667,11 @@ package hii_iss_pkg;
       if (addr >= MmrCoreBase && addr < MmrCoreBase + 16'h0080) begin
         idx = addr[6:1];
         if (!reg_exists(idx) || idx == RegRptc) return;
-        value = regs[idx];
+        value = window_regs[idx];
         if (addr[0]) value[31:16] = data;
         else value[15:0] = data;
         commit_reg(idx, value);
+        window_regs[idx] = regs[idx];
       end
     endfunction
 
@@ -1919,6 +1922,7 @@ package hii_iss_pkg;
         rec.release_nmi  = regs[RegCfct][CfctNmiEntry];
         rec.release_line = regs[RegCfct][CfctLineEntry];
       end
+      foreach (regs[n]) window_regs[n] = regs[n];
       foreach (wr_idx[n]) commit_reg(wr_idx[n], wr_val[n]);
       foreach (step_idx[n]) commit_reg(step_idx[n], step_val[n]);
       if (flag_mask != '0) begin
