@@ -81,6 +81,7 @@ module axi_mem_model
   bit reorder = 1'b1;  // transactions of different IDs answer out of order
   bit interleave = 1'b1;  // read beats of different IDs interleave
   bit write_on_error = 1'b0;  // a write answered with an error still changes memory
+  bit write_at_answer = 1'b0;  // written bytes change memory when the response is offered
   longint unsigned content_seed = 64'h9E37_79B9_7F4A_7C15;
 
   typedef struct {
@@ -349,6 +350,7 @@ module axi_mem_model
     logic [1:0]  resp;
     longint      due;
     bit          complete;
+    int unsigned serial;
   } write_txn_t;
 
   typedef struct {
@@ -357,10 +359,47 @@ module axi_mem_model
     logic                  last;
   } wbeat_t;
 
+  typedef struct {
+    int unsigned           serial;
+    addr_t                 addr;
+    logic [DATA_WIDTH-1:0] data;
+    logic [StrbWidth-1:0]  strb;
+  } held_beat_t;
+
   write_txn_t writes[$];
   wbeat_t wbeats[$];  // beats not yet matched to an address
+  held_beat_t held_beats[$];  // beats that wait for their response (write_at_answer)
+  int unsigned write_serial = 0;
   bit b_busy = 1'b0;
   int unsigned b_index = 0;
+
+  function automatic void apply_beat(logic [1:0] resp, addr_t addr, logic [DATA_WIDTH-1:0] data,
+                                     logic [StrbWidth-1:0] strb);
+    if (resp != RespOkay && !write_on_error) return;
+    if (hook != null && hook.claims(addr)) begin
+      hook.write(addr, 64'(data), 8'(strb));
+    end else begin
+      for (int unsigned lane = 0; lane < StrbWidth; lane++) begin
+        if (strb[lane]) begin
+          write_byte((addr_t'(addr >> BeatShift) << BeatShift) + addr_t'(lane), data[8*lane+:8]);
+        end
+      end
+    end
+  endfunction
+
+  // Held beats of one write change memory in their order
+  function automatic void apply_held(write_txn_t write);
+    held_beat_t kept[$];
+    foreach (held_beats[index]) begin
+      if (held_beats[index].serial == write.serial) begin
+        apply_beat(write.resp, held_beats[index].addr, held_beats[index].data,
+                   held_beats[index].strb);
+      end else begin
+        kept.push_back(held_beats[index]);
+      end
+    end
+    held_beats = kept;
+  endfunction
 
   // Apply the W beats of the oldest write still missing data
   function automatic void match_write_data();
@@ -377,17 +416,11 @@ module axi_mem_model
           if (writes[index].beats == 0) begin
             writes[index].resp = response(addr, 1 << writes[index].request.size);
           end
-          if ((writes[index].resp == RespOkay || write_on_error) && hook != null && hook.claims(
-                  addr
-              )) begin
-            hook.write(addr, 64'(wbeat.data), 8'(wbeat.strb));
-          end else if (writes[index].resp == RespOkay || write_on_error) begin
-            for (int unsigned lane = 0; lane < StrbWidth; lane++) begin
-              if (wbeat.strb[lane]) begin
-                write_byte((addr_t'(addr >> BeatShift) << BeatShift) + addr_t'(lane),
-                           wbeat.data[8*lane+:8]);
-              end
-            end
+          if (write_at_answer) begin
+            held_beats.push_back('{serial: writes[index].serial, addr: addr, data: wbeat.data,
+                                   strb: wbeat.strb});
+          end else begin
+            apply_beat(writes[index].resp, addr, wbeat.data, wbeat.strb);
           end
           write_log.push_back('{cycle: cycle, id: writes[index].request.id, addr: addr,
                               data: wbeat.data, strb: wbeat.strb, resp: writes[index].resp});
@@ -417,6 +450,7 @@ module axi_mem_model
       reads.delete();
       writes.delete();
       wbeats.delete();
+      held_beats.delete();
       r_busy = 1'b0;
       b_busy = 1'b0;
       last_beat_mid = 1'b0;
@@ -566,7 +600,9 @@ module axi_mem_model
         };
         check_request(request, "AW");
         write_addr_log.push_back(request);
-        writes.push_back('{request: request, beats: 0, resp: RespOkay, due: 0, complete: 0});
+        writes.push_back('{request: request, beats: 0, resp: RespOkay, due: 0, complete: 0,
+                           serial: write_serial});
+        write_serial++;
       end
       if (s_axi_wvalid_i && s_axi_wready_o) begin
         wbeats.push_back('{data: s_axi_wdata_i, strb: s_axi_wstrb_i, last: s_axi_wlast_i});
@@ -596,6 +632,7 @@ module axi_mem_model
         if (candidates.size() != 0) begin
           b_index = candidates[range(0, candidates.size()-1)];
           b_busy  = 1'b1;
+          apply_held(writes[b_index]);
           s_axi_bid_o   <= writes[b_index].request.id;
           s_axi_bresp_o <= writes[b_index].resp;
         end

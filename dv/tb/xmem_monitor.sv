@@ -136,6 +136,7 @@ module xmem_monitor
   //   xmem_error=FIRST:LAST    AXI bytes that answer SLVERR, for loads and stores
   //   xmem_decerr=FIRST:LAST   AXI bytes that answer DECERR
   //   xmem_latency=MIN:MAX     response latency of the memory model in cycles
+  //   xmem_write_at_answer=1   written bytes reach the memory when the write response is offered
   //   xmem_reset=PC:CYCLES     rst_ni this many cycles after the packet at PC retires
   //   xmem_kept_min=N          at least N loads must be flushed by entries with their response
   //                            kept, so that a program meant to cover it fails when it does not
@@ -157,6 +158,10 @@ module xmem_monitor
       if ($sscanf(value, "%h:%h", first, last) != 2) return 0;
       tb_top.u_axi_mem.latency_min = first;
       tb_top.u_axi_mem.latency_max = last;
+    end
+    if (tb_top.bench_option("xmem_write_at_answer", value)) begin
+      if (value != "1") return 0;
+      tb_top.u_axi_mem.write_at_answer = 1'b1;
     end
     if (tb_top.bench_option("xmem_kept_min", value)) begin
       if ($sscanf(value, "%d", kept_min) != 1) return 0;
