@@ -430,6 +430,7 @@ dr12_xmem               DR-12: records through slow external memory under SEM[1]
                         write responses 2 to 60 cycles late, no stale word
 dr14_fifo               DR-14: both cores read FIFO A with entries flushing their loads, every
                         element taken once
+unit_pairs              32-bit loads and stores of both cores to MPU_LO[0], WDT_CTRL and XPAGE
 ======================= ===========================================================================
 
 ``make test-cluster-dry`` (in ``make test``) checks the programs themselves without the design:

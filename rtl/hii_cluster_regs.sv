@@ -326,7 +326,8 @@ module hii_cluster_regs
                 rst_ni)
     `HII_ASSERT_KNOWN(CoreValidKnown_A, core_mmr_req_i[core].valid, clk_i, rst_ni)
     `HII_ASSERT_KNOWN(BusValidKnown_A, bus_mmr_req_i[core].valid, clk_i, rst_ni)
-    `HII_ASSERT(BusNotPair_A, !bus_mmr_req_i[core].pair, clk_i, rst_ni)
+    `HII_ASSERT(BusNotPair_A, bus_mmr_req_i[core].valid |-> !bus_mmr_req_i[core].pair, clk_i,
+                rst_ni)
   end
 
   sems_t cancel_free;  // entries of a flushed take

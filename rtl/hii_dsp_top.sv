@@ -301,9 +301,11 @@ module hii_dsp_top
         cluster_core_req[core] = shared_mmr_req[core];
         cluster_core_req[core].valid = shared_mmr_req[core].valid && cluster_hit[core] &&
             shared_mmr_core[core];
-        cluster_bus_req[core] = shared_mmr_req[core];
-        cluster_bus_req[core].valid = shared_mmr_req[core].valid && cluster_hit[core] &&
-            !shared_mmr_core[core];
+        // the bus port carries nothing of a core access, whose pair it does not take
+        cluster_bus_req[core] = '0;
+        if (cluster_hit[core] && !shared_mmr_core[core]) begin
+          cluster_bus_req[core] = shared_mmr_req[core];
+        end
         if (!cluster_hit[core]) begin
           shared_mmr_rsp[core] = dmem_mmr_rsp[core];
         end else if (shared_mmr_core[core]) begin
