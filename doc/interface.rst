@@ -474,9 +474,13 @@ the same cycle, and Requests that meet gives the outcome where the two meet on o
 
 A core access to 0x8330 to 0x833F, frame stores included, waits in AC1 until every older packet
 has committed, as every register-window access does, and also until its core's write buffer is
-empty and every posted store has its write response, as an external load does. A semaphore or
-doorbell access is therefore made after every older store of its core has reached its memory or
-device. Slave and debug accesses do not wait.
+empty and every posted store has its write response, as an external load does. A read is then
+made as its packet leaves AC1, ahead of the stores of its own packet. A store is made in W. When
+its packet also posts an external store, the register store is kept and made in the first cycle
+in which the write buffer is empty again, after that store's write response, and every younger
+packet of the core waits in AC1 until then. A semaphore or doorbell access is therefore made
+after every older store of its core has reached its memory or device, and a store also after
+the external store of its own packet. Slave and debug accesses do not wait.
 
 A write to DBELL[k] from either core, the slave or debug stores bit 0, and a write in cycle c
 changes core k's doorbell line from cycle c + 1. A core rings core k by writing 1 to DBELL[k],

@@ -786,9 +786,11 @@ it back, see the interface specification, Cluster registers).
 
 Every access to these registers waits until every older packet of its core has committed and
 every external store of the core has its write response, and younger packets wait for it. A
-semaphore or doorbell access therefore orders all memory accesses of its core, external ones
-included. Without one, a store followed by a load is not ordered against the other core, as
-the interface specification states with examples (Requests that meet, Between the cores).
+store to them also waits for the write response of an external store in its own packet, while a
+read is made before the stores of its own packet, as every read is. A semaphore or doorbell
+access therefore orders all memory accesses of its core, external ones included. Without one, a
+store followed by a load is not ordered against the other core, as the interface specification
+states with examples (Requests that meet, Between the cores).
 
 Examples
 --------

@@ -430,6 +430,11 @@ dr12_xmem               DR-12: records through slow external memory under SEM[1]
                         write responses 2 to 60 cycles late, no stale word
 dr14_fifo               DR-14: both cores read FIFO A with entries flushing their loads, every
                         element taken once
+sem_release_pair        an external record store and the SEM[0] release in one packet, write
+                        responses 30 cycles late and memory changed only then: the other core
+                        always loads the new record
+doorbell_pair           an external record store and the ring of core 1 in one packet, write
+                        responses as above: core 1's handler always loads the new record
 unit_pairs              32-bit loads and stores of both cores to MPU_LO[0], WDT_CTRL and XPAGE
 ======================= ===========================================================================
 

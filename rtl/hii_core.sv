@@ -481,11 +481,28 @@ module hii_core
   // A cluster-register access waits in AC1 for the posted external stores, as an external load
   // does in R, so that a semaphore release or a doorbell cannot overtake them. It makes no
   // DTCM read meanwhile, so an interrupt take can still flush it.
-  logic ac1_cluster_wait;
+  logic     ac1_cluster_wait;
+  logic     cluster_write_held;  // a cluster-register store waits for the write responses
+  mmr_req_t regs_mmr_req;
 
   if (CLUSTER) begin : gen_cluster_wait
+    logic     w_cluster_ext;
+    logic     hold_write;
+    mmr_req_t held_req_q;
+
+    // verilator lint_off UNUSEDSIGNAL
+    function automatic logic cluster_op(input memop_t op);
+      return op.valid && op.addr[DataAddrWidth-1:4] == MmrClusterBase[DataAddrWidth-1:4];
+    endfunction
+
+    function automatic logic ext_op(input memop_t op);
+      return op.valid && in_ext(op.addr);
+    endfunction
+    // verilator lint_on UNUSEDSIGNAL
+
     always_comb begin
       memop_t [4:0] ops;
+      logic         cluster_access;
       ops = {
         pkt_q[StAc1].rd_b,
         pkt_q[StAc1].rd_c,
@@ -493,16 +510,55 @@ module hii_core
         pkt_q[StAc1].wr_e,
         pkt_q[StAc1].wr_f
       };
-      ac1_cluster_wait = 1'b0;
+      cluster_access = 1'b0;
       for (int unsigned op = 0; op < 5; op++) begin
-        if (ops[op].valid && ops[op].addr[DataAddrWidth-1:4] == MmrClusterBase[DataAddrWidth-1:4])
-        begin
-          ac1_cluster_wait = pkt_q[StAc1].valid && !xmem_idle_i;
-        end
+        cluster_access |= cluster_op(ops[op]);
+      end
+      ac1_cluster_wait = pkt_q[StAc1].valid && (cluster_access && !xmem_idle_i ||
+                                                cluster_write_held);
+    end
+
+    // A packet that stores to the cluster registers and to the external window posts its own
+    // external store at commit, so its register store is kept and made once the write buffer
+    // is empty. Every packet waits in AC1 until then, which keeps the register bus free for it
+    // and orders the younger accesses after it.
+    always_comb begin
+      memop_t [1:0] stores;
+      stores = {pkt_q[StW].wr_e, pkt_q[StW].wr_f};
+      w_cluster_ext = (cluster_op(stores[0]) || cluster_op(stores[1])) &&
+          (ext_op(stores[0]) || ext_op(stores[1]));
+    end
+    assign hold_write = regs_mmr_req.valid && regs_mmr_req.write && w_cluster_ext;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cluster_write_held <= 1'b0;
+      end else begin
+        cluster_write_held <= hold_write || cluster_write_held && !xmem_idle_i;
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (hold_write) begin
+        held_req_q <= regs_mmr_req;
+      end
+    end
+
+    always_comb begin
+      mmr_req_o = regs_mmr_req;
+      if (cluster_write_held) begin
+        mmr_req_o = xmem_idle_i ? held_req_q : '0;
+      end else if (w_cluster_ext) begin
+        mmr_req_o = '0;
+      end
+    end
+
+    `HII_ASSERT(HeldAfterStore_A, hold_write |=> cluster_write_held && !xmem_idle_i, clk_i, rst_ni)
+    `HII_ASSERT(HeldAlone_A, cluster_write_held |-> !regs_mmr_req.valid, clk_i, rst_ni)
   end else begin : gen_no_cluster_wait
-    assign ac1_cluster_wait = 1'b0;
+    assign ac1_cluster_wait   = 1'b0;
+    assign cluster_write_held = 1'b0;
+    assign mmr_req_o          = regs_mmr_req;
   end
 
   assign ac1_live = pkt_q[StAc1].valid && pkt_q[StAc1].fault == FaultNone && ac1_read_ok &&
@@ -815,7 +871,7 @@ module hii_core
                      ac1_mpu_ok),
       .mmr_rdata_o(mmr_rdata),
       .mmr_error_o(mmr_error),
-      .mmr_req_o(mmr_req_o),
+      .mmr_req_o(regs_mmr_req),
       .mmr_rsp_i(mmr_rsp_i),
       .w_pkt_i(pkt_q[StW]),
       .w_side_i(side_q[StW]),
@@ -1142,7 +1198,7 @@ module hii_core
       .icache_rsp_valid_i(icache_rsp_i.valid),
       .icache_inval_i    (icache_inval_o),
       .trace_valid_i     (trace_o.valid),
-      .mmr_valid_i       (mmr_req_o.valid),
+      .mmr_valid_i       (mmr_req_o.valid || cluster_write_held),
       .pfu_idle_i        (pfu_idle),
       .idle_o            (core_idle_o)
   );
@@ -1167,8 +1223,8 @@ module hii_core
   logic mmr_write;
 
   assign w_mpu_fault = pkt_q[StW].valid && pkt_q[StW].fault inside {FaultMpuRead, FaultMpuWrite};
-  assign mmr_read = mmr_req_o.valid && !mmr_req_o.write;
-  assign mmr_write = mmr_req_o.valid && mmr_req_o.write;
+  assign mmr_read = regs_mmr_req.valid && !regs_mmr_req.write;
+  assign mmr_write = regs_mmr_req.valid && regs_mmr_req.write;
 
   `HII_ASSERT(TraceOnePerCycle_A, !trace_o.valid || $past(w_leave), clk_i, rst_ni)
   if (!CLUSTER) begin : gen_own_w_hold_check

@@ -246,6 +246,10 @@ package hii_iss_pkg;
 
     virtual function void unit_write(logic [15:0] addr, logic [15:0] data);
     endfunction
+
+    // the packet posts an external store, after its unit writes
+    virtual function void ext_posted();
+    endfunction
   endclass
 
   class hii_iss;
@@ -1914,8 +1918,10 @@ package hii_iss_pkg;
       end
       foreach (mw_addr[n]) commit_mem(mw_addr[n], mw_data[n]);
       foreach (ext_stores[n])
-      if (!ext_stores[n].error)
+      if (!ext_stores[n].error) begin
         ext.store(ext_stores[n].addr, ext_stores[n].wide, ext_stores[n].data);
+        if (share != null) share.ext_posted();
+      end
       rec.halt = halt;
 
       // next packet, repeat state

@@ -91,6 +91,7 @@ package tb_share_pkg;
     int unsigned tries;
     logic [15:0] unit_addr[$];
     logic [15:0] unit_data[$];
+    bit posted;  // the packet posts an external store
 
     // CLUSTER REGISTERS
     int sem_owner[Semaphores];
@@ -98,6 +99,11 @@ package tb_share_pkg;
     int unsigned sem_acquires[Semaphores];
     longint unsigned sem_freed[Semaphores];  // cycle of the last free
     longint unsigned sem_taken[Semaphores][MaxCores];  // cycle of each core's last acquire
+    // A release in a packet that posts an external store is made after the store's response,
+    // at the latest before the next packet of its core retires. Until then a 0 is no error.
+    bit sem_late[Semaphores];
+    int sem_late_core[Semaphores];
+    longint unsigned sem_late_end[Semaphores];
     longint unsigned entry_at[MaxCores];  // each core's last entry, may have flushed an acquire
     // reads of 0 from a free semaphore, waiting for an acquire of the other core
     int unsigned zero_sem[$];
@@ -124,6 +130,9 @@ package tb_share_pkg;
         sem_since[s] = 0;
         sem_acquires[s] = 0;
         sem_freed[s] = 0;
+        sem_late[s] = 0;
+        sem_late_core[s] = 0;
+        sem_late_end[s] = 0;
         foreach (sem_taken[s][k]) sem_taken[s][k] = 0;
       end
       foreach (dbcfg[k]) begin
@@ -321,6 +330,7 @@ package tb_share_pkg;
       reads.delete();
       unit_addr.delete();
       unit_data.delete();
+      posted = 0;
       tries++;
     endfunction
 
@@ -421,6 +431,10 @@ package tb_share_pkg;
       unit_data.push_back(data);
     endfunction
 
+    function void ext_posted();
+      posted = 1;
+    endfunction
+
     // The packet matched with the current choices: its reads are judged, and its writes taken
     function void accept(hii_iss_rec rec);
       foreach (reads[i]) begin
@@ -446,6 +460,9 @@ package tb_share_pkg;
             sem_since[s] = now;
             sem_acquires[s]++;
             sem_taken[s][core] = now;
+          end else if (reads[i].rule[taken] == BesideAcquire &&
+                       (sem_late[s] || sem_late_end[s] + ContendSpan >= now)) begin
+            count_rule("semaphore read 0 while its release waits for a write response");
           end else if (reads[i].rule[taken] == BesideAcquire) begin
             zero_sem.push_back(s);
             zero_core.push_back(core);
@@ -471,6 +488,11 @@ package tb_share_pkg;
             sem_owner[s] = WriterNone;
             sem_freed[s] = now;
             count_rule("semaphore freed by its owner");
+            if (posted) begin
+              sem_late[s] = 1;
+              sem_late_core[s] = core;
+              sem_late_end[s] = now;
+            end
           end else begin
             count_rule("semaphore write by a core not owning it ignored");
           end
@@ -489,6 +511,12 @@ package tb_share_pkg;
       ring[k][ring_count[k]%WindowPackets] = at;
       ring_count[k]++;
       if (entry) entry_at[k] = at;
+      foreach (sem_late[s]) begin
+        if (sem_late[s] && sem_late_core[s] == k && at > sem_late_end[s]) begin
+          sem_late[s] = 0;
+          sem_late_end[s] = at;
+        end
+      end
       settle_zero_reads(at);
     endfunction
 
@@ -590,6 +618,10 @@ package tb_share_pkg;
 
     virtual function void unit_write(logic [15:0] addr, logic [15:0] data);
       env.unit_write(addr, data);
+    endfunction
+
+    virtual function void ext_posted();
+      env.ext_posted();
     endfunction
   endclass
 
