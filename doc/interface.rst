@@ -640,9 +640,11 @@ line, a clear st1.INTM in the committed state. In the cycle of the take:
 
 A packet in W that waits for space has posted and committed nothing. A packet in R waits while
 one of its external reads has no answer, also in the cycle in which the last answer reaches it,
-and no longer once every answer is in. A packet that has read the register window is never
-flushed this way, because its read had effects, and it is entered after as before. The take
-does not need D, which the waiting packet holds, so it adds nothing to the D-stage paths.
+and no longer once every answer is in. A packet that has read the register window is flushed
+in the same way, and its replay makes that read again. This is safe because the flush frees a
+semaphore take that the read left pending (Cluster registers), and a repeated read of CYC_LO
+or STALL_LO latches the high half again, so the replay gets a matching pair. The take does not
+need D, which the waiting packet holds, so it adds nothing to the D-stage paths.
 
 Latency from a line to the dispatch of the handler's first packet from D, with the handler in the
 ITCM and nothing for the entry to wait for: 2 cycles of synchronizer, 1 of pending, 1 of priority,
@@ -725,18 +727,30 @@ supervisor access and bit 2 for an instruction fetch.
 - A packet waiting in R for a load response can be flushed by an interrupt entry (Interrupt
   entry). The response is kept in the buffer entry of the entry's priority level, or of level 8
   for the error NMI, also when it reaches the core in the cycle of the flush. It is given only
-  to the same packet when it is replayed after the matching ``reti``. Every other load goes to
-  the bus, so a device is not read again for the load in flight and never answers the wrong
-  load. A packet flushed before its read was issued keeps nothing and issues it when replayed.
-- A load whose packet address, word address and width match a kept entry is answered from
-  that entry without a bus access and frees it. When entries of several levels match, the
-  highest level answers. A new keep at a level replaces the entry there. Only the read in
-  flight is kept, so a packet with two external reads that is flushed after its first answer
-  reads that word again when it is replayed.
+  to the replay of that packet, which is the first packet of the packet's entry depth after the
+  ``reti`` that ends the entry. Every other load goes to the bus, so a device is not read again
+  for the load in flight and never answers the wrong load. A packet flushed before its read was
+  issued keeps nothing and issues it when replayed.
+- The entry depth counts committed entries less committed ``reti`` packets, and a kept entry
+  records the depth of its packet. A ``reti`` that returns to that depth arms the entry, and
+  the next packet of that depth to issue an external load or to commit ends it. When that is a
+  load with the packet address, word address and width of the kept one, under the same XPAGE
+  with good parity, the load is answered from the entry one cycle after it is accepted, with no
+  bus access. Otherwise the entry is dropped and the load goes to the bus. Entry pseudo-packets
+  and the packets of their handlers run deeper, so an interrupt taken after the ``reti`` and
+  before the replay leaves the entry for the replay after its own ``reti``.
+- A handler that returns past the load or to other code therefore drops the answer, and the
+  device has been read once for nothing. A handler that switches to another task resumed at
+  the address of the flushed packet gives that task the answer, so a task switch returns
+  through a packet at another address, such as a branch to the task's address.
+- A new keep replaces the entry of its level and drops every other entry of its depth. Only
+  the read in flight is kept, so a packet with two external reads that is flushed after its
+  first answer reads that word again when it is replayed.
 - A load that would go to the bus while XPAGE has bad parity (Configuration parity) makes no
   bus access and is answered as refused, one cycle after it is accepted. Its packet faults with
   slot 10 in R, as for a load error but without a kind 4 event, and the answer is never kept,
-  so a replay checks XPAGE again. A load answered from a kept entry does not read XPAGE.
+  so a replay checks XPAGE again. While XPAGE has bad parity no load is answered from a kept
+  entry, so the replay is refused and its entry dropped.
 - A packet that would post a store while XPAGE has bad parity faults with slot 10 at W and
   posts nothing. It ranks below every other fault of the packet.
 - An error response on a load faults the packet (slot 8). An error response on a refill leaves

@@ -53,6 +53,7 @@ module hii_core
     input xld_rsp_t xld_rsp_i,
     output logic xld_keep_o,  // the packet waiting in R is flushed
     output kept_level_t xld_keep_level_o,
+    output xld_commit_t xld_commit_o,
     output xst_pair_t xst_req_o,  // posted at W, port E first
     input xst_free_t xst_free_i,
     input logic xmem_idle_i,  // nothing buffered or awaiting a response
@@ -884,12 +885,14 @@ module hii_core
       .r_fault_i        (r_pkt_out.fault),
       .r_uncorrectable_i(r_uncorrectable),
       .x_advance_i      (x_advance),
+      .w_commit_i       (w_commit),
       .xld_req_o        (xld_req_o),
       .xld_rsp_i        (xld_rsp_i),
       .xmem_idle_i      (xmem_idle_i),
       .xst_free_i       (xst_free_i),
       .xld_keep_o       (xld_keep_o),
       .xld_keep_level_o (xld_keep_level_o),
+      .xld_commit_o     (xld_commit_o),
       .ext_wait_o       (r_ext_wait),
       .ext_data_o       (r_ext_data),
       .ext_abort_o      (r_ext_abort),

@@ -17,6 +17,7 @@ module hii_core_xload
     input  fault_e      r_fault_i,          // R packet after the flow checks
     input  logic        r_uncorrectable_i,
     input  logic        x_advance_i,
+    input  logic        w_commit_i,
     // external data unit
     output xld_req_t    xld_req_o,
     input  xld_rsp_t    xld_rsp_i,
@@ -24,6 +25,7 @@ module hii_core_xload
     input  xst_free_t   xst_free_i,
     output logic        xld_keep_o,
     output kept_level_t xld_keep_level_o,
+    output xld_commit_t xld_commit_o,
     // answers of the R packet
     output logic        ext_wait_o,         // R has external reads to finish
     output xld_data_t   ext_data_o,
@@ -43,10 +45,6 @@ module hii_core_xload
   // HELPERS
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic in_mmr(input daddr_t addr);
-    return addr >= MmrBase && addr <= MmrLast;
-  endfunction
-
   function automatic logic in_ext(input daddr_t addr);
     return addr >= ExtDataBase;
   endfunction
@@ -55,12 +53,6 @@ module hii_core_xload
   function automatic xst_free_t ext_stores(input packet_t pkt);
     return xst_free_t'(pkt.wr_e.valid && in_ext(pkt.wr_e.addr)) +
         xst_free_t'(pkt.wr_f.valid && in_ext(pkt.wr_f.addr));
-  endfunction
-
-  // Read of a packet in the register window
-  function automatic logic window_read(input packet_t pkt);
-    return pkt.rd_b.valid && in_mmr(pkt.rd_b.addr) || pkt.rd_c.valid && in_mmr(pkt.rd_c.addr) ||
-        pkt.rd_d.valid && in_mmr(pkt.rd_d.addr);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -193,20 +185,34 @@ module hii_core_xload
   // ---------------------------------------------------------------------------
   // An interrupt entry may flush a packet that waits in R for a load or in W for buffer
   // space, with the level that keeps the load's answer. Only the oldest packet in flight
-  // counts. A packet that read the register window stays, because that read had effects.
+  // counts. A register-window read of the flushed packet is made again by its replay, which
+  // is safe because a take pending in the cluster registers is freed by the flush and the
+  // counter latch of CYC_LO and STALL_LO is simply made again.
   logic wait_in_r;
   logic wait_in_w;
   logic x_w_empty;
 
   assign x_w_empty = !x_pkt_i.valid && !w_pkt_i.valid;
-  assign wait_in_w = w_pkt_i.valid && w_space_q && !window_read(w_pkt_i);
-  assign wait_in_r = r_ext_wait && x_w_empty && !window_read(r_pkt_i);
+  assign wait_in_w = w_pkt_i.valid && w_space_q;
+  assign wait_in_r = r_ext_wait && x_w_empty;
   assign wait_ready_o = wait_in_w || wait_in_r;
   assign wait_pc_o = wait_in_w ? w_pkt_i.pc : r_pkt_i.pc;
 
   assign wait_flush_o = wait_take_i && (r_ext_wait || w_pkt_i.valid && w_space_q);
   assign xld_keep_o = wait_flush_o && r_ext_wait;
   assign xld_keep_level_o = wait_level_i;
+
+  // ---------------------------------------------------------------------------
+  // COMMITS FOR KEPT ANSWERS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    xld_commit_o = '0;
+    if (w_commit_i) begin
+      xld_commit_o.packet = w_pkt_i.flow.kind != FlowEntry;
+      xld_commit_o.entry  = w_pkt_i.flow.kind == FlowEntry;
+      xld_commit_o.reti   = w_pkt_i.flow.kind == FlowReti;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -845,6 +845,13 @@ package hii_pkg;
     logic        parity;  // refused for XPAGE parity, no bus access made
   } xld_rsp_t;
 
+  // Commits that tie a kept load answer to the replay of its packet
+  typedef struct packed {
+    logic packet;  // a packet other than an entry commits, a reti included
+    logic entry;
+    logic reti;
+  } xld_commit_t;
+
   // Store posted at W into the write buffer
   typedef struct packed {
     logic        valid;

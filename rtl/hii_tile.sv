@@ -125,6 +125,7 @@ module hii_tile
   xld_rsp_t                     xld_rsp;
   logic                         xld_keep;
   kept_level_t                  xld_keep_level;
+  xld_commit_t                  xld_commit;
   xst_pair_t                    xst_req;
   xst_free_t                    xst_free;
   logic                         xmem_idle;
@@ -187,6 +188,7 @@ module hii_tile
       .xld_rsp_i       (xld_rsp),
       .xld_keep_o      (xld_keep),
       .xld_keep_level_o(xld_keep_level),
+      .xld_commit_o    (xld_commit),
       .xst_req_o       (xst_req),
       .xst_free_i      (xst_free),
       .xmem_idle_i     (xmem_idle),
@@ -284,6 +286,7 @@ module hii_tile
       .ld_rsp_o       (xld_rsp),
       .ld_keep_i      (xld_keep),
       .ld_keep_level_i(xld_keep_level),
+      .ld_commit_i    (xld_commit),
       .load_req_o     (load_req_o),
       .load_ready_i   (load_ready_i),
       .load_rsp_i     (load_rsp_i),

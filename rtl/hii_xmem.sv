@@ -19,6 +19,7 @@ module hii_xmem
     output xld_rsp_t ld_rsp_o,
     input logic ld_keep_i,  // the packet in R is flushed by an entry
     input logic [$clog2(KeptLevels)-1:0] ld_keep_level_i,
+    input xld_commit_t ld_commit_i,
     // AXI master sources
     output axi_load_req_t load_req_o,
     input logic load_ready_i,
@@ -39,9 +40,11 @@ module hii_xmem
   localparam int unsigned PtrWidth = $clog2(WriteBufferEntries);
   localparam int unsigned OffsetWidth = DataAddrWidth - 2;  // word offset in the window
   localparam int unsigned EventAddrWidth = 24;
+  localparam int unsigned DepthWidth = 4;
 
   typedef logic [PtrWidth-1:0] ptr_t;
   typedef logic [OffsetWidth-1:0] offset_t;
+  typedef logic [DepthWidth-1:0] depth_t;
 
   // AXI byte address of a window word, even for a pair
   function automatic axi_addr_t window_addr(input word_t page, input offset_t offset,
@@ -161,9 +164,15 @@ module hii_xmem
   // ---------------------------------------------------------------------------
   // KEPT RESPONSES
   // ---------------------------------------------------------------------------
+  // An entry records the entry depth of its packet. The reti that returns to that depth arms
+  // it, and the next packet of that depth to issue a load or to commit ends it: a matching
+  // load takes the answer, anything else drops it. Entries and their handlers run deeper, so
+  // they leave the armed entry alone.
   typedef struct packed {
     logic                      valid;
+    depth_t                    depth;
     pc_t                       pc;
+    word_t                     page;
     offset_t                   offset;
     logic                      wide;
     logic [EventAddrWidth-1:0] event_addr;
@@ -171,31 +180,36 @@ module hii_xmem
     logic                      err;
   } kept_t;
 
-  kept_t [    KeptLevels-1:0] kept_q;
-  logic  [EventAddrWidth-1:0] kept_event_addr;
-  logic  [              31:0] kept_data;
-  logic                       kept_err;
-  logic  [    KeptLevels-1:0] kept_match;
-  logic                       kept_hit;
-  logic  [    LevelWidth-1:0] kept_level;
-  logic                       keep_write;
-  logic  [    LevelWidth-1:0] keep_level;
-  kept_t                      keep_entry;
-  logic                       kept_take;
+  kept_t  [    KeptLevels-1:0] kept_q;
+  logic   [EventAddrWidth-1:0] kept_event_addr;
+  logic   [              31:0] kept_data;
+  logic                        kept_err;
+  logic   [    KeptLevels-1:0] kept_match;
+  logic                        kept_hit;
+  logic                        keep_write;
+  logic   [    LevelWidth-1:0] keep_level;
+  kept_t                       keep_entry;
+  depth_t                      depth_q;  // entries committed less retis committed
+  logic                        arm_q;
+  depth_t                      arm_depth_q;
+  logic                        replay;
+  logic                        replay_end;
+  logic                        ld_accept;
 
-  // The highest level matches first, because its handler returns first
+  assign replay = arm_q && arm_depth_q == depth_q;
+  assign replay_end = replay && (ld_accept || ld_commit_i.packet);
+
   always_comb begin
     kept_hit = 1'b0;
-    kept_level = '0;
     kept_event_addr = '0;
     kept_data = '0;
     kept_err = 1'b0;
     for (int unsigned level = 0; level < KeptLevels; level++) begin
-      kept_match[level] = kept_q[level].valid && kept_q[level].pc == ld_req_i.pc &&
+      kept_match[level] = replay && kept_q[level].valid && kept_q[level].depth == depth_q &&
+          kept_q[level].pc == ld_req_i.pc && kept_q[level].page == page_q && !page_bad &&
           kept_q[level].offset == offset_t'(ld_req_i.addr) && kept_q[level].wide == ld_req_i.wide;
       if (kept_match[level]) begin
         kept_hit = 1'b1;
-        kept_level = LevelWidth'(level);
         kept_event_addr = kept_q[level].event_addr;
         kept_data = kept_q[level].data;
         kept_err = kept_q[level].err;
@@ -205,10 +219,34 @@ module hii_xmem
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      depth_q     <= '0;
+      arm_q       <= 1'b0;
+      arm_depth_q <= '0;
+    end else begin
+      if (ld_commit_i.entry) begin
+        depth_q <= depth_q + depth_t'(1);
+      end else if (ld_commit_i.reti) begin
+        depth_q <= depth_q - depth_t'(1);
+      end
+      if (ld_commit_i.reti) begin
+        arm_q       <= 1'b1;
+        arm_depth_q <= depth_q - depth_t'(1);
+      end else if (replay_end) begin
+        arm_q <= 1'b0;
+      end
+    end
+  end
+
+  // A keep replaces its level and every entry of its depth, which no replay can reach any more
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       kept_q <= '0;
     end else begin
       for (int unsigned level = 0; level < KeptLevels; level++) begin
-        if (kept_take && kept_level == LevelWidth'(level)) begin
+        if (replay_end && kept_q[level].depth == depth_q) begin
+          kept_q[level].valid <= 1'b0;
+        end
+        if (keep_write && kept_q[level].depth == keep_entry.depth) begin
           kept_q[level].valid <= 1'b0;
         end
         if (keep_write && keep_level == LevelWidth'(level)) begin
@@ -226,18 +264,21 @@ module hii_xmem
   // kept entry of the flushing level.
   typedef struct packed {
     pc_t                       pc;
+    word_t                     page;
     offset_t                   offset;
     logic                      wide;
     logic [EventAddrWidth-1:0] event_addr;
   } load_info_t;
 
-  logic                           ld_accept;
   logic                           ld_busy_q;
   logic                           ld_from_kept_q;
   logic                           ld_refused_q;  // answered here for XPAGE parity
-  logic                           refused_drop;
   logic                           ld_orphan_q;
   logic          [LevelWidth-1:0] ld_orphan_level_q;
+  depth_t                         ld_orphan_depth_q;
+  logic                           ld_orphan_drop_q;  // its replay did not come
+  logic                           orphan_dropped;
+  logic                           answer_flushed;
   load_info_t                     ld_info_q;
   logic          [          31:0] kept_data_q;
   logic                           kept_err_q;
@@ -253,14 +294,15 @@ module hii_xmem
 
   assign ld_addr = window_addr(page_q, offset_t'(ld_req_i.addr), ld_req_i.wide);
   assign ld_accept = ld_req_i.valid && !ld_busy_q && !rsp_q.valid && !ld_keep_i;
-  assign kept_take = ld_accept && kept_hit;
 
   // A refused load is never kept, so that its replay checks XPAGE again
   assign answer = ld_busy_q && (ld_from_kept_q || ld_refused_q || load_rsp_i.valid);
   assign answer_data = ld_from_kept_q ? kept_data_q : ld_refused_q ? '0 : load_rsp_i.data;
   assign answer_err = ld_from_kept_q ? kept_err_q : ld_refused_q || load_rsp_i.err;
-  assign refused_drop = ld_refused_q && (ld_orphan_q || ld_keep_i);
-  assign answer_keep = answer && (ld_orphan_q || ld_keep_i) && !ld_refused_q;
+  assign orphan_dropped = ld_orphan_q &&
+      (ld_orphan_drop_q || replay_end && ld_orphan_depth_q == depth_q);
+  assign answer_flushed = answer && (ld_orphan_q || ld_keep_i);
+  assign answer_keep = answer_flushed && !ld_refused_q && !orphan_dropped;
   assign rsp_keep = rsp_q.valid && ld_keep_i && !rsp_q.parity;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -270,6 +312,8 @@ module hii_xmem
       ld_refused_q      <= 1'b0;
       ld_orphan_q       <= 1'b0;
       ld_orphan_level_q <= '0;
+      ld_orphan_depth_q <= '0;
+      ld_orphan_drop_q  <= 1'b0;
       bus_req_q         <= '0;
       rsp_q             <= '0;
     end else begin
@@ -288,12 +332,16 @@ module hii_xmem
         ld_from_kept_q <= 1'b0;
         ld_refused_q   <= 1'b0;
         ld_orphan_q    <= 1'b0;
+        ld_orphan_drop_q <= 1'b0;
       end else if (ld_busy_q && !ld_orphan_q && ld_keep_i) begin
         ld_orphan_q       <= 1'b1;
         ld_orphan_level_q <= ld_keep_level_i;
+        ld_orphan_depth_q <= depth_q;
+      end else if (orphan_dropped) begin
+        ld_orphan_drop_q <= 1'b1;
       end
       rsp_q <= '{
-          valid: answer && !answer_keep && !refused_drop,
+          valid: answer && !answer_flushed,
           data: answer_data,
           err: answer_err,
           parity: ld_refused_q
@@ -305,6 +353,7 @@ module hii_xmem
     if (ld_accept) begin
       ld_info_q <= '{
           pc: ld_req_i.pc,
+          page: page_q,
           offset: offset_t'(ld_req_i.addr),
           wide: ld_req_i.wide,
           event_addr: kept_hit ? kept_event_addr : ld_addr[EventAddrWidth:1]
@@ -323,7 +372,9 @@ module hii_xmem
     keep_level = ld_keep_level_i;
     keep_entry = '{
         valid: 1'b1,
+        depth: ld_orphan_q ? ld_orphan_depth_q : depth_q,
         pc: ld_info_q.pc,
+        page: ld_info_q.page,
         offset: ld_info_q.offset,
         wide: ld_info_q.wide,
         event_addr: ld_info_q.event_addr,
@@ -332,6 +383,7 @@ module hii_xmem
     };
     if (rsp_keep) begin
       keep_entry.pc = rsp_info_q.pc;
+      keep_entry.page = rsp_info_q.page;
       keep_entry.offset = rsp_info_q.offset;
       keep_entry.wide = rsp_info_q.wide;
       keep_entry.event_addr = rsp_info_q.event_addr;
@@ -414,7 +466,9 @@ module hii_xmem
                                     err_event_o.valid, st_free_o, idle_o}, clk_i, rst_ni)
   `HII_COVER(TwoPosts_C, push == 2'b11, clk_i, rst_ni)
   `HII_COVER(BufferFull_C, free_q == '0, clk_i, rst_ni)
-  `HII_COVER(KeptAnswer_C, kept_take, clk_i, rst_ni)
+  `HII_COVER(KeptAnswer_C, ld_accept && kept_hit, clk_i, rst_ni)
+  `HII_COVER(KeptDropped_C, replay_end && !(ld_accept && kept_hit), clk_i, rst_ni)
+  `HII_ASSERT(OneKeptMatch_A, $onehot0(kept_match), clk_i, rst_ni)
   `HII_COVER(OrphanKept_C, answer_keep && ld_orphan_q, clk_i, rst_ni)
   `HII_COVER(EventsMeet_C, store_err_i.valid && load_error, clk_i, rst_ni)
 

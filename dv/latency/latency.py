@@ -46,6 +46,7 @@ CASES = [
     ("memory_window", range(0, 16), []),
     ("idle", range(0, 4), []),
     ("xmem", range(0, 24), ["+xmem_latency=28:30", "+irq_live=400"]),
+    ("xmem_window", range(0, 24), ["+xmem_latency=28:28", "+irq_live=400"]),
     ("whold", range(0, 24), ["+dtcm_dma=1800", "+whold_trace"]),
     ("whold_reads", range(0, 24), ["+dtcm_dma=1800", "+whold_trace"]),
     ("whold_forced", range(0, 24), ["+whold_force", "+whold_trace", "+irq_live=400"]),
@@ -141,7 +142,7 @@ def main():
                 problems.append(f"delay {delay}: dispatch {run.latency} cycles after the line, "
                                 f"later than the trace allows ({run.retired})")
         measured = [(run.latency, delay, run) for delay, run in runs if run.latency is not None]
-        if name == "xmem" and any(run.load_faults for _, run in runs):
+        if name in ("xmem", "xmem_window") and any(run.load_faults for _, run in runs):
             problems.append("external loads fault with slot 8, so no entry waits behind one")
         if name == "rpt_nested" and not any("with 0 rpt runs left" in run.where
                                             for _, run in runs):

@@ -141,23 +141,36 @@ package xmem_dev_pkg;
 
   // Read addresses of loads that no retired packet has taken yet. A load whose packet an entry
   // flushed is kept for the replay of that packet after the matching reti, so the replay is
-  // paired with the read the device saw first, and the handler's loads with later reads.
+  // paired with the read the device saw first, and the handler's loads with later reads. The
+  // first packet of the entry's depth to retire after that reti ends the kept read: it is the
+  // replay's, or the device read it for nothing.
   class xmem_load_log;
     bus_load_t loads[$];
     bus_load_t claimed[$];  // taken by the model in the packet it steps
     int unsigned depth;  // entries not yet returned
     int unsigned kept_count;
+    bit armed;  // a reti returned to depth and no packet there has retired since
+    bit replay_taken;  // the packet being stepped took a kept read
+    int unsigned dropped_count;
+    int unsigned dropped_pops[2];
+    int unsigned dropped_results;
 
     function new();
       depth = 0;
       kept_count = 0;
+      armed = 0;
+      replay_taken = 0;
+      dropped_count = 0;
+      dropped_pops = '{0, 0};
+      dropped_results = 0;
     endfunction
 
     function bit take(logic [31:0] addr, output bus_load_t load);
       foreach (loads[i]) begin
-        if (loads[i].kept && loads[i].level == depth && loads[i].addr == addr) begin
+        if (armed && loads[i].kept && loads[i].level == depth && loads[i].addr == addr) begin
           load = loads[i];
           loads.delete(i);
+          replay_taken = 1;
           return 1;
         end
       end
@@ -184,6 +197,30 @@ package xmem_dev_pkg;
 
     function void reti();
       if (depth != 0) depth--;
+      armed = 1;
+    endfunction
+
+    // A packet retired: an armed kept read of its depth is no longer anyone's
+    function void retired(bit committed);
+      if (armed && (committed || replay_taken)) begin
+        for (int i = loads.size() - 1; i >= 0; i--) begin
+          if (loads[i].kept && loads[i].level == depth) begin
+            drop(loads[i].addr);
+            loads.delete(i);
+          end
+        end
+        armed = 0;
+      end
+      replay_taken = 0;
+    endfunction
+
+    function void drop(logic [31:0] addr);
+      int unsigned index;
+      dropped_count++;
+      if (!xmem_dev::is_device(addr) || addr[2]) return;
+      index = int'((addr - DevBase) >> 3);
+      if (index == RegResult) dropped_results++;
+      else if (index >= RegFifoA) dropped_pops[index-RegFifoA]++;
     endfunction
   endclass
 
@@ -218,11 +255,13 @@ package xmem_dev_pkg;
     virtual function void checkpoint();
       super.checkpoint();
       log.claimed.delete();
+      log.replay_taken = 0;
     endfunction
 
     virtual function void rollback();
       super.rollback();
       while (log.claimed.size() != 0) log.loads.push_front(log.claimed.pop_back());
+      log.replay_taken = 0;
     endfunction
   endclass
 

@@ -367,6 +367,10 @@ module xmem_monitor
     log.loads.delete();
     log.claimed.delete();
     log.depth = 0;
+    log.armed = 0;
+    log.replay_taken = 0;
+    log.dropped_pops = '{0, 0};
+    log.dropped_results = 0;
     bus_dev.elements.delete();
     bus_dev.last_fifo.delete();
     read_peer.delete();
@@ -408,7 +412,8 @@ module xmem_monitor
             BufferStores
             ));
     if (rec.entry) log.entry();
-    else if (rec.fault == FaultNone && model.pbyte(rec.pc) [6:0] == 7'h02) log.reti();
+    else log.retired(rec.fault == FaultNone);
+    if (!rec.entry && rec.fault == FaultNone && model.pbyte(rec.pc) [6:0] == 7'h02) log.reti();
     if (reset_armed && !rec.entry && rec.fault == FaultNone && rec.pc == reset_pc) begin
       reset_armed = 0;
       fork
@@ -506,18 +511,20 @@ module xmem_monitor
             seen_stores[0].addr
             ));
     for (int f = 0; f < 2; f++)
-    if (bus_dev.dev.pops[f] != model_dev.pops[f])
+    if (bus_dev.dev.pops[f] != model_dev.pops[f] + log.dropped_pops[f])
       error($sformatf(
-            "FIFO %s popped %0d times, the program's loads %0d",
+            "FIFO %s popped %0d times, the program's loads %0d and dropped kept reads %0d",
             f != 0 ? "B" : "A",
             bus_dev.dev.pops[f],
-            model_dev.pops[f]
+            model_dev.pops[f],
+            log.dropped_pops[f]
             ));
-    if (bus_dev.dev.result_reads != model_dev.result_reads)
+    if (bus_dev.dev.result_reads != model_dev.result_reads + log.dropped_results)
       error($sformatf(
-            "RESULT read %0d times, the program's loads %0d",
+            "RESULT read %0d times, the program's loads %0d and dropped kept reads %0d",
             bus_dev.dev.result_reads,
-            model_dev.result_reads
+            model_dev.result_reads,
+            log.dropped_results
             ));
     if (loads_checked + stores_checked != 0 || lost_stores + landed_stores != 0)
       $display(
@@ -526,12 +533,13 @@ module xmem_monitor
           stores_checked,
           store_errors,
           $sformatf(
-              "%0d issued in a write response cycle, %0d buffered at most, %0d kept loads, %s",
+              "%0d issued in a write response cycle, %0d buffered at most, %0d kept loads (%0d %s",
               same_cycle_issues,
               most_buffered,
               log.kept_count,
+              log.dropped_count,
               $sformatf(
-                  "%0d stores lost at reset, %0d landed", lost_stores, landed_stores
+                  "dropped), %0d stores lost at reset, %0d landed", lost_stores, landed_stores
               )
           )
       );
