@@ -324,6 +324,7 @@ module tb_core #(
       .xld_rsp_i       ('0),
       .xld_keep_o      (),
       .xld_keep_level_o(),
+      .xld_commit_o    (),
       .xst_req_o       (xst_req),
       .xst_free_i      (hii_core_pkg::xst_free_t'(WriteBufferEntries)),
       .xmem_idle_i     (xmem_idle),

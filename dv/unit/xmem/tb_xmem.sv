@@ -24,6 +24,7 @@ module tb_xmem;
   xld_rsp_t ld_rsp;
   logic ld_keep = 1'b0;
   logic [LevelWidth-1:0] ld_keep_level = '0;
+  xld_commit_t ld_commit = '0;
   axi_load_req_t load_req;
   logic load_ready;
   axi_load_rsp_t load_rsp;
@@ -61,6 +62,7 @@ module tb_xmem;
       .ld_rsp_o       (ld_rsp),
       .ld_keep_i      (ld_keep),
       .ld_keep_level_i(ld_keep_level),
+      .ld_commit_i    (ld_commit),
       .load_req_o     (load_req),
       .load_ready_i   (load_ready),
       .load_rsp_i     (load_rsp),
@@ -289,7 +291,9 @@ module tb_xmem;
 
   typedef struct {
     bit          valid;
+    logic [3:0]  depth;
     pc_t         pc;
+    word_t       page;
     daddr_t      addr;
     logic        wide;
     logic [31:0] data;
@@ -298,6 +302,12 @@ module tb_xmem;
   } kept_t;
 
   kept_t kept_ref[KeptLevels];
+
+  // Entry depth as the core would count it: an entry commits after each keep, and a reti
+  // returns to the depth of the newest flushed packet, whose replay may or may not follow
+  logic [3:0] depth_ref = '0;
+  bit arm_ref = 1'b0;
+  logic [3:0] arm_depth_ref = '0;
 
   typedef struct {
     longint      due;
@@ -330,7 +340,14 @@ module tb_xmem;
     logic   user;
   } load_packet_t;
 
-  load_packet_t replay[$];
+  load_packet_t replay[$];  // flushed packets, the newest last
+  int unsigned replay_level[$];  // their entries' levels, each above the one before
+  bit entry_due = 1'b0;  // the entry of the last keep has yet to commit
+  bit replay_due = 1'b0;  // a reti returned to the newest flushed packet
+  load_packet_t returned;
+  int unsigned p_return = 20;
+  int unsigned p_commit = 10;
+  int unsigned dropped = 0;
   bit lp_active = 1'b0;
   bit lp_requesting = 1'b0;  // the driven request belongs to the active packet
   load_packet_t lp;
@@ -405,17 +422,31 @@ module tb_xmem;
     return req;
   endfunction
 
-  // Highest level whose entry matches, as the replay after the innermost reti comes first
+  // Only the armed entry of the present depth can match
   function automatic int kept_match(xld_req_t req);
     int level;
     level = -1;
+    if (!arm_ref || arm_depth_ref != depth_ref || page_ref_bad) return level;
     for (int index = 0; index < KeptLevels; index++) begin
-      if (kept_ref[index].valid && kept_ref[index].pc == req.pc &&
+      if (kept_ref[index].valid && kept_ref[index].depth == depth_ref &&
+          kept_ref[index].pc == req.pc && kept_ref[index].page == page_ref &&
           kept_ref[index].addr[13:0] == req.addr[13:0] && kept_ref[index].wide == req.wide) begin
         level = index;
       end
     end
     return level;
+  endfunction
+
+  // The first packet of the armed depth ends every entry of that depth
+  function automatic void replay_end();
+    if (!arm_ref || arm_depth_ref != depth_ref) return;
+    foreach (kept_ref[index]) begin
+      if (kept_ref[index].valid && kept_ref[index].depth == depth_ref) begin
+        kept_ref[index].valid = 1'b0;
+        dropped++;
+      end
+    end
+    arm_ref = 1'b0;
   endfunction
 
   function automatic void clear_reference();
@@ -426,9 +457,14 @@ module tb_xmem;
     on_bus_applied = 1'b0;
     page_ref = '0;
     foreach (kept_ref[index]) kept_ref[index].valid = 1'b0;
+    depth_ref = '0;
+    arm_ref = 1'b0;
+    entry_due = 1'b0;
+    replay_due = 1'b0;
     load_events.delete();
     store_events.delete();
     replay.delete();
+    replay_level.delete();
     lp_active = 1'b0;
     lp_requesting = 1'b0;
     lp_accepted = 1'b0;
@@ -461,6 +497,7 @@ module tb_xmem;
       st_req  <= first_stores;
       ld_req  <= first_load;
       ld_keep <= 1'b0;
+      ld_commit <= '0;
       mmr_req <= '0;
     end
   end
@@ -647,6 +684,7 @@ module tb_xmem;
         ar_wide = req.wide;
         ar_user = req.user;
       end
+      replay_end();
     end
 
     if (ld_keep) begin
@@ -655,17 +693,24 @@ module tb_xmem;
       if (lp_active && lp_accepted) begin
         kept_t entry;
         entry.valid = 1'b1;
+        entry.depth = depth_ref;
         entry.pc = lp.pc;
+        entry.page = page_ref;
         entry.addr = lp.addr[lp_index];
         entry.wide = lp.wide[lp_index];
         entry.data = lp_data;
         entry.err = lp_err;
         entry.event_addr = lp_event_addr;
+        foreach (kept_ref[index]) begin
+          if (kept_ref[index].depth == depth_ref) kept_ref[index].valid = 1'b0;
+        end
         kept_ref[ld_keep_level] = entry;
         keeps++;
         if (!lp_expect_hit) handler_region = 1'b1;
       end
-      if (lp_active) replay.push_back(lp);
+      replay.push_back(lp);
+      replay_level.push_back(32'(ld_keep_level));
+      entry_due = 1'b1;
       lp_active = 1'b0;
       lp_requesting = 1'b0;
       lp_accepted = 1'b0;
@@ -708,6 +753,15 @@ module tb_xmem;
       end
     end
 
+    // commits of packets that make no load, entries and retis
+    if (ld_commit.packet) replay_end();
+    if (ld_commit.entry) depth_ref++;
+    if (ld_commit.reti) begin
+      depth_ref--;
+      arm_ref = 1'b1;
+      arm_depth_ref = depth_ref;
+    end
+
     // error events, each kind in order and within its bound
     if (err_event.valid) begin
       check(err_event.array == ArrAxi, "event source");
@@ -736,28 +790,48 @@ module tb_xmem;
     xst_req_t [1:0] stores;
     mmr_req_t mmr;
     logic keep;
+    xld_commit_t commit;
+    int unsigned lowest;
 
     stores = '0;
     mmr = '0;
     keep = 1'b0;
+    commit = '0;
 
-    // flush of the waiting packet by an entry
-    if (drive && lp_active && ld_req.valid && !ld_rsp.valid && !ld_keep && chance(p_keep)) begin
+    // flush of the waiting packet by an entry, which nests only above the running level
+    lowest = replay_level.size() != 0 ? replay_level[$] + 1 : 0;
+    if (drive && lp_active && ld_req.valid && !ld_rsp.valid && !ld_keep && lowest < KeptLevels &&
+        chance(p_keep)) begin
       keep = 1'b1;
-      ld_keep_level <= LevelWidth'(rand_range(0, KeptLevels - 1));
+      ld_keep_level <= LevelWidth'(rand_range(lowest, KeptLevels - 1));
     end
 
-    // a new load packet, possibly the replay of a flushed one
-    if (drive && !lp_active && chance(p_load)) begin
-      if (replay.size() != 0 && chance(p_replay)) begin
-        lp = replay[rand_range(0, replay.size()-1)];
+    // the entry commits, or a reti returns to the newest flushed packet, or a packet without
+    // external loads commits, each while no load packet runs
+    if (drive && !lp_active && !keep && entry_due) begin
+      commit.entry = 1'b1;
+      entry_due = 1'b0;
+    end else if (drive && !lp_active && !keep && replay.size() != 0 && chance(p_return)) begin
+      commit.packet = 1'b1;
+      commit.reti = 1'b1;
+      returned = replay.pop_back();
+      void'(replay_level.pop_back());
+      replay_due = 1'b1;
+    end else if (drive && !lp_active && !keep && chance(p_commit)) begin
+      commit.packet = 1'b1;
+      replay_due = 1'b0;
+    end else if (drive && !lp_active && chance(p_load)) begin
+      if (replay_due && chance(p_replay)) begin
+        lp = returned;
       end else begin
         lp = new_packet();
       end
+      replay_due = 1'b0;
       lp_active = 1'b1;
       lp_index = 0;
       lp_accepted = 1'b0;
     end
+    ld_commit <= commit;
 
     // R issues only when the buffer is idle and nothing is posted in this cycle
     if (keep) begin
@@ -1036,8 +1110,9 @@ module tb_xmem;
   task automatic begin_test_totals();
     test_name = "totals";
     $display("cases %0d passed, %0d failed", cases_passed, cases_failed);
-    $display("loads %0d (kept answers %0d, keeps %0d, errors %0d), stores %0d (errors %0d)",
-             loads_done, kept_hits, keeps, load_errors, stores_done, store_errors);
+    $display("loads %0d (kept answers %0d, keeps %0d, dropped %0d, errors %0d), %s",
+             loads_done, kept_hits, keeps, dropped, load_errors,
+             $sformatf("stores %0d (errors %0d)", stores_done, store_errors));
     $display("cycles with two posts %0d, with a full buffer %0d", dual_posts, full_cycles);
     $display("refills %0d, loads the master held %0d for %0d cycles (longest %0d)",
              u_refill.refills_done, held_loads, held_cycles, longest_hold);
