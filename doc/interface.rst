@@ -731,8 +731,8 @@ supervisor access and bit 2 for an instruction fetch.
   ``reti`` that ends the entry. Every other load goes to the bus, so a device is not read again
   for the load in flight and never answers the wrong load. A packet flushed before its read was
   issued keeps nothing and issues it when replayed.
-- The entry depth counts committed entries less committed ``reti`` packets, and a kept entry
-  records the depth of its packet. A ``reti`` that returns to that depth arms the entry, and
+- The entry depth counts committed entries less committed ``reti`` packets, modulo 16 and
+  from 0 at reset, and a kept entry records the depth of its packet. A ``reti`` that returns to that depth arms the entry, and
   the next packet of that depth to issue an external load or to commit ends it. When that is a
   load with the packet address, word address and width of the kept one, under the same XPAGE
   with good parity, the load is answered from the entry one cycle after it is accepted, with no

@@ -191,8 +191,8 @@ random lines.
 ``make latency`` measures the interrupt latency from an ``irq_i`` edge to the dispatch of the
 handler's first packet from D, which a monitor of the core prints, from straight code, inside
 ``rpt`` in two ``rptb`` levels and on its last run, behind a store, a load of the same word and a
-register-window access, from ``idle``, behind an external load and while W holds, and fails
-above 14 cycles. The trace gives an upper bound and the fetch of the vector a lower bound of
+register-window access, from ``idle``, behind an external load, behind a pair that read XPAGE
+and waits for an external load (``xmem_window``) and while W holds, and fails above 14 cycles. The trace gives an upper bound and the fetch of the vector a lower bound of
 each figure. In ``whold`` every packet stores twice into one bank, so each spends two cycles in
 W, and DMA writes into the same banks take forced cycles from W. ``whold_reads`` adds a DTCM
 read to every packet, so that AC1, AC2 and R read while W holds. These two cases print the

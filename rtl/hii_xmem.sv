@@ -195,9 +195,11 @@ module hii_xmem
   logic                        replay;
   logic                        replay_end;
   logic                        ld_accept;
+  logic                        kept_take;
 
   assign replay = arm_q && arm_depth_q == depth_q;
   assign replay_end = replay && (ld_accept || ld_commit_i.packet);
+  assign kept_take = ld_accept && kept_hit;
 
   always_comb begin
     kept_hit = 1'b0;
@@ -328,10 +330,10 @@ module hii_xmem
           bus_req_q <= '{valid: 1'b1, addr: ld_addr, wide: ld_req_i.wide, user: ld_req_i.user};
         end
       end else if (answer) begin
-        ld_busy_q      <= 1'b0;
-        ld_from_kept_q <= 1'b0;
-        ld_refused_q   <= 1'b0;
-        ld_orphan_q    <= 1'b0;
+        ld_busy_q        <= 1'b0;
+        ld_from_kept_q   <= 1'b0;
+        ld_refused_q     <= 1'b0;
+        ld_orphan_q      <= 1'b0;
         ld_orphan_drop_q <= 1'b0;
       end else if (ld_busy_q && !ld_orphan_q && ld_keep_i) begin
         ld_orphan_q       <= 1'b1;
@@ -466,8 +468,8 @@ module hii_xmem
                                     err_event_o.valid, st_free_o, idle_o}, clk_i, rst_ni)
   `HII_COVER(TwoPosts_C, push == 2'b11, clk_i, rst_ni)
   `HII_COVER(BufferFull_C, free_q == '0, clk_i, rst_ni)
-  `HII_COVER(KeptAnswer_C, ld_accept && kept_hit, clk_i, rst_ni)
-  `HII_COVER(KeptDropped_C, replay_end && !(ld_accept && kept_hit), clk_i, rst_ni)
+  `HII_COVER(KeptAnswer_C, kept_take, clk_i, rst_ni)
+  `HII_COVER(KeptDropped_C, replay_end && !kept_take, clk_i, rst_ni)
   `HII_ASSERT(OneKeptMatch_A, $onehot0(kept_match), clk_i, rst_ni)
   `HII_COVER(OrphanKept_C, answer_keep && ld_orphan_q, clk_i, rst_ni)
   `HII_COVER(EventsMeet_C, store_err_i.valid && load_error, clk_i, rst_ni)

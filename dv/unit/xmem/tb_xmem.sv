@@ -494,8 +494,8 @@ module tb_xmem;
       observe_unit();
       drive_next();
     end else begin
-      st_req  <= first_stores;
-      ld_req  <= first_load;
+      st_req <= first_stores;
+      ld_req <= first_load;
       ld_keep <= 1'b0;
       ld_commit <= '0;
       mmr_req <= '0;
@@ -801,7 +801,9 @@ module tb_xmem;
     // flush of the waiting packet by an entry, which nests only above the running level
     lowest = replay_level.size() != 0 ? replay_level[$] + 1 : 0;
     if (drive && lp_active && ld_req.valid && !ld_rsp.valid && !ld_keep && lowest < KeptLevels &&
-        chance(p_keep)) begin
+        chance(
+            p_keep
+        )) begin
       keep = 1'b1;
       ld_keep_level <= LevelWidth'(rand_range(lowest, KeptLevels - 1));
     end
@@ -1110,9 +1112,9 @@ module tb_xmem;
   task automatic begin_test_totals();
     test_name = "totals";
     $display("cases %0d passed, %0d failed", cases_passed, cases_failed);
-    $display("loads %0d (kept answers %0d, keeps %0d, dropped %0d, errors %0d), %s",
-             loads_done, kept_hits, keeps, dropped, load_errors,
-             $sformatf("stores %0d (errors %0d)", stores_done, store_errors));
+    $display("loads %0d (kept answers %0d, keeps %0d, dropped %0d, errors %0d), %s", loads_done,
+             kept_hits, keeps, dropped, load_errors, $sformatf("stores %0d (errors %0d)",
+                                                               stores_done, store_errors));
     $display("cycles with two posts %0d, with a full buffer %0d", dual_posts, full_cycles);
     $display("refills %0d, loads the master held %0d for %0d cycles (longest %0d)",
              u_refill.refills_done, held_loads, held_cycles, longest_hold);
