@@ -185,9 +185,8 @@ module hii_core_xload
   // ---------------------------------------------------------------------------
   // An interrupt entry may flush a packet that waits in R for a load or in W for buffer
   // space, with the level that keeps the load's answer. Only the oldest packet in flight
-  // counts. A register-window read of the flushed packet is made again by its replay, which
-  // is safe because a take pending in the cluster registers is freed by the flush and the
-  // counter latch of CYC_LO and STALL_LO is simply made again.
+  // counts. The replay makes a register-window read of the flushed packet again, which is
+  // harmless: the flush frees a pending semaphore take, and CYC_LO and STALL_LO latch again.
   logic wait_in_r;
   logic wait_in_w;
   logic x_w_empty;

@@ -164,10 +164,10 @@ module hii_xmem
   // ---------------------------------------------------------------------------
   // KEPT RESPONSES
   // ---------------------------------------------------------------------------
-  // An entry records the entry depth of its packet. The reti that returns to that depth arms
-  // it, and the next packet of that depth to issue a load or to commit ends it: a matching
-  // load takes the answer, anything else drops it. Entries and their handlers run deeper, so
-  // they leave the armed entry alone.
+  // A kept answer records the entry depth of its packet. The reti that returns to that depth
+  // arms it, and the next packet of that depth to issue a load or to commit ends it: a
+  // matching load takes the answer, anything else drops it. Entries and their handlers run
+  // deeper, so they leave the armed answer alone.
   typedef struct packed {
     logic                      valid;
     depth_t                    depth;
@@ -239,7 +239,7 @@ module hii_xmem
     end
   end
 
-  // A keep replaces its level and every entry of its depth, which no replay can reach any more
+  // A keep also drops the other entries of its depth, which no replay can reach any more
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kept_q <= '0;
