@@ -136,7 +136,6 @@ module xmem_monitor
   //   xmem_error=FIRST:LAST    AXI bytes that answer SLVERR, for loads and stores
   //   xmem_decerr=FIRST:LAST   AXI bytes that answer DECERR
   //   xmem_latency=MIN:MAX     response latency of the memory model in cycles
-  //   xmem_write_at_answer=1   written bytes reach the memory when the write response is offered
   //   xmem_reset=PC:CYCLES     rst_ni this many cycles after the packet at PC retires
   //   xmem_kept_min=N          at least N loads must be flushed by entries with their response
   //                            kept, so that a program meant to cover it fails when it does not
@@ -158,10 +157,6 @@ module xmem_monitor
       if ($sscanf(value, "%h:%h", first, last) != 2) return 0;
       tb_top.u_axi_mem.latency_min = first;
       tb_top.u_axi_mem.latency_max = last;
-    end
-    if (tb_top.bench_option("xmem_write_at_answer", value)) begin
-      if (value != "1") return 0;
-      tb_top.u_axi_mem.write_at_answer = 1'b1;
     end
     if (tb_top.bench_option("xmem_kept_min", value)) begin
       if ($sscanf(value, "%d", kept_min) != 1) return 0;
@@ -372,6 +367,10 @@ module xmem_monitor
     log.loads.delete();
     log.claimed.delete();
     log.depth = 0;
+    log.armed = 0;
+    log.replay_taken = 0;
+    log.dropped_pops = '{0, 0};
+    log.dropped_results = 0;
     bus_dev.elements.delete();
     bus_dev.last_fifo.delete();
     read_peer.delete();
@@ -412,12 +411,9 @@ module xmem_monitor
             stores.size(),
             BufferStores
             ));
-    if (log.replay_due && !rec.entry) begin
-      log.replay_done();
-      take_abandoned();
-    end
     if (rec.entry) log.entry();
-    else if (rec.fault == FaultNone && model.pbyte(rec.pc) [6:0] == 7'h02) log.reti();
+    else log.retired(rec.fault == FaultNone);
+    if (!rec.entry && rec.fault == FaultNone && model.pbyte(rec.pc) [6:0] == 7'h02) log.reti();
     if (reset_armed && !rec.entry && rec.fault == FaultNone && rec.pc == reset_pc) begin
       reset_armed = 0;
       fork
@@ -429,20 +425,6 @@ module xmem_monitor
       join_none
     end
     return diffs;
-  endfunction
-
-  // An abandoned read of a FIFO or RESULT was made on the device, so the model's device counts
-  // it too and later loads read the elements after it
-  function automatic void take_abandoned();
-    int unsigned index;
-    while (log.abandoned.size() != 0) begin
-      bus_load_t dropped;
-      dropped = log.abandoned.pop_front();
-      if (!xmem_dev::is_device(dropped.addr) || dropped.addr[2]) continue;
-      index = int'((dropped.addr - DevBase) >> 3);
-      if (index == RegResult) model_dev.result_reads++;
-      else if (index >= RegFifoA) model_dev.pops[index-RegFifoA]++;
-    end
   endfunction
 
   // The read the model paired with a FIFO load, else the oldest read at the load's AXI address
@@ -529,18 +511,20 @@ module xmem_monitor
             seen_stores[0].addr
             ));
     for (int f = 0; f < 2; f++)
-    if (bus_dev.dev.pops[f] != model_dev.pops[f])
+    if (bus_dev.dev.pops[f] != model_dev.pops[f] + log.dropped_pops[f])
       error($sformatf(
-            "FIFO %s popped %0d times, the program's loads %0d",
+            "FIFO %s popped %0d times, the program's loads %0d and dropped kept reads %0d",
             f != 0 ? "B" : "A",
             bus_dev.dev.pops[f],
-            model_dev.pops[f]
+            model_dev.pops[f],
+            log.dropped_pops[f]
             ));
-    if (bus_dev.dev.result_reads != model_dev.result_reads)
+    if (bus_dev.dev.result_reads != model_dev.result_reads + log.dropped_results)
       error($sformatf(
-            "RESULT read %0d times, the program's loads %0d",
+            "RESULT read %0d times, the program's loads %0d and dropped kept reads %0d",
             bus_dev.dev.result_reads,
-            model_dev.result_reads
+            model_dev.result_reads,
+            log.dropped_results
             ));
     if (loads_checked + stores_checked != 0 || lost_stores + landed_stores != 0)
       $display(
@@ -549,13 +533,13 @@ module xmem_monitor
           stores_checked,
           store_errors,
           $sformatf(
-              "%0d issued in a write response cycle, %0d buffered at most, %0d kept loads (%0d abandoned), %s",
+              "%0d issued in a write response cycle, %0d buffered at most, %0d kept loads (%0d %s",
               same_cycle_issues,
               most_buffered,
               log.kept_count,
-              log.abandoned_count,
+              log.dropped_count,
               $sformatf(
-                  "%0d stores lost at reset, %0d landed", lost_stores, landed_stores
+                  "dropped), %0d stores lost at reset, %0d landed", lost_stores, landed_stores
               )
           )
       );
