@@ -256,6 +256,7 @@ package hii_iss_pkg;
     logic [7:0] prog[];
     logic [7:0] ext_prog[int unsigned];  // external program bytes, 0 where not loaded
     bit ext_error[int unsigned];  // external bytes whose refill answers with an error
+    bit itcm_bad[int unsigned];  // ITCM words that hold an uncorrectable code
     logic [15:0] dmem[];
 
     // ARCHITECTURAL STATE
@@ -282,11 +283,12 @@ package hii_iss_pkg;
     logic [15:0] xpage;
     ext_access_t ext_loads[$];  // accesses of the last packet, in execution order
     ext_access_t ext_stores[$];
-    // error unit registers that bus errors of the window reach
+    // error unit registers that bus errors of the window and ITCM fetch faults reach
     logic [15:0] fe_status;
     logic [15:0] fe_addr_lo;
     logic [15:0] fe_addr_hi;
     logic [15:0] cnt_axi;
+    logic [15:0] cnt_itcm_u;
     logic [15:0] nmi_status;
 
     // PACKET SCRATCH
@@ -295,6 +297,7 @@ package hii_iss_pkg;
     bit pkt_user;
     logic [23:0] pkt_pc;
     int unsigned pkt_len;
+    int fetch_ecc_word;  // ITCM word of the packet's fetch fault, -1 without one
     logic [5:0] wr_idx[$];
     logic [39:0] wr_val[$];
     logic [15:0] mw_addr[$];
@@ -344,6 +347,7 @@ package hii_iss_pkg;
       fe_addr_lo = 16'h0000;
       fe_addr_hi = 16'h0000;
       cnt_axi = 16'h0000;
+      cnt_itcm_u = 16'h0000;
       nmi_status = 16'h0000;
     endfunction
 
@@ -364,6 +368,11 @@ package hii_iss_pkg;
     // A packet that uses this external byte faults with a fetch bus error
     function void mark_fetch_error(int unsigned addr);
       if (addr >= ExtProgBase) ext_error[addr] = 1;
+    endfunction
+
+    // A packet that uses a byte of this ITCM word faults with slot 9
+    function void mark_itcm_uncorrectable(int unsigned word);
+      itcm_bad[word] = 1;
     endfunction
 
     function void load_word(int unsigned addr, logic [15:0] value);
@@ -519,7 +528,7 @@ package hii_iss_pkg;
     endfunction
 
     function fault_e map_fault(logic [23:0] addr);
-      if (int'(addr) < int'(itcm_bytes)) return FaultNone;
+      if (int'(addr) < int'(itcm_bytes)) return itcm_bad.exists(int'(addr) / 4) ? FaultEcc : FaultNone;
       if (addr < ExtProgBase) return FaultFetchAccess;
       if (ext_error.exists(int'(addr))) return FaultFetchBus;
       return FaultNone;
@@ -541,6 +550,12 @@ package hii_iss_pkg;
 
     function bit byte_ok(logic [23:0] addr);
       return fetch_fault(addr) == FaultNone;
+    endfunction
+
+    // The lowest byte in error gives the packet's fetch fault
+    function void fetch_byte_fault(logic [23:0] addr);
+      if (pf == FaultNone && fetch_fault(addr) == FaultEcc) fetch_ecc_word = int'(addr) / 4;
+      set_fault(fetch_fault(addr));
     endfunction
 
     function logic [7:0] pbyte(logic [23:0] addr);
@@ -732,8 +747,8 @@ package hii_iss_pkg;
       end
     endfunction
 
-    // XPAGE and the error unit registers that bus errors of the window change; the model
-    // reads the other unit registers as zero
+    // XPAGE and the error unit registers that bus errors of the window and ITCM fetch faults
+    // change; the model reads the other unit registers as zero
     function logic [15:0] unit_read(logic [15:0] addr);
       if (share != null && share.claims(addr)) return share.unit_read(addr);
       case (addr)
@@ -741,6 +756,7 @@ package hii_iss_pkg;
         16'h8200:  return fe_status;
         16'h8201:  return fe_addr_lo;
         16'h8202:  return fe_addr_hi;
+        16'h8211:  return cnt_itcm_u;
         16'h8215:  return cnt_axi;
         16'h8243:  return nmi_status;
         default:   return 16'h0000;
@@ -758,6 +774,7 @@ package hii_iss_pkg;
           xpage_bad = 0;
         end
         16'h8204:  if (data[0]) fe_status[15:14] = 2'b00;
+        16'h8211:  cnt_itcm_u = 16'h0000;
         16'h8215:  cnt_axi = 16'h0000;
         16'h8243:  nmi_status = nmi_status & ~data;
         default:   ;
@@ -775,6 +792,18 @@ package hii_iss_pkg;
       fe_status  = 16'h8007 | 16'(kind << 8);
       fe_addr_lo = axi_addr[16:1];
       fe_addr_hi = {8'h00, axi_addr[24:17]};
+    endfunction
+
+    // Uncorrectable ITCM word of a faulting packet: kind 1, source 0, FE_ADDR the word index
+    function void itcm_fetch_event(int unsigned word);
+      if (cnt_itcm_u != 16'hFFFF) cnt_itcm_u = cnt_itcm_u + 16'd1;
+      if (fe_status[15]) begin
+        fe_status[14] = 1'b1;
+        return;
+      end
+      fe_status  = 16'h8100;
+      fe_addr_lo = word[15:0];
+      fe_addr_hi = {8'h00, word[23:16]};
     endfunction
 
     // Error response on a posted store, seen by the testbench on the bus
@@ -1860,11 +1889,12 @@ package hii_iss_pkg;
       rec.len = pkt_len;
 
       // fetch, legality, privilege
+      fetch_ecc_word = -1;
       for (int n = 0; n < int'(pkt_len); n++)
-      if (!byte_ok(pc + 24'(n))) set_fault(fetch_fault(pc + 24'(n)));
+      if (!byte_ok(pc + 24'(n))) fetch_byte_fault(pc + 24'(n));
       // decode reads the byte after a pairable first instruction for its P bit
       if (!i1.pbit && i1.pairable && !byte_ok(pc + 24'(i1.len)))
-        set_fault(fetch_fault(pc + 24'(i1.len)));
+        fetch_byte_fault(pc + 24'(i1.len));
       if (i1.pbit || !i1.legal) set_fault(FaultIllegal);
       if (paired && !pair_ok(i1, i2)) set_fault(FaultIllegal);
       if (repeat_forbidden(i1, i2, paired)) set_fault(FaultIllegal);
@@ -1886,6 +1916,7 @@ package hii_iss_pkg;
       if (pf != FaultNone) begin
         ext.rollback();
         ext_stores.delete();
+        if (pf == FaultEcc && fetch_ecc_word >= 0) itcm_fetch_event(fetch_ecc_word);
         if (pf == FaultLoadBus) begin
           foreach (ext_loads[n]) if (ext_loads[n].error) ext_error_event(4, ext_loads[n].addr);
         end else begin

@@ -834,6 +834,8 @@ module tb_top #(
   //   expect_words=ADDR:VALUE,...  DTCM words that must hold these values at the end
   //   dma_traffic=RF:RN:WF:WN   the DMA host reads words RF to RF + RN - 1 and writes words
   //                             WF to WF + WN - 1 at random until the program ends
+  //   itcm_ecc=ADDR,...         the ITCM words at these program addresses are loaded with
+  //                             two flipped bits, an uncorrectable code
   // Addresses are hexadecimal program addresses.
   localparam int unsigned ZeroLines = 3;  // lines after program bytes that read as zero
   localparam int unsigned LineBytes = 16;
@@ -984,9 +986,24 @@ module tb_top #(
         return 0;
       traffic_on = 1;
     end
+    if (bench_option("itcm_ecc", value)) begin
+      int start;
+      start = 0;
+      for (int i = 0; i <= value.len(); i++) begin
+        if (i == value.len() || value[i] == ",") begin
+          if ($sscanf(value.substr(start, i - 1), "%h", first) != 1) return 0;
+          if (first >= ItcmBytes) return 0;
+          itcm_ecc_words.push_back(first / 4);
+          iss.mark_itcm_uncorrectable(first / 4);
+          start = i + 1;
+        end
+      end
+    end
     if (!u_xmem.options()) return 0;
     return 1;
   endfunction
+
+  int unsigned itcm_ecc_words[$];  // ITCM words loaded with an uncorrectable code
 
   // DTCM words and their values at the end, from the program's own specification
   logic [15:0] expect_words[int unsigned];
@@ -2206,6 +2223,19 @@ module tb_top #(
       u_dut.gen_tile[0].u_tile.u_itcm.u_sram.poke($clog2(ItcmWords)'(w), icode);
 `else
       u_gate_tcm.itcm_poke(w, icode);
+`endif
+    end
+    foreach (itcm_ecc_words[i]) begin
+      for (int b = 0; b < 4; b++) begin
+        word[8*b+:8] = image.prog.exists(4 * itcm_ecc_words[i] + b) ?
+            image.prog[4*itcm_ecc_words[i]+b] : 8'h00;
+      end
+      encode_itcm(word, icode);
+      icode[1:0] = ~icode[1:0];
+`ifndef TB_GATE
+      u_dut.gen_tile[0].u_tile.u_itcm.u_sram.poke($clog2(ItcmWords)'(itcm_ecc_words[i]), icode);
+`else
+      u_gate_tcm.itcm_poke(itcm_ecc_words[i], icode);
 `endif
     end
 
