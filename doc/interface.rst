@@ -372,7 +372,7 @@ The kind field is:
 Kind Name           Event
 ==== ============== =================================================================
 0    corrected      single-bit TCM error corrected, or cache code error refetched
-1    uncorrectable  uncorrectable word read by fetch or a core read port
+1    uncorrectable  uncorrectable word a packet used from fetch or a core read port
 2    parity         register parity error, reported by the packet that faulted, or a
                     configuration register with bad parity (sources 8 to 15)
 3    fetch bus      AXI error response on refill bytes that a packet used
@@ -394,7 +394,10 @@ bus error. Every event counts in its array's counter, also while the capture is 
 Counters saturate at 0xFFFF and are cleared by a write of any value.
 
 Kinds 1 and 2 are reported for the packet that reads the item, which faults precisely if it
-commits. Kinds 6 and 7, an uncorrectable error that no packet consumes, set NMI_STATUS bit 1,
+commits. An uncorrectable ITCM word is reported when the packet whose bytes it holds faults at
+W, once for that packet, and FE_ADDR names the word of the lowest faulting byte. A word that
+fetch read ahead and no packet used is not reported. The ITCM reads the word again for the
+report, ahead of the handler's first fetch, and FE_SYND holds the syndrome of that read. Kinds 6 and 7, an uncorrectable error that no packet consumes, set NMI_STATUS bit 1,
 kind 5 sets bit 2 and a configuration parity event (kind 2, sources 8 to 15) sets bit 3. The
 watchdog counts down in units of 256 cycles while it is enabled and
 the core is not halted by debug. On reaching zero the first time it sets NMI_STATUS bit 0 and

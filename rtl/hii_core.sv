@@ -76,6 +76,7 @@ module hii_core
     output logic d_hold_o,  // a packet waits in D
     // register parity events
     output err_event_t err_event_o,
+    output ifetch_req_t itcm_fault_o,  // ITCM word of a packet that faults at W on its code
     output trace_t trace_o
 );
 
@@ -868,6 +869,18 @@ module hii_core
       err_event_o.kind  = ErrFetchBus;
       err_event_o.addr  = pkt_q[StW].pc;
     end
+  end
+
+  // The ITCM reports an uncorrectable code word when the packet that used it faults, and
+  // never for a word that fetch read ahead.
+  logic [PcWidth-3:0] w_fault_word;
+
+  assign w_fault_word = pkt_q[StW].pc[PcWidth-1:2] + (PcWidth - 2)'(pkt_q[StW].ecc_word);
+
+  always_comb begin
+    itcm_fault_o       = '0;
+    itcm_fault_o.valid = w_leave && w_fault == FaultEcc && pkt_q[StW].fetch_ecc;
+    itcm_fault_o.addr  = {w_fault_word, 2'b00};
   end
 
   // ---------------------------------------------------------------------------

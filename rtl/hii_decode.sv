@@ -101,6 +101,7 @@ module hii_decode
   logic fetch_fault;
   logic fault_in_second;
   fetch_err_e fetch_err;
+  logic [1:0] fault_word;  // word of the lowest byte in error, counted from the word of pc
   logic [2:0] pair_last;
   logic bytes_present;
 
@@ -119,10 +120,12 @@ module hii_decode
   always_comb begin
     fetch_err = FetchOk;
     fault_in_second = 1'b0;
+    fault_word = '0;
     for (int index = WindowBytes - 1; index >= 0; index--) begin
       if (fault_hit[index]) begin
         fetch_err = window_i.bytes[index].err;
         fault_in_second = in_second[index];
+        fault_word = 2'((4'(window_i.pc[1:0]) + 4'(index)) >> 2);
       end
     end
   end
@@ -330,6 +333,8 @@ module hii_decode
     pkt_o.len = len;
     pkt_o.user = user_i;
     pkt_o.fault = fault;
+    pkt_o.fetch_ecc = fetch_fault && fetch_err == FetchEcc;
+    pkt_o.ecc_word = fault_word;
     pkt_o.paired = pair_kept;
   end
 

@@ -19,6 +19,7 @@ module hii_itcm #(
     // scrubber
     input  logic                 scrub_en_i,
     // errors
+    input  hii_pkg::ifetch_req_t fault_req_i,  // word of a packet that faulted on its code
     output hii_pkg::err_event_t  err_event_o
 );
 
@@ -133,8 +134,11 @@ module hii_itcm #(
   // ---------------------------------------------------------------------------
   // ARBITRATION
   // ---------------------------------------------------------------------------
-  // A starved DMA request, then fetch, write-back, scrubber and DMA
+  // A starved DMA request, then the fault report, fetch, write-back, scrubber and DMA
   logic ext_forced_go;
+  logic fault_valid_q;
+  addr_t fault_addr_q;
+  logic fault_go;
   logic fetch_go;
   logic [WbDepth-1:0] wb_valid_q;
   logic [WbDepth-1:0] wb_go;
@@ -150,11 +154,12 @@ module hii_itcm #(
 
   assign fetch_addr    = fetch_req_i.addr[AddrWidth+1:2];
   assign ext_forced_go = ext_active && ext_force;
-  assign fetch_go      = fetch_req_i.valid && !ext_forced_go;
+  assign fault_go      = fault_valid_q && !ext_forced_go;
+  assign fetch_go      = fetch_req_i.valid && !ext_forced_go && !fault_valid_q;
 
   always_comb begin
     logic busy;
-    busy = ext_forced_go || fetch_go;
+    busy = ext_forced_go || fault_go || fetch_go;
     for (int unsigned entry = 0; entry < WbDepth; entry++) begin
       wb_go[entry] = wb_valid_q[entry] && !busy;
       busy = busy || wb_go[entry];
@@ -175,6 +180,8 @@ module hii_itcm #(
       sram_we    = ext_write;
       sram_addr  = ext_addr;
       sram_wdata = ext_code;
+    end else if (fault_go) begin
+      sram_addr = fault_addr_q;
     end else if (fetch_go) begin
       sram_addr = fetch_addr;
     end else if (|wb_go) begin
@@ -198,6 +205,24 @@ module hii_itcm #(
   assign ext_accept  = ext_no_access || (ext_go && rmw_q == RmwIdle);
   assign ext_ready_o = ext_accept;
 
+  // The report of a packet's fault reads its word again for the event, and waits only for a
+  // starved DMA request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_valid_q <= 1'b0;
+    end else if (fault_req_i.valid) begin
+      fault_valid_q <= 1'b1;
+    end else if (fault_go) begin
+      fault_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fault_req_i.valid) begin
+      fault_addr_q <= fault_req_i.addr[AddrWidth+1:2];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       starve_q <= '0;
@@ -215,6 +240,8 @@ module hii_itcm #(
   // ---------------------------------------------------------------------------
   logic f1_valid_q;
   logic f2_valid_q;
+  logic f1_fault_q;  // read for a fault report
+  logic f2_fault_q;
   addr_t f1_addr_q;
   addr_t f2_addr_q;
   code_t f2_raw_q;
@@ -230,18 +257,22 @@ module hii_itcm #(
     if (!rst_ni) begin
       f1_valid_q <= 1'b0;
       f2_valid_q <= 1'b0;
+      f1_fault_q <= 1'b0;
+      f2_fault_q <= 1'b0;
       f1_stale_q <= 1'b0;
       f2_stale_q <= 1'b0;
     end else begin
       f1_valid_q <= fetch_go;
       f2_valid_q <= f1_valid_q;
+      f1_fault_q <= fault_go;
+      f2_fault_q <= f1_fault_q;
       f1_stale_q <= 1'b0;
       f2_stale_q <= f1_stale_q || hit(f1_addr_q, write_en, sram_addr);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    f1_addr_q <= fetch_addr;
+    f1_addr_q <= fault_go ? fault_addr_q : fetch_addr;
     f2_addr_q <= f1_addr_q;
     f2_raw_q  <= sram_rdata;
   end
@@ -492,16 +523,18 @@ module hii_itcm #(
   // ERROR EVENTS
   // ---------------------------------------------------------------------------
   // Fetch, DMA and scrubber events enter the queue in that order and leave one per cycle.
-  // The kind names the reader.
+  // The kind names the reader. A fetch read reports only corrections, and the uncorrectable
+  // event comes from the read of a fault report, whatever that read finds, so that it counts
+  // once for the packet that faulted.
   logic [EventSources-1:0] ev_push;
   logic [EventSources-1:0][EventWidth-1:0] ev_data;
   logic ev_valid;
   logic [EventWidth-1:0] ev_head;
   logic [$clog2(EventDepth+1)-1:0] ev_free;
 
-  assign ev_push[0] = f2_valid_q && (f2_single || f2_double);
+  assign ev_push[0] = (f2_valid_q && f2_single) || f2_fault_q;
   assign ev_data[0] = {
-    f2_double ? hii_pkg::ErrUncorrected : hii_pkg::ErrCorrected, f2_addr_q, f2_syndrome
+    f2_fault_q ? hii_pkg::ErrUncorrected : hii_pkg::ErrCorrected, f2_addr_q, f2_syndrome
   };
   assign ev_push[1] = s2_checked && (s2_single || s2_double);
   assign ev_data[1] = {s2_double ? hii_pkg::ErrDma : hii_pkg::ErrCorrected, s2_q.addr, s2_syndrome};
@@ -539,15 +572,22 @@ module hii_itcm #(
   logic unused_fetch_addr;
 
   assign unused_fetch_addr = ^{fetch_req_i.addr[hii_pkg::PcWidth-1:AddrWidth+2],
-                               fetch_req_i.addr[1:0]};
+                               fetch_req_i.addr[1:0],
+                               fault_req_i.addr[hii_pkg::PcWidth-1:AddrWidth+2],
+                               fault_req_i.addr[1:0]};
 
   `HII_ASSERT_INIT(
       SizeSupported_A,
       ITCM_WORDS >= 2048 && ITCM_WORDS <= 16384 && (ITCM_WORDS & (ITCM_WORDS - 1)) == 0)
-  `HII_ASSERT(OneUserPerCycle_A, $onehot0({ext_go, fetch_go, wb_go, scrub_go}), clk_i, rst_ni)
+  `HII_ASSERT(OneUserPerCycle_A, $onehot0({ext_go, fault_go, fetch_go, wb_go, scrub_go}), clk_i,
+              rst_ni)
   `HII_ASSERT(FetchInRange_A,
               fetch_req_i.valid |-> fetch_req_i.addr[hii_pkg::PcWidth-1:AddrWidth+2] == '0, clk_i,
               rst_ni)
+  `HII_ASSERT(FaultInRange_A,
+              fault_req_i.valid |-> fault_req_i.addr[hii_pkg::PcWidth-1:AddrWidth+2] == '0, clk_i,
+              rst_ni)
+  `HII_ASSERT(OneFaultReport_A, fault_req_i.valid |-> !fault_valid_q, clk_i, rst_ni)
   `HII_ASSERT(OneEventPerCycle_A, $onehot0(ev_push), clk_i, rst_ni)
   `HII_ASSERT(EventQueueNeverFull_A, ev_free != '0, clk_i, rst_ni)
   `HII_ASSERT(MergeOrder_A, rmw_q != RmwIdle |-> !ext_ready_o, clk_i, rst_ni)

@@ -647,6 +647,8 @@ package hii_pkg;
     logic [3:0]               len;           // packet bytes (up to 12 for an illegal pair)
     logic                     user;
     fault_e                   fault;         // fault found up to this stage
+    logic                     fetch_ecc;     // the fault is an uncorrectable ITCM word
+    logic [1:0]               ecc_word;      // that word, counted from the word of pc
     logic                     paired;
     memop_t                   rd_b;
     memop_t                   rd_c;

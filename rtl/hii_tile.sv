@@ -121,6 +121,7 @@ module hii_tile
   logic                         core_halt_on_reset;
   logic                         nmi_ack;
   err_event_t                   core_err;
+  ifetch_req_t                  core_itcm_fault;
   xld_req_t                     xld_req;
   xld_rsp_t                     xld_rsp;
   logic                         xld_keep;
@@ -207,6 +208,7 @@ module hii_tile
       .halted_o        (core_halted),
       .d_hold_o        (core_d_hold),
       .err_event_o     (core_err),
+      .itcm_fault_o    (core_itcm_fault),
       .trace_o         (trace_o)
   );
 
@@ -232,6 +234,7 @@ module hii_tile
       .ext_rsp_o  (itcm_ext_rsp),
       .ext_keep_i (itcm_ext_keep),
       .scrub_en_i (itcm_scrub_en_i),
+      .fault_req_i(core_itcm_fault),
       .err_event_o(itcm_err)
   );
 

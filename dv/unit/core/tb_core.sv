@@ -274,6 +274,7 @@ module tb_core #(
   logic itcm_ready, dmem_ready;
   tcm_rsp_t itcm_ext_rsp, dmem_ext_rsp;
   err_event_t itcm_err, dmem_err;
+  ifetch_req_t itcm_fault;
 
   always_ff @(posedge clk) begin
     icache_rsp.valid <= icache_req.valid;
@@ -344,6 +345,7 @@ module tb_core #(
       .halted_o        (),
       .d_hold_o        (),
       .err_event_o     (err_event),
+      .itcm_fault_o    (itcm_fault),
       .trace_o         (trace)
   );
 
@@ -360,6 +362,7 @@ module tb_core #(
       .ext_ready_o(itcm_ready),
       .ext_rsp_o  (itcm_ext_rsp),
       .scrub_en_i (scrub_en),
+      .fault_req_i(itcm_fault),
       .err_event_o(itcm_err)
   );
 

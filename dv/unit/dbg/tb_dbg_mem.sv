@@ -148,6 +148,7 @@ module tb_dbg_mem;
       .ext_rsp_o  (itcm_rsp),
       .ext_keep_i (itcm_keep),
       .scrub_en_i (1'b0),
+      .fault_req_i('0),
       .err_event_o(itcm_err)
   );
 

@@ -22,6 +22,7 @@ module tb_itcm #(
   logic ext_ready;
   tcm_rsp_t ext_rsp;
   logic scrub_en = 1'b0;
+  ifetch_req_t fault_req;
   err_event_t err_event;
 
   always #5 clk = ~clk;
@@ -40,6 +41,7 @@ module tb_itcm #(
       .ext_ready_o(ext_ready),
       .ext_rsp_o  (ext_rsp),
       .scrub_en_i (scrub_en),
+      .fault_req_i(fault_req),
       .err_event_o(err_event)
   );
 
@@ -181,7 +183,12 @@ module tb_itcm #(
   int fetch_denied = 0;
   int fetch_flagged = 0;
   int dma_flagged = 0;
-  int fetch_uncorr_open[int];  // uncorrectable fetches per word still to be reported
+  int fetch_uncorr_open[int];  // fault reports per word still to be answered by an event
+  int report_q[$];  // words of uncorrectable fetches that a faulting packet reports
+  int report_pct = 50;  // share of uncorrectable fetches that a packet uses
+  int reports = 0;
+  int last_report = -1000;
+  localparam int ReportSpacing = 12;  // a core faults at most once in this many cycles
   int dma_uncorr_open[int];  // the same for DMA reads and merges
   int scrub_last = -1000;  // last cycle the scrubber was enabled
   localparam int unsigned ScrubEventDelay = 8;  // scrubber read to event, queue included
@@ -227,6 +234,7 @@ module tb_itcm #(
   task automatic drive_idle();
     fetch_req = '0;
     ext_req   = '0;
+    fault_req = '0;
   endtask
 
   task automatic engine_clear();
@@ -236,6 +244,7 @@ module tb_itcm #(
     dma_exp.delete();
     fetch_uncorr_open.delete();
     dma_uncorr_open.delete();
+    report_q.delete();
   endtask
 
   task automatic random_flip();
@@ -273,13 +282,14 @@ module tb_itcm #(
       if (err_uncorrectable(event_in.kind)) begin
         check(ever_double[word], $sformatf("uncorrectable event on word %h", word));
       end
-      check(event_in.syndrome != 0, "event without syndrome");
+      // a report reads the word again, which a DMA write may have mended since
+      check(event_in.syndrome != 0 || event_in.kind == ErrUncorrected, "event without syndrome");
       // the kind names the reader
       case (event_in.kind)
         ErrCorrected: ;
         ErrUncorrected: begin
           check(fetch_uncorr_open.exists(word) && fetch_uncorr_open[word] > 0, $sformatf(
-                "fetch event on word %h that no fetch found uncorrectable", word));
+                "fetch event on word %h that no fault report named", word));
           if (fetch_uncorr_open.exists(word)) fetch_uncorr_open[word]--;
         end
         ErrDma: begin
@@ -379,6 +389,16 @@ module tb_itcm #(
         random_flip();
       end
 
+      // FAULT REPORT
+      fault_req = '0;
+      if (report_q.size() != 0 && cycle - last_report >= ReportSpacing) begin
+        fault_req.valid = 1'b1;
+        fault_req.addr  = pc_t'(report_q[0] * 4);
+        fetch_uncorr_open[report_q.pop_front()]++;
+        reports++;
+        last_report = cycle;
+      end
+
       #2;
 
       // FETCH GRANT AND RESPONSE
@@ -406,7 +426,7 @@ module tb_itcm #(
             check(fetch_rsp.err == FetchEcc, $sformatf("word %h: err %0d, expected FetchEcc",
                                                        expect_fetch.word, fetch_rsp.err));
             fetch_flagged++;
-            fetch_uncorr_open[expect_fetch.word]++;
+            if ($urandom_range(99) < report_pct) report_q.push_back(expect_fetch.word);
           end else begin
             check(fetch_rsp.err == FetchOk && fetch_rsp.data === state.value, $sformatf(
                   "word %h: data %h err %0d, expected %h", expect_fetch.word, fetch_rsp.data,
@@ -506,7 +526,7 @@ module tb_itcm #(
   task automatic drain();
     random_on = 0;
     while (fetch_q.size() != 0 || dma_q.size() != 0 || fetch_cur_valid || dma_cur_valid ||
-           fetch_exp.size() != 0 || dma_exp.size() != 0) begin
+           fetch_exp.size() != 0 || dma_exp.size() != 0 || report_q.size() != 0) begin
       @(posedge clk);
     end
     wait_cycles(30);
@@ -652,10 +672,12 @@ module tb_itcm #(
     fresh_word(word, 32'h9999_9999);
     upset(word, 0, 33);
     start = event_log.size();
+    report_pct = 100;
     push_fetch(cycle, word);
     push_dma(cycle + 5, 1'b0, word, 32'h0, 4'hF);
     push_dma(cycle + 10, 1'b1, word, 32'hFFFF_FFFF, 4'h1);
     drain();
+    report_pct = 50;
     expect_events(start, 3, word, 1'b1);
     check($countones(peek(word) ^ encode(32'h9999_9999)) == 2, "double upset was written");
     fresh_word(word, 32'h9999_9999);
@@ -666,6 +688,37 @@ module tb_itcm #(
     push_dma(cycle, 1'b1, word, 32'h0000_00AA, 4'h1);
     drain();
     check(peek(word) == encode(32'h7777_77AA), "merge over a single upset");
+  endtask
+
+  // Fetch reads an uncorrectable word ahead three times and no packet uses it, so nothing is
+  // reported. The report of a packet that faulted on it then gives one event with the syndrome.
+  task automatic test_read_ahead();
+    int word;
+    int start;
+    logic [CodeWidth-1:0] code;
+    begin_test("read ahead");
+    word = 1103;
+    fresh_word(word, 32'h2468_ACE0);
+    upset(word, 4, 36);
+    start = event_log.size();
+    report_pct = 0;
+    for (int index = 0; index < 3; index++) begin
+      push_fetch(cycle + 2 * index, word);
+    end
+    drain();
+    report_pct = 50;
+    expect_events(start, 0, word, 1'b1);
+    report_q.push_back(word);
+    drain();
+    expect_events(start, 1, word, 1'b1);
+    code = peek(word);
+    if (event_log.size() == start + 1) begin
+      check(event_log[start].kind == ErrUncorrected && event_log[start].syndrome ==
+            7'((encode(code[31:0]) ^ code) >> 32), $sformatf(
+            "report event kind %0d syndrome %h", event_log[start].kind,
+            event_log[start].syndrome));
+    end
+    fresh_word(word, 32'h2468_ACE0);
   endtask
 
   // A fetched word with one upset is written by DMA k cycles after the array read. Fetches
@@ -880,6 +933,7 @@ module tb_itcm #(
     start = event_log.size();
     fetch_flagged = 0;
     dma_flagged = 0;
+    reports = 0;
     p_hot = 100;
     p_fetch = 100;
     p_drop = 0;
@@ -889,9 +943,9 @@ module tb_itcm #(
     wait_cycles(300);
     random_on = 0;
     drain();
-    check(event_log.size() - start == fetch_flagged + dma_flagged, $sformatf(
-          "%0d events for %0d fetches and %0d DMA reads of double upsets",
-          event_log.size() - start, fetch_flagged, dma_flagged));
+    check(event_log.size() - start == reports + dma_flagged, $sformatf(
+          "%0d events for %0d fault reports and %0d DMA reads of double upsets",
+          event_log.size() - start, reports, dma_flagged));
     check(fetch_flagged > 100, $sformatf("only %0d flagged fetches", fetch_flagged));
     p_drop = 10;
     p_dma_write = 50;
@@ -952,6 +1006,7 @@ module tb_itcm #(
     test_basic();
     test_starvation();
     test_ecc();
+    test_read_ahead();
     test_writeback_cancel();
     test_event_flood();
     test_scrub_cancel();

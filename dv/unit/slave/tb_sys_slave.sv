@@ -204,6 +204,7 @@ module tb_sys_slave #(
       .ext_ready_o(itcm_ready),
       .ext_rsp_o  (itcm_rsp),
       .scrub_en_i (1'b0),
+      .fault_req_i('0),
       .err_event_o(itcm_event)
   );
 
