@@ -394,11 +394,14 @@ bus error. Every event counts in its array's counter, also while the capture is 
 Counters saturate at 0xFFFF and are cleared by a write of any value.
 
 Kinds 1 and 2 are reported for the packet that reads the item, which faults precisely if it
-commits. An uncorrectable ITCM word is reported when the packet whose bytes it holds faults at
-W, once for that packet, and FE_ADDR names the word of the lowest faulting byte. A word that
-fetch read ahead and no packet used is not reported. The ITCM reads the word again for the
-report, ahead of the handler's first fetch, and FE_SYND holds the syndrome of that read. Kinds 6 and 7, an uncorrectable error that no packet consumes, set NMI_STATUS bit 1,
-kind 5 sets bit 2 and a configuration parity event (kind 2, sources 8 to 15) sets bit 3. The
+commits. An uncorrectable ITCM word is reported once for the packet whose bytes it holds, and
+FE_ADDR names the word of the lowest faulting byte. A word that fetch read ahead and no packet
+used is not reported. The ITCM reads the word again for the report, and FE_SYND holds the
+syndrome of that read. The faulting packet waits in W until the event is counted and captured,
+so the capture and CNT_ITCM_U hold it from the cycle the packet leaves W. The slot 9 entry for
+such a word therefore starts four cycles later than for other faults, and later still while a
+starved DMA request or another ITCM event goes ahead of the report. Kinds 6 and 7, an
+uncorrectable error that no packet consumes, set NMI_STATUS bit 1, kind 5 sets bit 2 and a configuration parity event (kind 2, sources 8 to 15) sets bit 3. The
 watchdog counts down in units of 256 cycles while it is enabled and
 the core is not halted by debug. On reaching zero the first time it sets NMI_STATUS bit 0 and
 reloads from WDT_LOAD. Reaching zero again before software restarts the count asserts

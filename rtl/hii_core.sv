@@ -77,6 +77,7 @@ module hii_core
     // register parity events
     output err_event_t err_event_o,
     output ifetch_req_t itcm_fault_o,  // ITCM word of a packet that faults at W on its code
+    input logic itcm_fault_ack_i,  // the ITCM's event for that word is in the error unit
     output trace_t trace_o
 );
 
@@ -871,15 +872,30 @@ module hii_core
     end
   end
 
-  // The ITCM reports an uncorrectable code word when the packet that used it faults, and
-  // never for a word that fetch read ahead.
+  // The ITCM reports an uncorrectable code word when the packet that used it reaches W, and
+  // never for a word that fetch read ahead. The packet waits in W until the event is in the
+  // error unit, so that a handler reads its capture. Nothing flushes a packet in W that holds
+  // no store, so every report sent has its packet leave.
   logic [PcWidth-3:0] w_fault_word;
+  logic w_fetch_ecc;
+  logic w_report_sent_q;
+  logic w_report_wait;
 
-  assign w_fault_word = pkt_q[StW].pc[PcWidth-1:2] + (PcWidth - 2)'(pkt_q[StW].ecc_word);
+  assign w_fault_word  = pkt_q[StW].pc[PcWidth-1:2] + (PcWidth - 2)'(pkt_q[StW].ecc_word);
+  assign w_fetch_ecc   = pkt_q[StW].valid && pkt_q[StW].fetch_ecc;
+  assign w_report_wait = w_fetch_ecc && !(w_report_sent_q && itcm_fault_ack_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_report_sent_q <= 1'b0;
+    end else begin
+      w_report_sent_q <= w_fetch_ecc && !w_leave;
+    end
+  end
 
   always_comb begin
     itcm_fault_o       = '0;
-    itcm_fault_o.valid = w_leave && w_fault == FaultEcc && pkt_q[StW].fetch_ecc;
+    itcm_fault_o.valid = w_fetch_ecc && !w_report_sent_q;
     itcm_fault_o.addr  = {w_fault_word, 2'b00};
   end
 
@@ -939,7 +955,7 @@ module hii_core
       .pkt_i         (pkt_q),
       .mmr_i         (stage_mmr),
       .dm_ac1_hold_i (dm_ac1_hold_i || ac1_cluster_wait),
-      .dm_w_hold_i   (w_hold),
+      .dm_w_hold_i   (w_hold || w_report_wait),
       .r_ext_wait_i  (r_ext_wait),
       .w_space_wait_i(w_space_wait),
       .wait_flush_i  (wait_flush),
@@ -1183,6 +1199,8 @@ module hii_core
   assign mmr_read = mmr_req_o.valid && !mmr_req_o.write;
   assign mmr_write = mmr_req_o.valid && mmr_req_o.write;
 
+  `HII_ASSERT(ReportedPacketLeaves_A, w_report_sent_q |-> !flush[StW], clk_i, rst_ni)
+  `HII_ASSERT(FetchEccFaults_A, w_fetch_ecc |-> pkt_q[StW].fault == FaultEcc, clk_i, rst_ni)
   `HII_ASSERT(TraceOnePerCycle_A, !trace_o.valid || $past(w_leave), clk_i, rst_ni)
   if (!CLUSTER) begin : gen_own_w_hold_check
     `HII_ASSERT(SplitMatchesMemory_A, (w_split || w_force_hold) == dm_w_hold_i, clk_i, rst_ni)

@@ -19,7 +19,8 @@ module hii_itcm #(
     // scrubber
     input  logic                 scrub_en_i,
     // errors
-    input  hii_pkg::ifetch_req_t fault_req_i,  // word of a packet that faulted on its code
+    input  hii_pkg::ifetch_req_t fault_req_i,  // word of a packet that faults on its code
+    output logic                 fault_ack_o,  // its event is in the error unit from now on
     output hii_pkg::err_event_t  err_event_o
 );
 
@@ -532,6 +533,50 @@ module hii_itcm #(
   logic [EventWidth-1:0] ev_head;
   logic [$clog2(EventDepth+1)-1:0] ev_free;
 
+  // REPORT POSITION
+  // The faulting packet waits in W until its event leaves the queue, so the queue slot of the
+  // report is followed down to the head. The queue pops every cycle, so the wait is bounded.
+  typedef logic [$clog2(EventDepth+1)-1:0] slot_t;
+  slot_t report_pos_q;
+  slot_t report_pos_d;
+  logic  report_queued_q;
+  logic  report_queued_d;
+  logic  report_at_head;  // on err_event_o this cycle
+  logic  fault_ack_q;
+
+  assign report_at_head = report_queued_q && report_pos_q == '0;
+
+  always_comb begin
+    report_queued_d = report_queued_q;
+    report_pos_d    = report_pos_q;
+    if (f2_fault_q) begin
+      report_queued_d = 1'b1;
+      report_pos_d    = slot_t'(EventDepth) - ev_free - slot_t'(ev_valid);
+    end else if (report_at_head) begin
+      report_queued_d = 1'b0;
+    end else if (report_queued_q) begin
+      report_pos_d = report_pos_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_queued_q <= 1'b0;
+      report_pos_q    <= '0;
+      fault_ack_q     <= 1'b0;
+    end else begin
+      report_queued_q <= report_queued_d;
+      report_pos_q    <= report_pos_d;
+      if (fault_req_i.valid) begin
+        fault_ack_q <= 1'b0;
+      end else if (report_queued_d && report_pos_d == '0) begin
+        fault_ack_q <= 1'b1;
+      end
+    end
+  end
+
+  assign fault_ack_o = fault_ack_q;
+
   assign ev_push[0] = (f2_valid_q && f2_single) || f2_fault_q;
   assign ev_data[0] = {
     f2_fault_q ? hii_pkg::ErrUncorrected : hii_pkg::ErrCorrected, f2_addr_q, f2_syndrome
@@ -587,7 +632,13 @@ module hii_itcm #(
   `HII_ASSERT(FaultInRange_A,
               fault_req_i.valid |-> fault_req_i.addr[hii_pkg::PcWidth-1:AddrWidth+2] == '0, clk_i,
               rst_ni)
-  `HII_ASSERT(OneFaultReport_A, fault_req_i.valid |-> !fault_valid_q, clk_i, rst_ni)
+  `HII_ASSERT(
+      OneFaultReport_A,
+      fault_req_i.valid |-> !fault_valid_q && !f1_fault_q && !f2_fault_q && !report_queued_q,
+      clk_i, rst_ni)
+  `HII_ASSERT(ReportAtHead_A, report_at_head |-> ev_valid && fault_ack_q, clk_i, rst_ni)
+  `HII_ASSERT(ReportKind_A, report_at_head |-> err_event_o.kind == hii_pkg::ErrUncorrected, clk_i,
+              rst_ni)
   `HII_ASSERT(OneEventPerCycle_A, $onehot0(ev_push), clk_i, rst_ni)
   `HII_ASSERT(EventQueueNeverFull_A, ev_free != '0, clk_i, rst_ni)
   `HII_ASSERT(MergeOrder_A, rmw_q != RmwIdle |-> !ext_ready_o, clk_i, rst_ni)

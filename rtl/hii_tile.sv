@@ -122,6 +122,7 @@ module hii_tile
   logic                         nmi_ack;
   err_event_t                   core_err;
   ifetch_req_t                  core_itcm_fault;
+  logic                         itcm_fault_ack;
   xld_req_t                     xld_req;
   xld_rsp_t                     xld_rsp;
   logic                         xld_keep;
@@ -209,6 +210,7 @@ module hii_tile
       .d_hold_o        (core_d_hold),
       .err_event_o     (core_err),
       .itcm_fault_o    (core_itcm_fault),
+      .itcm_fault_ack_i(itcm_fault_ack),
       .trace_o         (trace_o)
   );
 
@@ -235,6 +237,7 @@ module hii_tile
       .ext_keep_i (itcm_ext_keep),
       .scrub_en_i (itcm_scrub_en_i),
       .fault_req_i(core_itcm_fault),
+      .fault_ack_o(itcm_fault_ack),
       .err_event_o(itcm_err)
   );
 

@@ -275,6 +275,7 @@ module tb_core #(
   tcm_rsp_t itcm_ext_rsp, dmem_ext_rsp;
   err_event_t itcm_err, dmem_err;
   ifetch_req_t itcm_fault;
+  logic itcm_fault_ack;
 
   always_ff @(posedge clk) begin
     icache_rsp.valid <= icache_req.valid;
@@ -346,6 +347,7 @@ module tb_core #(
       .d_hold_o        (),
       .err_event_o     (err_event),
       .itcm_fault_o    (itcm_fault),
+      .itcm_fault_ack_i(itcm_fault_ack),
       .trace_o         (trace)
   );
 
@@ -363,6 +365,7 @@ module tb_core #(
       .ext_rsp_o  (itcm_ext_rsp),
       .scrub_en_i (scrub_en),
       .fault_req_i(itcm_fault),
+      .fault_ack_o(itcm_fault_ack),
       .err_event_o(itcm_err)
   );
 

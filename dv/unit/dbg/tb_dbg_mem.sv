@@ -149,6 +149,7 @@ module tb_dbg_mem;
       .ext_keep_i (itcm_keep),
       .scrub_en_i (1'b0),
       .fault_req_i('0),
+      .fault_ack_o(),
       .err_event_o(itcm_err)
   );
 

@@ -23,6 +23,7 @@ module tb_itcm #(
   tcm_rsp_t ext_rsp;
   logic scrub_en = 1'b0;
   ifetch_req_t fault_req;
+  logic fault_ack;
   err_event_t err_event;
 
   always #5 clk = ~clk;
@@ -42,6 +43,7 @@ module tb_itcm #(
       .ext_rsp_o  (ext_rsp),
       .scrub_en_i (scrub_en),
       .fault_req_i(fault_req),
+      .fault_ack_o(fault_ack),
       .err_event_o(err_event)
   );
 
@@ -187,8 +189,9 @@ module tb_itcm #(
   int report_q[$];  // words of uncorrectable fetches that a faulting packet reports
   int report_pct = 50;  // share of uncorrectable fetches that a packet uses
   int reports = 0;
-  int last_report = -1000;
-  localparam int ReportSpacing = 12;  // a core faults at most once in this many cycles
+  int report_word = -1;  // report waiting for its acknowledge, as its packet waits in W
+  int report_at = 0;
+  localparam int MaxReportWait = 16;  // request to acknowledge, past a starved DMA request
   int dma_uncorr_open[int];  // the same for DMA reads and merges
   int scrub_last = -1000;  // last cycle the scrubber was enabled
   localparam int unsigned ScrubEventDelay = 8;  // scrubber read to event, queue included
@@ -245,6 +248,7 @@ module tb_itcm #(
     fetch_uncorr_open.delete();
     dma_uncorr_open.delete();
     report_q.delete();
+    report_word = -1;
   endtask
 
   task automatic random_flip();
@@ -391,12 +395,13 @@ module tb_itcm #(
 
       // FAULT REPORT
       fault_req = '0;
-      if (report_q.size() != 0 && cycle - last_report >= ReportSpacing) begin
+      if (report_q.size() != 0 && report_word < 0) begin
         fault_req.valid = 1'b1;
         fault_req.addr  = pc_t'(report_q[0] * 4);
-        fetch_uncorr_open[report_q.pop_front()]++;
+        report_word = report_q.pop_front();
+        report_at = cycle;
+        fetch_uncorr_open[report_word]++;
         reports++;
-        last_report = cycle;
       end
 
       #2;
@@ -506,6 +511,15 @@ module tb_itcm #(
             "merge never finished");
 
       if (scrub_en) scrub_last = cycle;
+      // the acknowledge comes with the report's own event
+      if (report_word >= 0 && cycle > report_at && fault_ack) begin
+        check(err_event.valid && err_event.kind == ErrUncorrected &&
+              int'(err_event.addr) == report_word, $sformatf(
+              "acknowledge of the report on %h with event %p", report_word, err_event));
+        report_word = -1;
+      end
+      check(report_word < 0 || cycle - report_at <= MaxReportWait, $sformatf(
+            "report on %h not acknowledged", report_word));
       if (err_event.valid) begin
         event_log.push_back(err_event);
         check_event(err_event);
@@ -526,7 +540,8 @@ module tb_itcm #(
   task automatic drain();
     random_on = 0;
     while (fetch_q.size() != 0 || dma_q.size() != 0 || fetch_cur_valid || dma_cur_valid ||
-           fetch_exp.size() != 0 || dma_exp.size() != 0 || report_q.size() != 0) begin
+           fetch_exp.size() != 0 || dma_exp.size() != 0 || report_q.size() != 0 ||
+           report_word >= 0) begin
       @(posedge clk);
     end
     wait_cycles(30);

@@ -205,6 +205,7 @@ module tb_sys_slave #(
       .ext_rsp_o  (itcm_rsp),
       .scrub_en_i (1'b0),
       .fault_req_i('0),
+      .fault_ack_o(),
       .err_event_o(itcm_event)
   );
 
