@@ -1004,6 +1004,7 @@ module tb_top #(
   endfunction
 
   int unsigned itcm_ecc_words[$];  // ITCM words loaded with an uncorrectable code
+  localparam int unsigned ErrCntItcmU = 1;  // CNT_ITCM_U among the error unit's counters
 
   // DTCM words and their values at the end, from the program's own specification
   logic [15:0] expect_words[int unsigned];
@@ -1310,6 +1311,23 @@ module tb_top #(
           )
         };
     end
+`ifndef TB_GATE
+    // The event of an uncorrectable ITCM word is in the error unit by the faulting packet's
+    // commit, so a handler finds it whatever it reads first
+    if (itcm_ecc_words.size() != 0) begin
+      logic [15:0] itcm_u_count;
+      err_event_t capture;
+      itcm_u_count = u_dut.gen_tile[0].u_tile.u_err_unit.count_q[ErrCntItcmU];
+      capture = u_dut.gen_tile[0].u_tile.u_err_unit.fe_q;
+      if (itcm_u_count !== iss.cnt_itcm_u)
+        diffs = {
+          diffs, $sformatf(" CNT_ITCM_U expected %0d seen %0d;", iss.cnt_itcm_u, itcm_u_count)
+        };
+      if (iss.fe_status[15] && (capture.valid !== 1'b1 ||
+                                capture.addr !== {iss.fe_addr_hi[7:0], iss.fe_addr_lo}))
+        diffs = {diffs, " first-error capture;"};
+    end
+`endif
     foreach (addrs[i]) begin
       if (addrs[i] < DtcmWords && shadow_word(addrs[i]) !== iss.get_mem(addrs[i]))
         diffs = {
