@@ -46,13 +46,16 @@ CASES = [
     ("memory_window", range(0, 16), []),
     ("idle", range(0, 4), []),
     ("xmem", range(0, 24), ["+xmem_latency=28:30", "+irq_live=400"]),
+    ("xcode", range(0, 250, 7), ["+xmem_latency=14:28", "+irq_live=400"]),
+    ("xcode_uncached", range(0, 250, 7), ["+xmem_latency=14:28", "+irq_live=400"]),
     ("whold", range(0, 24), ["+dtcm_dma=1800", "+whold_trace"]),
     ("whold_reads", range(0, 24), ["+dtcm_dma=1800", "+whold_trace"]),
     ("whold_forced", range(0, 24), ["+whold_force", "+whold_trace", "+irq_live=400"]),
     ("whold_reads_forced", range(0, 24), ["+whold_force", "+whold_trace", "+irq_live=400"]),
 ]
 W_HOLD_CASES = ("whold", "whold_reads", "whold_forced", "whold_reads_forced")
-SOURCES = {"whold_forced": "whold", "whold_reads_forced": "whold_reads"}
+SOURCES = {"whold_forced": "whold", "whold_reads_forced": "whold_reads", "xcode_uncached": "xcode"}
+EDITS = {"xcode_uncached": (".equ ICACHE_ON, 2", ".equ ICACHE_ON, 0")}
 
 
 class Run:
@@ -63,6 +66,8 @@ class Run:
                               SOURCES.get(name, name) + ".s")
         with open(source, encoding="utf-8") as handle:
             text = handle.read().replace(".equ DELAY, 0", f".equ DELAY, {delay}", 1)
+        if name in EDITS:
+            text = text.replace(*EDITS[name], 1)
         assembler, image_text = hiias.assemble(text, source)
         stem = os.path.join(out, f"{name}_{delay}")
         with open(stem + ".img", "w", encoding="utf-8") as handle:
