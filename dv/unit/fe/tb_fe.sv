@@ -340,11 +340,22 @@ module tb_fe;
       end else if (insn_kind[s] == KindRptb) begin
         pc_t body_start;
         pc_t want;
+        bit found;
         body_start = p + 3;
         want = body_start + pc_t'(k.body_min + $urandom_range(k.body_max - k.body_min));
         rptb_last[s] = body_start;
-        for (int j = i + 1; j < starts.size() && starts[j] <= want; j++) begin
-          if (insn_kind[slot_of(starts[j])] == KindNormal) rptb_last[s] = starts[j];
+        found = 1'b0;
+        // The last packet must be a plain instruction, so a body is stretched past want to
+        // the next one, and a repeat with none before the closing jump becomes one itself
+        for (int j = i + 1; j < starts.size() && (!found || starts[j] <= want); j++) begin
+          if (insn_kind[slot_of(starts[j])] == KindNormal) begin
+            rptb_last[s] = starts[j];
+            found = 1'b1;
+          end
+        end
+        if (!found) begin
+          insn_kind[s] = KindNormal;
+          mem[s] = first_byte(3, 1'b0);
         end
         rptb_count[s] = k.count_min + $urandom_range(k.count_max - k.count_min);
       end
