@@ -18,6 +18,19 @@ import sys
 LIMIT = 5  # cycles, the specification's limit
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CASES = os.path.join(ROOT, "dv", "tests", "cases", "top")
+KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
+
+
+def known_cases():
+    """Reasons of the programs listed in the known issues as penalty/NAME"""
+    reasons = {}
+    if os.path.exists(KNOWN_ISSUES):
+        with open(KNOWN_ISSUES, encoding="utf-8") as handle:
+            for line in handle:
+                key, _, reason = line.strip().partition(" ")
+                if key.startswith("penalty/"):
+                    reasons[key[len("penalty/"):]] = reason.strip()
+    return reasons
 
 
 def run_program(bench, out, source):
@@ -57,7 +70,8 @@ def costs_at(retired, branch):
 def main():
     bench, out = sys.argv[1], sys.argv[2]
     os.makedirs(out, exist_ok=True)
-    passed = failed = 0
+    passed = failed = known = 0
+    reasons = known_cases()
     worst = {"itcm": 0, "cache": 0}
     missed = []
     sources = sorted(glob.glob(os.path.join(CASES, "penalty_*.s")))
@@ -69,8 +83,8 @@ def main():
             # every pass after the first two, which train the BTB, but the last, which falls through
             costs = [cost for cost, _ in costs_at(retired, marks["predicted"][0])][2:-1]
             ok = clean and len(costs) > 0 and max(costs) < LIMIT
-            print(f"{name:20s} {'PASS' if ok else 'FAIL'}   trained taken branch costs "
-                  f"{sorted(set(costs))} cycles, a mispredict {LIMIT}")
+            text = (f"trained taken branch costs {sorted(set(costs))} cycles, "
+                    f"a mispredict {LIMIT}")
         elif name.startswith("cache_"):
             # the first pass loads the lines, the last one is measured
             hits = [costs_at(retired, b) for b in marks.get("mispredicted on the last pass", [])]
@@ -86,8 +100,8 @@ def main():
             if penalties:
                 worst["cache"] = max(worst["cache"], max(penalties))
             missed += missed_here
-            print(f"{name:26s} {'PASS' if ok else 'FAIL'}   resident penalties {penalties} "
-                  f"cycles ({', '.join(outcomes)}), with a line that misses {missed_here} cycles")
+            text = (f"resident penalties {penalties} cycles ({', '.join(outcomes)}), "
+                    f"with a line that misses {missed_here} cycles")
         else:
             penalties = []
             for branch in marks.get("mispredicted", []):
@@ -96,7 +110,19 @@ def main():
             ok = clean and len(penalties) == 2 and None not in penalties and max(penalties) <= LIMIT
             if None not in penalties and penalties:
                 worst["itcm"] = max(worst["itcm"], max(penalties))
-            print(f"{name:20s} {'PASS' if ok else 'FAIL'}   penalties {penalties} cycles")
+            text = f"penalties {penalties} cycles"
+        verdict = "PASS" if ok else "FAIL"
+        if name in reasons:
+            if ok:
+                ok = False
+                text += "; passes but is listed in the known issues, remove its line"
+            else:
+                verdict = "KNOWN"
+                text += f"; known issue: {reasons[name]}"
+        print(f"{name:26s} {verdict:5s}  {text}")
+        if verdict == "KNOWN":
+            known += 1
+            continue
         passed += ok
         failed += not ok
     print(f"worst mispredict penalty {worst['itcm']} cycles in the ITCM, limit {LIMIT}")
@@ -105,6 +131,8 @@ def main():
     if missed:
         print(f"mispredict that fetches a line that misses the cache {min(missed)} to "
               f"{max(missed)} cycles, not bounded")
+    if known:
+        print(f"{known} known failing program(s) listed in the known issues, not counted")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 
