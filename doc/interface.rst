@@ -781,8 +781,14 @@ before enabling the cache again. An ICCTRL write applies to lookups from the nex
 (Configuration parity), the cache acts exactly as disabled with the lock bit clear, whatever its
 stored bits, and a write of ICCTRL ends this from the next cycle. The
 sweep that invalidates every tag after reset and after ``isync`` takes ICACHE_KB x 32 cycles,
-and no fetch is granted meanwhile. A refill in flight at ``isync`` finishes and answers first,
-then its line is swept.
+and no fetch is granted meanwhile. A refill in flight at ``isync`` finishes first, then its
+line is swept.
+
+Fetch cancels every word the cache has granted and not yet answered when none of them is still
+needed, or at a redirect while the cache waits for a refill, so that a redirect to the ITCM never
+waits for a line that nothing uses. A cancelled word is not answered, and one that misses starts no refill. A refill that has
+begun runs to its end and installs its line as described above, and no fetch is granted until
+then.
 
 AXI4 slave
 ----------

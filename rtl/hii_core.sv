@@ -25,6 +25,8 @@ module hii_core
     output logic icache_inval_o,  // isync: invalidate every line
     input logic icache_gnt_i,
     input ifetch_rsp_t icache_rsp_i,
+    output logic icache_cancel_o,  // drop every cache word in flight
+    input logic icache_wait_i,  // the oldest cache word waits for its refill
     // DTCM core side
     output dm_read_t dm_rd_b_o,
     output dm_read_t dm_rd_c_o,
@@ -203,6 +205,8 @@ module hii_core
       .icache_user_o     (icache_user_o),
       .icache_gnt_i      (icache_gnt_i),
       .icache_rsp_i      (icache_rsp_i),
+      .icache_cancel_o   (icache_cancel_o),
+      .icache_wait_i     (icache_wait_i),
       .fetch_alt_o       (fetch_alt),
       .itcm_ext_i        (itcm_ext_i),
       .mpu_addr_o        (mpu_addr),
@@ -1140,6 +1144,7 @@ module hii_core
       .icache_req_valid_i(icache_req_o.valid),
       .icache_gnt_i      (icache_gnt_i),
       .icache_rsp_valid_i(icache_rsp_i.valid),
+      .icache_cancel_i   (icache_cancel_o),
       .icache_inval_i    (icache_inval_o),
       .trace_valid_i     (trace_o.valid),
       .mmr_valid_i       (mmr_req_o.valid),

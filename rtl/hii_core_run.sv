@@ -50,6 +50,7 @@ module hii_core_run
     input  logic                       icache_req_valid_i,
     input  logic                       icache_gnt_i,
     input  logic                       icache_rsp_valid_i,
+    input  logic                       icache_cancel_i,
     input  logic                       icache_inval_i,
     input  logic                       trace_valid_i,
     input  logic                       mmr_valid_i,
@@ -276,9 +277,10 @@ module hii_core_run
   // ---------------------------------------------------------------------------
   // SLEEP
   // ---------------------------------------------------------------------------
-  // Every granted fetch word is answered, so counting grants against answers
-  // tells when no fetch response is due. The core reports sleep only when no
-  // request of it is open, so a stopped clock loses no answer.
+  // Every granted fetch word is answered unless a cache cancel drops it, so
+  // counting grants against answers tells when no fetch response is due. The core
+  // reports sleep only when no request of it is open, so a stopped clock loses no
+  // answer.
   localparam int unsigned FetchWaitWidth = 3;
 
   logic [FetchWaitWidth-1:0] itcm_wait_q;
@@ -291,8 +293,12 @@ module hii_core_run
     end else begin
       itcm_wait_q <= itcm_wait_q + FetchWaitWidth'(itcm_req_valid_i && itcm_gnt_i) -
           FetchWaitWidth'(itcm_rsp_valid_i);
-      icache_wait_q <= icache_wait_q + FetchWaitWidth'(icache_req_valid_i && icache_gnt_i) -
-          FetchWaitWidth'(icache_rsp_valid_i);
+      if (icache_cancel_i) begin
+        icache_wait_q <= FetchWaitWidth'(icache_req_valid_i && icache_gnt_i);
+      end else begin
+        icache_wait_q <= icache_wait_q + FetchWaitWidth'(icache_req_valid_i && icache_gnt_i) -
+            FetchWaitWidth'(icache_rsp_valid_i);
+      end
     end
   end
 

@@ -17,9 +17,11 @@ module hii_fetch
 
     // cache port, responses in request order at least one cycle after the grant
     output ifetch_req_t icache_req_o,
-    output logic        icache_user_o,  // mode the request is fetched under
+    output logic        icache_user_o,    // mode the request is fetched under
     input  logic        icache_gnt_i,
     input  ifetch_rsp_t icache_rsp_i,
+    output logic        icache_cancel_o,  // drop every cache word in flight
+    input  logic        icache_wait_i,    // the oldest cache word waits for its refill
 
     output logic fetch_alt_o,  // the request is an alternate-path fill
     input  logic itcm_ext_i,   // a slave or debug access to the ITCM is present
@@ -207,12 +209,18 @@ module hii_fetch
   logic [FlightDepth-1:0] in_flight;
   logic fixed_busy;
   logic cache_busy;
+  logic live_any;
+  logic live_alt;
+  logic live_path;  // a live word for the queue, which cannot be fetched again
 
   always_comb begin
     flight_count = tail_q - head_q;
     flight_full = flight_count == flight_ptr_t'(FlightDepth);
     fixed_busy = 1'b0;
     cache_busy = 1'b0;
+    live_any = 1'b0;
+    live_alt = 1'b0;
+    live_path = 1'b0;
     queue_in_flight = '0;
     for (int e = 0; e < FlightDepth; e++) begin
       flight_rel   = flight_index_t'(e) - flight_index_t'(head_q);
@@ -223,7 +231,14 @@ module hii_fetch
         end else begin
           fixed_busy = 1'b1;
         end
+        if (flight_q[e].live) begin
+          live_any = 1'b1;
+        end
+        if (flight_q[e].live && flight_q[e].to_alt) begin
+          live_alt = 1'b1;
+        end
         if (flight_q[e].live && !flight_q[e].to_alt) begin
+          live_path = 1'b1;
           queue_in_flight = queue_in_flight + QueueCountWidth'(1);
         end
       end
@@ -283,6 +298,45 @@ module hii_fetch
     reuse_from = alt_match[alt_fill_i.tag] ? alt_fill_i.tag : !alt_fill_i.tag;
   end
 
+  // CACHE CANCEL
+  // Cache words are dropped all at once, so that a redirect never waits for a refill
+  // that nothing uses: when every word in flight is dead, when the cache waits on a dead
+  // head word with only alternate fills behind it, and at a restart that the cache holds
+  // up or that leaves no alternate fill in flight, unless the head word belongs to the
+  // buffer it continues. Dropped alternate fill words are fetched again from the buffer's
+  // first missing word. The condition leaves out the restart itself, which is late.
+  logic [1:0] head_alt;
+  logic [1:0] alt_drop;  // a restart continuing this buffer cancels
+  logic cancel_dead;
+  logic cancel_stuck;
+  logic cancel_restart;
+  logic cancel;
+  logic rewind;
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      head_alt[g] = head_entry.live && head_entry.to_alt && head_entry.tag == 1'(g);
+      alt_drop[g] = cache_busy && (icache_wait_i || !live_alt) && !head_alt[g];
+    end
+    cancel_dead = cache_busy && !live_any;
+    cancel_stuck = cache_busy && icache_wait_i && !head_entry.live && !live_path && live_any;
+    cancel_restart = restart && cache_busy && (icache_wait_i || !live_alt) &&
+        !(use_alt && head_alt[alt_tag]);
+    cancel = cancel_dead || cancel_stuck || cancel_restart;
+    rewind = cancel_stuck || cancel_restart;
+  end
+
+  assign icache_cancel_o = cancel;
+
+  // A restart that cancels fetches the buffer's dropped words again
+  logic [1:0][1:0] alt_resume;
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      alt_resume[g] = alt_drop[g] ? alt_q[g].done : alt_q[g].issued;
+    end
+  end
+
   always_comb begin
     restart   = redirect_i.valid && !iq_hit;
     alt_tag   = redirect_i.alt_tag;
@@ -329,12 +383,12 @@ module hii_fetch
     if (restart) begin
       want = 1'b1;
       f0_user = redirect_i.user;
-      if (use_alt && alt_q[alt_tag].issued == alt_q[alt_tag].words) begin
+      if (use_alt && alt_resume[alt_tag] == alt_q[alt_tag].words) begin
         f0_pc = alt_q[alt_tag].after;
       end else if (use_alt) begin
         f0_pc = {
-          alt_q[alt_tag].target[PcWidth-1:2] + word_addr_t'(alt_q[alt_tag].issued),
-          alt_q[alt_tag].issued == 2'd0 ? alt_q[alt_tag].target[1:0] : 2'd0
+          alt_q[alt_tag].target[PcWidth-1:2] + word_addr_t'(alt_resume[alt_tag]),
+          alt_resume[alt_tag] == 2'd0 ? alt_q[alt_tag].target[1:0] : 2'd0
         };
       end else begin
         f0_pc = redirect_i.target;
@@ -362,9 +416,10 @@ module hii_fetch
       f0_source = SrcHole;
     end
 
-    // Latency classes never share the flight buffer, so responses stay in order
+    // Latency classes never share the flight buffer, so responses stay in order. A
+    // cancel without a restart waits a cycle for its rewind.
     blocked = flight_full || (f0_source == SrcCache ? fixed_busy : cache_busy) ||
-        (!to_alt && !restart && iq_free <= queue_in_flight);
+        (cancel_stuck && !restart) || (!to_alt && !restart && iq_free <= queue_in_flight);
 
     unique case (f0_source)
       SrcItcm:  granted = itcm_gnt_i;
@@ -533,7 +588,7 @@ module hii_fetch
       for (int k = 0; k < AltWords; k++) begin
         restart_valid[k] = 2'(k) < alt_q[alt_tag].done;
       end
-      if (pop && head_entry.live && head_entry.to_alt && head_entry.tag == alt_tag) begin
+      if (pop && !cancel && head_alt[alt_tag]) begin
         restart_valid[head_entry.slot] = 1'b1;
         restart_data[head_entry.slot] = rsp_data;
         restart_err[head_entry.slot] = rsp_err;
@@ -546,7 +601,7 @@ module hii_fetch
   // FLIGHT BUFFER AND ALTERNATE BUFFERS
   always_comb begin
     flight_d = flight_q;
-    head_d = head_q + flight_ptr_t'(pop);
+    head_d = cancel ? tail_q : head_q + flight_ptr_t'(pop);
     tail_d = tail_q + flight_ptr_t'(issue);
     hole_d = {hole_q[0], issue && f0_source == SrcHole};
     alt_d = alt_now;
@@ -578,8 +633,13 @@ module hii_fetch
         alt_d[fill_tag].after = btb_target;
       end
     end
-    if (pop && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
+    if (pop && !cancel && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
       alt_d[head_entry.tag].done = alt_now[head_entry.tag].done + 2'd1;
+    end
+    if (rewind) begin
+      for (int g = 0; g < 2; g++) begin
+        alt_d[g].issued = alt_now[g].done;
+      end
     end
     if (reuse) begin
       alt_d[alt_fill_i.tag] = alt_q[reuse_from];
@@ -645,7 +705,7 @@ module hii_fetch
       alt_mark_q[alt_fill_i.tag] <= alt_mark_q[reuse_from];
       alt_mark_offset_q[alt_fill_i.tag] <= alt_mark_offset_q[reuse_from];
     end
-    if (pop && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
+    if (pop && !cancel && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
       alt_data_q[head_entry.tag][head_entry.slot] <= rsp_data;
       alt_err_q[head_entry.tag][head_entry.slot] <= rsp_err;
       alt_mark_q[head_entry.tag][head_entry.slot] <= head_entry.taken;
@@ -683,5 +743,8 @@ module hii_fetch
   `HII_COVER(FetchAltReuse, reuse, clk_i, rst_ni)
   `HII_COVER(FetchAltReuseOther, reuse && reuse_from != alt_fill_i.tag, clk_i, rst_ni)
   `HII_COVER(FetchLoopJump, issue && |loop_jump && !btb_predict, clk_i, rst_ni)
+  `HII_COVER(FetchCancelStuck, cancel_stuck, clk_i, rst_ni)
+  `HII_COVER(FetchCancelRestart, cancel_restart && icache_wait_i, clk_i, rst_ni)
+  `HII_COVER(FetchCancelUseAlt, cancel_restart && use_alt, clk_i, rst_ni)
 
 endmodule

@@ -15,6 +15,8 @@ module hii_icache
     input  logic        fetch_user_i,
     output logic        fetch_gnt_o,
     output ifetch_rsp_t fetch_rsp_o,
+    input  logic        fetch_cancel_i,  // drop every word granted before this cycle
+    output logic        fetch_wait_o,    // the oldest word waits for its refill
 
     input logic inval_i,  // isync, in the cycle of its redirect
 
@@ -144,6 +146,7 @@ module hii_icache
   word_addr_t miss_addr_q, miss_addr_d;
   logic miss_user_q, miss_user_d;
   logic victim_q, victim_d;
+  logic owed_q, owed_d;  // the missed word is still to be answered
   entry_code_t [Ways-1:0] clean_code_q, clean_code_d;  // entries as read, broken ones invalid
   logic install_q, install_d;
   logic req_pending_q, req_pending_d;
@@ -157,7 +160,8 @@ module hii_icache
   // LOOKUP ISSUE
   // ---------------------------------------------------------------------------
   // The word behind a miss is replayed before fetch is granted again, so that
-  // answers keep the order of the grants.
+  // answers keep the order of the grants. A cancel drops the replay and every answer
+  // still due, and a cancelled word that misses starts no refill.
   logic issue_fetch;
   logic issue_replay;
   logic lookup;
@@ -167,11 +171,12 @@ module hii_icache
 
   assign fetch_gnt_o = state_q == StRun && !replay_valid_q && !inval_pending_q && !inval_i;
   assign issue_fetch = fetch_gnt_o && fetch_req_i.valid;
-  assign issue_replay = state_q == StRun && replay_valid_q;
+  assign issue_replay = state_q == StRun && replay_valid_q && !fetch_cancel_i;
   assign lookup = issue_fetch || issue_replay;
   assign lookup_addr = issue_replay ? replay_addr_q : fetch_req_i.addr[PcWidth-1:2];
   assign lookup_user = issue_replay ? replay_user_q : fetch_user_i;
   assign sweep_start = state_q == StRun && inval_pending_q && !s1_valid_q && !replay_valid_q;
+  assign fetch_wait_o = state_q == StRefill && owed_q;
 
   index_t lookup_index;
   index_t s1_index;
@@ -405,7 +410,7 @@ module hii_icache
     state_d         = state_q;
     sweep_index_d   = sweep_index_q;
     inval_pending_d = state_q != StSweep && !sweep_start && (inval_pending_q || inval_i);
-    replay_valid_d  = replay_valid_q && !issue_replay;
+    replay_valid_d  = replay_valid_q && !issue_replay && !fetch_cancel_i;
     replay_addr_d   = replay_addr_q;
     replay_user_d   = replay_user_q;
     rsp_d           = '0;
@@ -413,6 +418,7 @@ module hii_icache
     miss_addr_d     = miss_addr_q;
     miss_user_d     = miss_user_q;
     victim_d        = victim_q;
+    owed_d          = owed_q && !fetch_cancel_i;
     clean_code_d    = clean_code_q;
     install_d       = install_q;
     req_pending_d   = req_pending_q;
@@ -436,9 +442,9 @@ module hii_icache
           sweep_index_d = '0;
         end
         if (evaluate && lookup_hit) begin
-          rsp_d = '{valid: 1'b1, data: data_rdata[hit_way][31:0], err: FetchOk};
+          rsp_d = '{valid: !fetch_cancel_i, data: data_rdata[hit_way][31:0], err: FetchOk};
           lru_d[s1_index] = !hit_way;
-        end else if (evaluate) begin
+        end else if (evaluate && !fetch_cancel_i) begin
           state_d     = StRefill;
           miss_addr_d = s1_addr_q;
           miss_user_d = s1_user_q;
@@ -446,6 +452,7 @@ module hii_icache
           for (int way = 0; way < Ways; way++) begin
             clean_code_d[way] = tag_bad[way] ? '0 : tag_rdata[way];
           end
+          owed_d         = 1'b1;
           install_d      = enable;
           req_pending_d  = 1'b1;
           beats_d        = '0;
@@ -475,7 +482,7 @@ module hii_icache
 
       StRefill: begin
         // the lookup granted with the missed one waits for the line
-        if (s1_valid_q) begin
+        if (s1_valid_q && !fetch_cancel_i) begin
           replay_valid_d = 1'b1;
           replay_addr_d  = s1_addr_q;
           replay_user_d  = s1_user_q;
@@ -496,8 +503,9 @@ module hii_icache
           end
         end
         if (beat && first_beat) begin
+          owed_d = 1'b0;
           rsp_d = '{
-              valid: 1'b1,
+              valid: owed_q && !fetch_cancel_i,
               data: miss_addr_q[0] ? refill_rsp_i.data[63:32] : refill_rsp_i.data[31:0],
               err: refill_rsp_i.err ? FetchBus : FetchOk
           };
@@ -525,6 +533,7 @@ module hii_icache
       replay_valid_q  <= 1'b0;
       rsp_q           <= '0;
       event_q         <= '0;
+      owed_q          <= 1'b0;
       install_q       <= 1'b0;
       req_pending_q   <= 1'b0;
       beats_q         <= '0;
@@ -538,6 +547,7 @@ module hii_icache
       replay_valid_q  <= replay_valid_d;
       rsp_q           <= rsp_d;
       event_q         <= event_d;
+      owed_q          <= owed_d;
       install_q       <= install_d;
       req_pending_q   <= req_pending_d;
       beats_q         <= beats_d;
@@ -587,5 +597,6 @@ module hii_icache
   `HII_COVER(DataError_C, event_q.valid && event_q.array == ArrData, clk_i, rst_ni)
   `HII_COVER(RefillError_C, line_done && line_err_q, clk_i, rst_ni)
   `HII_COVER(InvalDuringRefill_C, inval_i && state_q == StRefill, clk_i, rst_ni)
+  `HII_COVER(CancelOwed_C, fetch_cancel_i && fetch_wait_o, clk_i, rst_ni)
 
 endmodule

@@ -106,6 +106,8 @@ module hii_tile
   logic                         icache_inval;
   logic                         icache_gnt;
   ifetch_rsp_t                  icache_rsp;
+  logic                         icache_cancel;
+  logic                         icache_wait;
   mmr_req_t                     core_mmr_req;
   mmr_rsp_t                     mmr_rsp;
   logic                         nmi_req;
@@ -162,6 +164,8 @@ module hii_tile
       .icache_inval_o  (icache_inval),
       .icache_gnt_i    (icache_gnt),
       .icache_rsp_i    (icache_rsp),
+      .icache_cancel_o (icache_cancel),
+      .icache_wait_i   (icache_wait),
       .dm_rd_b_o       (dm_rd_b_o),
       .dm_rd_c_o       (dm_rd_c_o),
       .dm_rd_d_o       (dm_rd_d_o),
@@ -258,6 +262,8 @@ module hii_tile
       .fetch_user_i  (icache_user),
       .fetch_gnt_o   (icache_gnt),
       .fetch_rsp_o   (icache_rsp),
+      .fetch_cancel_i(icache_cancel),
+      .fetch_wait_o  (icache_wait),
       .inval_i       (icache_inval),
       .mmr_req_i     (cache_mmr_req),
       .mmr_rsp_o     (cache_mmr_rsp),

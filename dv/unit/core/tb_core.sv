@@ -299,6 +299,8 @@ module tb_core #(
       .icache_inval_o  (),
       .icache_gnt_i    (1'b1),
       .icache_rsp_i    (icache_rsp),
+      .icache_cancel_o (),
+      .icache_wait_i   (1'b0),
       .dm_rd_b_o       (rd_b),
       .dm_rd_c_o       (rd_c),
       .dm_rd_d_o       (rd_d),

@@ -44,6 +44,8 @@ module tb_fe;
   ifetch_req_t icache_req;
   logic icache_gnt;
   ifetch_rsp_t icache_rsp;
+  logic icache_cancel;
+  logic icache_wait;
   logic fetch_alt;
   pc_t mpu_addr;
   logic mpu_user;
@@ -73,6 +75,8 @@ module tb_fe;
       .icache_user_o     (),
       .icache_gnt_i      (icache_gnt),
       .icache_rsp_i      (icache_rsp),
+      .icache_cancel_o   (icache_cancel),
+      .icache_wait_i     (icache_wait),
       .fetch_alt_o       (fetch_alt),
       .itcm_ext_i        (1'b0),
       .mpu_addr_o        (mpu_addr),
@@ -422,7 +426,8 @@ module tb_fe;
     if (!rst_n) begin
       cache_queue.delete();
     end else begin
-      if (icache_rsp.valid) void'(cache_queue.pop_front());
+      if (icache_cancel) cache_queue.delete();
+      else if (icache_rsp.valid) void'(cache_queue.pop_front());
       if (icache_req.valid && icache_gnt) begin
         cache_queue.push_back('{addr: icache_req.addr,
                               due: cyc + 1 + longint'($urandom_range(k.cache_latency))});
@@ -430,8 +435,10 @@ module tb_fe;
     end
   end
 
+  // a word due later than the next edge counts as a refill
   always @(negedge clk) begin
     icache_rsp = '0;
+    icache_wait = rst_n && cache_queue.size() != 0 && cache_queue[0].due > cyc + 1;
     if (rst_n && cache_queue.size() != 0 && cache_queue[0].due <= cyc) begin
       icache_rsp.valid = 1'b1;
       icache_rsp.data  = mem_word(cache_queue[0].addr);

@@ -62,6 +62,8 @@ module tb_icache #(
       .fetch_user_i  (fetch_user),
       .fetch_gnt_o   (fetch_gnt),
       .fetch_rsp_o   (fetch_rsp),
+      .fetch_cancel_i(1'b0),
+      .fetch_wait_o  (),
       .inval_i       (inval),
       .mmr_req_i     (mmr_req),
       .mmr_rsp_o     (mmr_rsp),

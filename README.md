@@ -158,7 +158,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines, this RTL and release RTL; a mispredict into a missing cache line costs 26 to 53 cycles and is printed, not bounded | `make test-penalty` |
+| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines, this RTL and release RTL, except 20 cycles from resident lines while the cache refills a line that neither path needs (`cache_penalty_refill`, a known issue); a mispredict into a missing cache line costs 5 to 29 cycles and is printed, not bounded | `make test-penalty` |
 | mispredict with a delayed alternate fill (branches back to back, DMA on the ITCM port) | at most 5 cycles | 5 cycles | `make test-cycles` |
 | 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles), this RTL and release RTL | `make test-kernels` |
 | FIR, radix-2 FFT and correlation against NumPy integer models | bit-exact | bit-exact, release RTL | `make test-kernels` |
@@ -172,7 +172,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | a `bcc` to the next packet, taken or not | no lost cycle | none lost | `make test-cycles` |
 | a `ccall` that falls through, in a loop | no lost cycle | none lost (5 cycles on every pass in release 1.0) | `make test-cycles` |
 | a `bcc` without a BTB entry that D predicts taken (backward) | below the mispredict penalty of 5 cycles | 1 cycle when the queue still holds its target (`bcc_back_queued`, first pass of `bcc_loop`, 6 in release 1.0); 3, 6 or 8 cycles when the target is fetched (6 in `bcc_back_fetched`), missed after two attempts and listed as `perf-static-taken` | `make test-cycles` |
-| interrupt line to the dispatch of the handler's first packet from D, handler in the ITCM | at most 14 cycles | this RTL: 9 cycles worst from straight code, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle and behind an external load; while W holds, 9 cycles with W held in 55 % of the cycles from line to handler (two stores per packet on one bank against DMA writes) and 11 cycles with W held in 85 % (the same with the DTCM's forced-cycle flag raised by the bench three cycles of every four, in place of a second core's stores); RTL before the hold and take change, with the same cases: 9 cycles worst without W holds (10 as the trace measured it then), 11 with W held in 52 % and 20 with W held in 84 % | `make test-latency` |
+| interrupt line to the dispatch of the handler's first packet from D, handler in the ITCM | at most 14 cycles | this RTL: 10 cycles worst, from straight code in external memory with the cache enabled or disabled; 9 cycles from straight code in the ITCM, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle and behind an external load; while W holds, 9 cycles with W held in 55 % of the cycles from line to handler (two stores per packet on one bank against DMA writes) and 11 cycles with W held in 85 % (the same with the DTCM's forced-cycle flag raised by the bench three cycles of every four, in place of a second core's stores); RTL before the hold and take change, with the same cases: 9 cycles worst without W holds (10 as the trace measured it then), 11 with W held in 52 % and 20 with W held in 84 % | `make test-latency` |
 | two cores at the top, each against its own instruction-set model over a shared DTCM reference: kernels on separate and on shared banks, message passing, store then load, semaphores, doorbells, DR-11, DR-12 and DR-14 | pass | 40 of 40 program runs (10 programs at seeds 1 to 4), and 28 top-level programs and 4 random programs with core 1 held | `make test-top-cluster` |
 | wait of a core read or store on the other core, DMA and debug idle | at most 2 cycles, proven | missed: reads wait up to 7 cycles and stores up to 6 (seeds 1 to 7), and the 2-cycle proofs fail; 32-bit accesses never get half of their banks (proven), DMA and debug within 8 cycles (proven to depth 24); a second order measured 3 cycles but its proofs did not finish and it was not taken (known issue `dmem-cluster-wait`) | `make test-dmem-dual-bound`, `make formal` |
 | semaphores | never owned by two cores, a flushed take leaves it free, proven | proven (unbounded), and the same properties pass as concurrent assertions in simulation | `make formal`, `make formal-sva` |
