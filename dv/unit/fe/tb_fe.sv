@@ -44,6 +44,8 @@ module tb_fe;
   ifetch_req_t icache_req;
   logic icache_gnt;
   ifetch_rsp_t icache_rsp;
+  logic icache_cancel;
+  logic icache_wait;
   logic fetch_alt;
   pc_t mpu_addr;
   logic mpu_user;
@@ -73,6 +75,8 @@ module tb_fe;
       .icache_user_o     (),
       .icache_gnt_i      (icache_gnt),
       .icache_rsp_i      (icache_rsp),
+      .icache_cancel_o   (icache_cancel),
+      .icache_wait_i     (icache_wait),
       .fetch_alt_o       (fetch_alt),
       .itcm_ext_i        (1'b0),
       .mpu_addr_o        (mpu_addr),
@@ -340,11 +344,22 @@ module tb_fe;
       end else if (insn_kind[s] == KindRptb) begin
         pc_t body_start;
         pc_t want;
+        bit found;
         body_start = p + 3;
         want = body_start + pc_t'(k.body_min + $urandom_range(k.body_max - k.body_min));
         rptb_last[s] = body_start;
-        for (int j = i + 1; j < starts.size() && starts[j] <= want; j++) begin
-          if (insn_kind[slot_of(starts[j])] == KindNormal) rptb_last[s] = starts[j];
+        found = 1'b0;
+        // The last packet must be a plain instruction, so a body is stretched past want to
+        // the next one, and a repeat with none before the closing jump becomes one itself
+        for (int j = i + 1; j < starts.size() && (!found || starts[j] <= want); j++) begin
+          if (insn_kind[slot_of(starts[j])] == KindNormal) begin
+            rptb_last[s] = starts[j];
+            found = 1'b1;
+          end
+        end
+        if (!found) begin
+          insn_kind[s] = KindNormal;
+          mem[s] = first_byte(3, 1'b0);
         end
         rptb_count[s] = k.count_min + $urandom_range(k.count_max - k.count_min);
       end
@@ -411,7 +426,8 @@ module tb_fe;
     if (!rst_n) begin
       cache_queue.delete();
     end else begin
-      if (icache_rsp.valid) void'(cache_queue.pop_front());
+      if (icache_cancel) cache_queue.delete();
+      else if (icache_rsp.valid) void'(cache_queue.pop_front());
       if (icache_req.valid && icache_gnt) begin
         cache_queue.push_back('{addr: icache_req.addr,
                               due: cyc + 1 + longint'($urandom_range(k.cache_latency))});
@@ -419,8 +435,10 @@ module tb_fe;
     end
   end
 
+  // a word due later than the next edge counts as a refill
   always @(negedge clk) begin
     icache_rsp = '0;
+    icache_wait = rst_n && cache_queue.size() != 0 && cache_queue[0].due > cyc + 1;
     if (rst_n && cache_queue.size() != 0 && cache_queue[0].due <= cyc) begin
       icache_rsp.valid = 1'b1;
       icache_rsp.data  = mem_word(cache_queue[0].addr);
