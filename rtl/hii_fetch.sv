@@ -604,15 +604,19 @@ module hii_fetch
 
   // The buffer of a mispredict holds its whole path once the word arriving now has landed.
   // Only inputs and registers are read here, because the queue's redirect search uses it.
-  alt_state_t redirect_alt;
+  logic       redirect_alt_busy;
+  logic [1:0] redirect_alt_done;
+  logic [1:0] redirect_alt_words;
   logic       redirect_alt_word;
 
   always_comb begin
-    redirect_alt = alt_q[redirect_i.alt_tag];
+    redirect_alt_busy = alt_q[redirect_i.alt_tag].busy;
+    redirect_alt_done = alt_q[redirect_i.alt_tag].done;
+    redirect_alt_words = alt_q[redirect_i.alt_tag].words;
     redirect_alt_word = (itcm_rsp_i.valid || icache_rsp_i.valid || hole_q[1]) &&
         head_entry.live && head_entry.to_alt && head_entry.tag == redirect_i.alt_tag;
-    alt_ready = redirect_alt.busy && (redirect_alt.done == redirect_alt.words ||
-        (redirect_alt.done + 2'd1 == redirect_alt.words && redirect_alt_word));
+    alt_ready = redirect_alt_busy && (redirect_alt_done == redirect_alt_words ||
+        (redirect_alt_done + 2'd1 == redirect_alt_words && redirect_alt_word));
   end
 
   // FLIGHT BUFFER AND ALTERNATE BUFFERS
