@@ -553,7 +553,12 @@ module hii_core_regs
     end
   end
 
+  // The merge read's check arrives last, so it joins the lowest-index choice
+  // only at the end: X's own index wins when it is below every other failing one.
   reg_mask_t x_fail;
+  logic      x_fail_any;
+  reg_idx_e  x_fail_first;
+  logic      x_merge_first;
 
   always_comb begin
     x_fail = '0;
@@ -571,12 +576,14 @@ module hii_core_regs
       x_fail[x_pkt_i.st_f.src] |=
           outside_bad(x_pkt_i.st_f.src, com_par_bad_i, vbr_par_bad_i, circ_par_bad);
     end
-    x_fail[x_idx] |= x_merge_fail;
     x_fail[x_f_idx] |= x_f_core && merge_f_fail_q;
   end
 
-  assign x_parity_fault_o   = |x_fail;
-  assign x_parity_reg_o     = first_reg(x_fail);
+  assign x_fail_any         = |x_fail;
+  assign x_fail_first       = first_reg(x_fail);
+  assign x_merge_first      = !x_fail_any || x_idx < x_fail_first;
+  assign x_parity_fault_o   = x_fail_any || x_merge_fail;
+  assign x_parity_reg_o     = x_merge_fail && x_merge_first ? x_idx : x_fail_first;
   assign ac1_parity_fault_o = ac1_fail_q || ac1_fail;
   assign ac1_parity_reg_o   = ac1_fail_q ? ac1_fail_idx_q : ac1_idx;
 
