@@ -701,29 +701,28 @@ module hii_core_regs
     end
   end
 
-  // The trace lists each register once, with the entry that stands. It packs
-  // the candidates itself, so the merge stays off the bus.
-  logic       [       NumCand-1:0] cand_stands;
+  // The trace lists each register once, with the entry that stands. The bus
+  // keeps the candidates in order, so an entry stands unless a later one names
+  // its register, and the trace packs the entries that stand.
+  logic       [TraceRegWrites-1:0] bus_stands;
   reg_write_t [TraceRegWrites-1:0] trace_regs;
 
   always_comb begin
     int unsigned count;
-    for (int unsigned index = 0; index < NumCand; index++) begin
-      cand_stands[index] = cand[index].valid;
-      for (int unsigned later = index + 1; later < NumCand; later++) begin
-        if (cand[later].valid && cand[later].idx == cand[index].idx) begin
-          cand_stands[index] = 1'b0;
+    for (int unsigned index = 0; index < TraceRegWrites; index++) begin
+      bus_stands[index] = w_bus_o[index].valid;
+      for (int unsigned later = index + 1; later < TraceRegWrites; later++) begin
+        if (w_bus_o[later].valid && w_bus_o[later].idx == w_bus_o[index].idx) begin
+          bus_stands[index] = 1'b0;
         end
       end
     end
 
     trace_regs = '0;
     count = 0;
-    for (int unsigned index = 0; index < NumCand; index++) begin
-      if (cand_stands[index]) begin
-        if (count < TraceRegWrites) begin
-          trace_regs[count] = cand[index];
-        end
+    for (int unsigned index = 0; index < TraceRegWrites; index++) begin
+      if (bus_stands[index]) begin
+        trace_regs[count] = w_bus_o[index];
         count++;
       end
     end
