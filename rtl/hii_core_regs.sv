@@ -553,7 +553,12 @@ module hii_core_regs
     end
   end
 
+  // The merge read's check arrives last, so it joins the lowest-index choice
+  // only at the end: X's own index wins when it is below every other failing one.
   reg_mask_t x_fail;
+  logic      x_fail_any;
+  reg_idx_e  x_fail_first;
+  logic      x_merge_first;
 
   always_comb begin
     x_fail = '0;
@@ -571,12 +576,14 @@ module hii_core_regs
       x_fail[x_pkt_i.st_f.src] |=
           outside_bad(x_pkt_i.st_f.src, com_par_bad_i, vbr_par_bad_i, circ_par_bad);
     end
-    x_fail[x_idx] |= x_merge_fail;
     x_fail[x_f_idx] |= x_f_core && merge_f_fail_q;
   end
 
-  assign x_parity_fault_o   = |x_fail;
-  assign x_parity_reg_o     = first_reg(x_fail);
+  assign x_fail_any         = |x_fail;
+  assign x_fail_first       = first_reg(x_fail);
+  assign x_merge_first      = !x_fail_any || x_idx < x_fail_first;
+  assign x_parity_fault_o   = x_fail_any || x_merge_fail;
+  assign x_parity_reg_o     = x_merge_fail && x_merge_first ? x_idx : x_fail_first;
   assign ac1_parity_fault_o = ac1_fail_q || ac1_fail;
   assign ac1_parity_reg_o   = ac1_fail_q ? ac1_fail_idx_q : ac1_idx;
 
@@ -694,29 +701,28 @@ module hii_core_regs
     end
   end
 
-  // The trace lists each register once, with the entry that stands. It packs
-  // the candidates itself, so the merge stays off the bus.
-  logic       [       NumCand-1:0] cand_stands;
+  // The trace lists each register once, with the entry that stands. The bus
+  // keeps the candidates in order, so an entry stands unless a later one names
+  // its register, and the trace packs the entries that stand.
+  logic       [TraceRegWrites-1:0] bus_stands;
   reg_write_t [TraceRegWrites-1:0] trace_regs;
 
   always_comb begin
     int unsigned count;
-    for (int unsigned index = 0; index < NumCand; index++) begin
-      cand_stands[index] = cand[index].valid;
-      for (int unsigned later = index + 1; later < NumCand; later++) begin
-        if (cand[later].valid && cand[later].idx == cand[index].idx) begin
-          cand_stands[index] = 1'b0;
+    for (int unsigned index = 0; index < TraceRegWrites; index++) begin
+      bus_stands[index] = w_bus_o[index].valid;
+      for (int unsigned later = index + 1; later < TraceRegWrites; later++) begin
+        if (w_bus_o[later].valid && w_bus_o[later].idx == w_bus_o[index].idx) begin
+          bus_stands[index] = 1'b0;
         end
       end
     end
 
     trace_regs = '0;
     count = 0;
-    for (int unsigned index = 0; index < NumCand; index++) begin
-      if (cand_stands[index]) begin
-        if (count < TraceRegWrites) begin
-          trace_regs[count] = cand[index];
-        end
+    for (int unsigned index = 0; index < TraceRegWrites; index++) begin
+      if (bus_stands[index]) begin
+        trace_regs[count] = w_bus_o[index];
         count++;
       end
     end
