@@ -828,8 +828,9 @@ ITCM goes on. A refill in flight at ``isync`` finishes first, then its line is s
 Fetch cancels every word the cache has granted and not yet answered when none of them is still
 needed, or at a redirect while the cache waits for a refill, so that a redirect to the ITCM never
 waits for a line that nothing uses. A cancelled word is not answered, and one that misses starts no
-refill. A refill that has begun runs to its end and installs its line as described above, and the
-cache grants no fetch until then.
+refill unless its lookup found a code error, which refetches the line without an answer. A refill
+that has begun runs to its end and installs its line as described above, and the cache grants no
+fetch until then.
 
 AXI4 slave
 ----------

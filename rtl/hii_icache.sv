@@ -262,6 +262,7 @@ module hii_icache
   logic hit_way;
   logic data_fault;
   logic lookup_hit;
+  logic code_error;
   logic evaluate;
   logic victim;
   logic [SyndromeWidth-1:0] tag_syndrome;
@@ -295,6 +296,10 @@ module hii_icache
   assign hit_way = match[1];
   assign data_fault = |(match & data_bad);
   assign lookup_hit = enable && |match && !(|tag_bad) && !data_fault;
+
+  // A cancelled lookup that found a code error still refetches its line without an answer, so
+  // that the broken entry is replaced and no later lookup reports the same upset again.
+  assign code_error = enable && (|tag_bad || data_fault);
 
   always_comb begin
     logic bad_way;
@@ -446,7 +451,7 @@ module hii_icache
         if (evaluate && lookup_hit) begin
           rsp_d = '{valid: !fetch_cancel_i, data: data_rdata[hit_way][31:0], err: FetchOk};
           lru_d[s1_index] = !hit_way;
-        end else if (evaluate && !fetch_cancel_i) begin
+        end else if (evaluate && (!fetch_cancel_i || code_error)) begin
           state_d     = StRefill;
           miss_addr_d = s1_addr_q;
           miss_user_d = s1_user_q;
@@ -454,7 +459,7 @@ module hii_icache
           for (int way = 0; way < Ways; way++) begin
             clean_code_d[way] = tag_bad[way] ? '0 : tag_rdata[way];
           end
-          owed_d         = 1'b1;
+          owed_d         = !fetch_cancel_i;
           install_d      = enable;
           req_pending_d  = 1'b1;
           beats_d        = '0;

@@ -32,6 +32,8 @@ module tb_itcm_reset #(
       .fetch_req_i(fetch_req),
       .fetch_gnt_o(fetch_gnt),
       .fetch_rsp_o(fetch_rsp),
+      .fault_req_i('0),
+      .fault_ack_o(),
       .ext_req_i  (ext_req),
       .ext_keep_i (1'b0),
       .ext_ready_o(ext_ready),
