@@ -10,6 +10,7 @@
 ../model/hii_iss.sv
 ../tb/tb_image_pkg.sv
 ../tb/tb_random_pkg.sv
+../tb/tb_share_pkg.sv
 ../tb/axi_checker.sv
 ../tb/axi_mem_model.sv
 ../tb/xmem_dev_pkg.sv

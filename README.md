@@ -86,12 +86,31 @@ under the top-level bench and started from unknown values (see `syn/README.rst`)
   first packets pass the older packets that wait in AC2 to W. The latency stays within 11 cycles
   while W holds in 85 % of the cycles.
 
-The synthesis estimates below were made on this RTL, and both builds meet 64 MHz in them. The
-layout was not made again on this RTL. The last one, on the RTL before the hold and take change
-and the cluster work, missed 64 MHz by 0.46 ns at the slow corner on the path into the
-accumulator parity flops (known issue `timing-pnr-x-acc`), where the release 1.0 RTL met, and
-two attempts at that path did not meet after layout. The netlist checks were made on the
-release 1.0 RTL, as the table says.
+- Every register-window access of a packet reaches its own register: AC1 makes up to three
+  window reads, one a cycle, and W commits both window stores, so call and return frames on the
+  register window and MACs on window words work. The trace names each register once.
+- A kept answer of a flushed external load is given only to the replay of its packet after the
+  matching `reti`, at the same entry depth and XPAGE, and any other load goes to the bus. An
+  interrupt is taken at a packet that waits for an external load also after it read the
+  register window.
+- In the cluster build a semaphore or doorbell store waits for the write response of an
+  external store of its own packet, and 32-bit core accesses to the unit registers work.
+- The RAM wrappers close the macro enables with the reset, so an asynchronous rst_ni writes no
+  word that no request named. The debug registers enter and leave reset in step with clk_i, and
+  a debug register write lands whole or not at all. The JTAG port constraints time TMS and TDI
+  from the falling edge of TCK and TDO from the rising edge.
+- Fetch cancels cache words that nothing uses, so a redirect to the ITCM never waits for a
+  refill. A mispredict takes a whole alternate buffer before an incomplete queue copy, an
+  incomplete alternate fill is kept for reuse, and a branch loop is kept once its target word
+  has arrived.
+- An uncorrectable ITCM word is counted and captured only for the packet that uses it, and that
+  packet waits in W until the event is in the error unit.
+
+The synthesis estimate of the default top on this RTL misses 64 MHz by 0.66 ns, on a path from
+the slave's read request through the DTCM arbiter into a read port, and its layout misses by
+1.57 ns at the slow corner, on paths from the W-stage packet register into the DU's register
+parity flops (known issue `timing-pnr-x-acc`). The layout was made once on this RTL. The
+release 1.0 RTL met 64 MHz after layout. The netlist checks on this RTL are given in the table.
 
 What is still open is listed in `dv/known_issues.txt`, a line and a reason each. It includes
 an interrupt take that keeps an AC1 packet whose DTCM read has started while an older packet
