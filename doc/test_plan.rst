@@ -204,15 +204,18 @@ random lines.
 ``make latency`` measures the interrupt latency from an ``irq_i`` edge to the dispatch of the
 handler's first packet from D, which a monitor of the core prints, from straight code, inside
 ``rpt`` in two ``rptb`` levels and on its last run, behind a store, a load of the same word and a
-register-window access, from ``idle``, behind an external load, behind a pair that read XPAGE
-and waits for an external load (``xmem_window``) and while W holds, and fails above 14 cycles. The trace gives an upper bound and the fetch of the vector a lower bound of
-each figure. In ``whold`` every packet stores twice into one bank, so each spends two cycles in
-W, and DMA writes into the same banks take forced cycles from W. ``whold_reads`` adds a DTCM
-read to every packet, so that AC1, AC2 and R read while W holds. These two cases print the
-share of cycles from the line to the handler in which W held its packet. ``whold_forced`` and
-``whold_reads_forced`` run the same programs without DMA, while the bench raises the DTCM's
-forced-cycle flag three cycles of every four, so that W writes nothing and holds in those cycles
-as it does when a second core stores into the same bank.
+register-window access, from ``idle``, behind an external load, behind a pair that read XPAGE and
+waits for an external load (``xmem_window``) and while W holds, and fails above 14 cycles. The trace
+gives an upper bound and the fetch of the vector a lower bound of each figure. In ``whold`` every
+packet stores twice into one bank, so each spends two cycles in W, and DMA writes into the same
+banks take forced cycles from W. ``whold_reads`` adds a DTCM read to every packet, so that AC1, AC2
+and R read while W holds. These two cases print the share of cycles from the line to the handler in
+which W held its packet. ``whold_forced`` and ``whold_reads_forced`` run the same programs without
+DMA, while the bench raises the DTCM's forced-cycle flag three cycles of every four, so that W
+writes nothing and holds in those cycles as it does when a second core stores into the same bank.
+``xcode`` and ``xcode_uncached`` run straight code from external memory, with the cache enabled and
+disabled, with refills answered 20 to 40 cycles after the request, and raise the line at 36 moments,
+so that the entry's redirect to the ITCM meets refills in flight.
 
 ``make test-jtag-top`` drives the JTAG pins from a host model with a TCK period that is no
 multiple of the core clock: IDCODE and BYPASS, memory reads and writes while a program runs
@@ -318,23 +321,27 @@ default parameters only, because the first keeps its data at 0x2900 to 0x5000 an
 waits for scrubber passes timed for a 64 KB DTCM. The directed register cases also run at the
 default parameters only, because their stack is at 0x7E00.
 
-``make test-cycles`` runs the requirement's examples under the timing rules of ``isa.rst``
-(Timing) and fails on one cycle more than they allow: ``rpt 63`` inside two ``rptb`` levels with
-no ITCM fetch after the first outer pass, ``rptb 255, end || lda r4, #buf`` followed by an
-access through r4, back-to-back MACs into one accumulator, two stores of one packet on one bank,
-and a ``bcc.nz`` loop once the BTB predicts it. ``bcc_pair`` and ``bcc_dma`` delay a conditional
-branch's alternate fill (a second branch right behind the first, one packet behind it, behind a
-jump and backward, and DMA writes on the ITCM port) and check both the D hold that the timing
-rules give and a mispredict of at most 5 cycles. ``bcc_next`` and ``ccall_loop`` take a branch
-to the next packet and a ``ccall`` on their first four passes and fall through on the other
-twelve. In ``bcc_next`` the branch to the next packet may cost no cycle on any pass, and no pass
-after the loop's first may lose one. ``bcc_next_taken`` checks the taken passes of the same run
-on their own. In ``ccall_loop``, from the third pass that falls through, once the BTB has had
-two passes to forget the taken ones, no cycle may be lost. ``bcc_back_queued`` and
-``bcc_back_fetched`` close a loop with a backward ``bcc`` that has no BTB entry on its first
-pass. The short loop finds its start in the queue, which may cost 1 cycle on that pass and none
-on the later ones, and the 84-byte loop refetches its start, which may cost 6 cycles, because
-its first packet and the byte after it reach into a second word.
+``make test-cycles`` runs the requirement's examples under the timing rules of ``isa.rst`` (Timing)
+and fails on one cycle more than they allow: ``rpt 63`` inside two ``rptb`` levels with no ITCM
+fetch after the first outer pass, ``rptb 255, end || lda r4, #buf`` followed by an access through
+r4, back-to-back MACs into one accumulator, two stores of one packet on one bank, and a ``bcc.nz``
+loop once the BTB predicts it. ``bcc_pair`` and ``bcc_dma`` delay a conditional branch's alternate
+fill (a second branch right behind the first, one packet behind it, behind a jump and backward, and
+DMA writes on the ITCM port) and check both the D hold that the timing rules give and a mispredict
+of at most 5 cycles. ``bcc_next`` and ``ccall_loop`` take a branch to the next packet and a
+``ccall`` on their first four passes and fall through on the other twelve. In ``bcc_next`` the
+branch to the next packet may cost no cycle on any pass, and no pass after the loop's first may lose
+one. ``bcc_next_taken`` checks the taken passes of the same run on their own. In ``ccall_loop``,
+from the third pass that falls through, once the BTB has had two passes to forget the taken ones, no
+cycle may be lost. ``bcc_back_queued`` and ``bcc_back_fetched`` close a loop with a backward ``bcc``
+that has no BTB entry on its first pass. The short loop finds its start in the queue, which may cost
+1 cycle on that pass and none on the later ones, and the 84-byte loop refetches its start, which may
+cost 6 cycles, because its first packet and the byte after it reach into a second word.
+``bcc_fall_queued`` is a loop whose backward ``bcc`` the BTB predicts taken while the predicted path
+has already queued the fall-through, and its mispredicts may cost at most 5 cycles.
+``bcc_slow_loops`` (written by ``dv/cycles/slow_loops.py``) runs ``bcc`` loops closed 28 to 46 bytes
+after their start at four alignments from external memory with the cache disabled and late refills,
+and counts the refills from the sixth pass on, at most one a pass.
 
 ``make test-adc`` streams echo blocks from an ADC model through the slave into a DTCM ring with
 a flag and an acknowledge per block. The firmware runs the correlation kernel on each block,
@@ -373,14 +380,15 @@ cycle of a ``cache_*`` program or a kernel moved to 0x100000. The results must s
 and an upset that a lookup reads while the cache is enabled counts in CNT_TAG or CNT_DATA with a
 kind 0 capture of source 2 or 3 at the word's program byte address.
 
-``make test-penalty`` measures the mispredict penalty of the ``penalty_*`` programs in the ITCM
-and of the ``cache_penalty_*`` programs from resident cache lines from the retirement trace, and
-fails on either above five cycles. It prints without bounding them the penalty of a mispredict
-into a line that misses the cache, and that of ``cache_penalty_wrong_path``, whose correct path
-is resident while fetch runs ahead past the end of the routine into lines that miss.
-``make test-kernels`` runs the FIR, FFT and correlation kernels of ``dv/tests/cases/kernels`` on the
-design, compares their outputs bit-exact with NumPy integer models and measures the FIR's MACs
-per cycle.
+``make test-penalty`` measures the mispredict penalty of the ``penalty_*`` programs in the ITCM and
+of the ``cache_penalty_*`` programs from resident cache lines from the retirement trace, and fails
+on either above five cycles. It prints without bounding them the penalty of a mispredict into a line
+that misses the cache, and that of ``cache_penalty_wrong_path``, whose correct path is resident
+while fetch runs ahead past the end of the routine into lines that miss. ``cache_penalty_refill``
+mispredicts between two resident paths while the cache refills a line that neither needs, and is
+bounded like the others. ``make test-kernels`` runs the FIR, FFT and correlation kernels of
+``dv/tests/cases/kernels`` on the design, compares their outputs bit-exact with NumPy integer models
+and measures the FIR's MACs per cycle.
 
 Cluster build
 ~~~~~~~~~~~~~
