@@ -206,6 +206,6 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | this RTL: missed, setup -1.570 ns at the slow corner (total -144.576 ns) on paths from the W-stage packet register into the DU's register parity flops, hold 0.109 ns at the fast corner and 0.096 ns at the slow one, 0 of 303,670 nets unrouted, 0 DRC and 0 antenna violations, 302,546 cells, shortest period 17.19 ns, the JTAG ports on the TCK edges the host uses with 18.85 ns of slack at `tdo_o` (known issue `timing-pnr-x-acc`, one layout made); RTL before the hold and take change: setup -0.460 ns; release RTL: setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns | `make pnr` |
 | synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL (30 minutes on two threads), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof | `make equiv` |
 | routed netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL, in two steps: the routed netlist against the synthesized one, register by register (95 seconds), then that netlist against the RTL as `make equiv` does (36 minutes on three threads), with the same limits | `make equiv-routed`, after `make pnr` |
-| synthesized and routed netlists under the top-level bench | passes as the RTL does | kernels bit-exact (FIR 1.939), interrupt, DMA, random and JTAG programs pass on both netlists, release RTL (upset injection and coverage left out) | `make gate-sim`, for the routed netlist with `NETLIST_SYNTH=0 GATE_NETLIST=...` |
+| synthesized and routed netlists under the top-level bench | passes as the RTL does | this RTL, synthesized netlist: kernels bit-exact (FIR 1.939), `irq_nest_priority`, `irq_idle_enter`, `dma_read`, `dma_itcm`, `load_store`, three random programs from the ITCM and one from external memory, `jtag_reset` and `jtag_dma` pass; the routed netlist of this RTL was not run; release RTL: the same on both netlists (upset injection and coverage left out) | `make gate-sim`, for the routed netlist with `NETLIST_SYNTH=0 GATE_NETLIST=...` |
 | every JTAG program at bench seeds 1 to 10 (TCK period and phase, host timing against reset) | pass | 130 of 130 on the release RTL (45 minutes with 2 jobs on a shared machine) | `make jtag-seeds` |
 | reset from unknown flops and SRAM words, RTL and synthesized netlist | every control output known | both pass on this RTL and on the release RTL: ports, SRAM macro pins, clock gate enables and, in the netlist, every reset flop known | `make x-start` |
