@@ -204,7 +204,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | 34 minutes on 8 cores with an empty HOME and an empty compiler cache, keeping 5.1 GB on the disk: lint and elaboration beside the 69 tests of `make test` and the 54 coverage runs with the report in 27 minutes (the longest, `test-jtag-top`, 461 s; the proofs 309 s), mutants 7 minutes (row 143 alone 361 s, as it rebuilds the two-core bench); that run's coverage report missed the reason of two branch arms of the slave and its mutant stage could not find the lines of rows 3 and 118, both mended since and checked on the same data and by a rerun of those rows; the release 1.0 rehearsal took 67 to 102 minutes without coverage and the last one before the cluster build 21 minutes | `bash .ci/run` |
 | core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the default top misses by 0.66 ns (245,587 cells, latest path from the slave's read request through the DTCM arbiter into a read port's stale flag); the same RTL without the cache's refetch of a cancelled lookup with a code error met by 0.08 ns (244,865 cells); the cluster build misses by 0.85 ns (483,865 cells, latest path from core 1's packet register into the DTCM's write-back data); the RTL before this change: the default top met by 0.05 ns (233,163 cells) and the cluster build by 0.10 ns (453,395 cells); release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`) | `make synth-hii_dsp_top`, `make synth-cluster`, `make synth` |
 | core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | this RTL: missed, setup -1.570 ns at the slow corner (total -144.576 ns) on paths from the W-stage packet register into the DU's register parity flops, hold 0.109 ns at the fast corner and 0.096 ns at the slow one, 0 of 303,670 nets unrouted, 0 DRC and 0 antenna violations, 302,546 cells, shortest period 17.19 ns, the JTAG ports on the TCK edges the host uses with 18.85 ns of slack at `tdo_o` (known issue `timing-pnr-x-acc`, one layout made); RTL before the hold and take change: setup -0.460 ns; release RTL: setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns | `make pnr` |
-| synthesized netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL (30 minutes on two threads), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof | `make equiv` |
+| synthesized netlist of `hii_dsp_top` against its RTL | proven equal | this RTL: undecided, the run ended at its 90-minute budget on two threads beside other jobs with 7,862 compare points not decided and 5,136 registers without a partner (known issue `equiv-undecided`); release RTL: equivalent, release RTL (30 minutes on two threads), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof | `make equiv` |
 | routed netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL, in two steps: the routed netlist against the synthesized one, register by register (95 seconds), then that netlist against the RTL as `make equiv` does (36 minutes on three threads), with the same limits | `make equiv-routed`, after `make pnr` |
 | synthesized and routed netlists under the top-level bench | passes as the RTL does | this RTL, synthesized netlist: kernels bit-exact (FIR 1.939), `irq_nest_priority`, `irq_idle_enter`, `dma_read`, `dma_itcm`, `load_store`, three random programs from the ITCM and one from external memory, `jtag_reset` and `jtag_dma` pass; the routed netlist of this RTL was not run; release RTL: the same on both netlists (upset injection and coverage left out) | `make gate-sim`, for the routed netlist with `NETLIST_SYNTH=0 GATE_NETLIST=...` |
 | every JTAG program at bench seeds 1 to 10 (TCK period and phase, host timing against reset) | pass | 130 of 130 on the release RTL (45 minutes with 2 jobs on a shared machine) | `make jtag-seeds` |
