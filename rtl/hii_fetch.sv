@@ -614,7 +614,7 @@ module hii_fetch
     redirect_alt_done = alt_q[redirect_i.alt_tag].done;
     redirect_alt_words = alt_q[redirect_i.alt_tag].words;
     redirect_alt_word = (itcm_rsp_i.valid || icache_rsp_i.valid || hole_q[1]) &&
-        head_entry.live && head_entry.to_alt && head_entry.tag == redirect_i.alt_tag;
+        head_alt[redirect_i.alt_tag];
     alt_ready = redirect_alt_busy && (redirect_alt_done == redirect_alt_words ||
         (redirect_alt_done + 2'd1 == redirect_alt_words && redirect_alt_word));
   end
