@@ -36,19 +36,21 @@ module miter_pfu_iq
     input pc_t                        wait_pc_i,
 
     // queue
-    input logic                                 fill_valid_i,
-    input logic       [WordAddrWidth-1:0]       fill_word_i,
-    input logic       [             31:0]       fill_data_i,
-    input fetch_err_e                           fill_err_i,
-    input logic                                 fill_user_i,
-    input logic       [              1:0]       fill_first_i,
-    input logic                                 fill_taken_i,
-    input logic       [              1:0]       fill_taken_offset_i,
-    input logic       [              2:0]       alt_valid_i,
-    input logic       [              2:0][31:0] alt_data_i,
-    input fetch_err_e [              2:0]       alt_err_i,
-    input logic       [              2:0]       alt_taken_i,
-    input logic       [              2:0][ 1:0] alt_taken_offset_i
+    input logic                                     fill_valid_i,
+    input logic       [    WordAddrWidth-1:0]       fill_word_i,
+    input logic       [                 31:0]       fill_data_i,
+    input fetch_err_e                               fill_err_i,
+    input logic                                     fill_user_i,
+    input logic       [                  1:0]       fill_first_i,
+    input logic                                     fill_taken_i,
+    input logic       [                  1:0]       fill_taken_offset_i,
+    input logic       [                  2:0]       alt_valid_i,
+    input logic       [                  2:0][31:0] alt_data_i,
+    input fetch_err_e [                  2:0]       alt_err_i,
+    input logic       [                  2:0]       alt_taken_i,
+    input logic       [                  2:0][ 1:0] alt_taken_offset_i,
+    input logic                                     alt_whole_i,
+    input logic       [$clog2(Entries+1)-1:0]       in_flight_i
 );
 
   // ---------------------------------------------------------------------------
@@ -167,12 +169,14 @@ module miter_pfu_iq
       .alt_taken_i        (alt_taken_i),
       .alt_taken_offset_i (alt_taken_offset_i),
       .redirect_i         (redirect),
+      .alt_whole_i        (alt_whole_i),
       .redirect_hit_o     (redirect_hit[0]),
       .loop_i             (loop),
       .loop_back_o        (loop_back[0]),
       .window_o           (window[0]),
       .consume_i          (consume != '0),
       .consume_len_i      (consume),
+      .in_flight_i        (in_flight_i),
       .free_o             (free[0])
   );
 
@@ -195,12 +199,14 @@ module miter_pfu_iq
       .alt_taken_i        (alt_taken_i),
       .alt_taken_offset_i (alt_taken_offset_i),
       .redirect_i         (redirect),
+      .alt_whole_i        (alt_whole_i),
       .redirect_hit_o     (redirect_hit[1]),
       .loop_i             (loop),
       .loop_back_o        (loop_back[1]),
       .window_o           (window[1]),
       .consume_i          (consume != '0),
       .consume_len_i      (consume),
+      .in_flight_i        (in_flight_i),
       .free_o             (free[1])
   );
 
@@ -271,6 +277,9 @@ module miter_pfu_iq
     assert (gold.branch_pc_q == mutant.branch_pc_q);
     assert (gold.jump_q == mutant.jump_q);
     assert (gold.jump_pc_q == mutant.jump_pc_q);
+    assert (gold.branch_predict_q == mutant.branch_predict_q);
+    assert (gold.jump_predict_q == mutant.jump_predict_q);
+    assert (gold.hist_q == mutant.hist_q);
     if (settled_q) begin
       assert (gold.retain_q == mutant.retain_q);
     end
