@@ -107,6 +107,17 @@ module tb_irq_top;
   logic tdo_oe;
   trace_t trace;
 
+  // AXI slave, driven by the DMA host
+  logic [3:0] s_axi_awid, s_axi_arid, s_axi_bid, s_axi_rid;
+  logic [31:0] s_axi_awaddr, s_axi_araddr, s_axi_wdata, s_axi_rdata;
+  logic [7:0] s_axi_awlen, s_axi_arlen;
+  logic [2:0] s_axi_awsize, s_axi_arsize, s_axi_awprot, s_axi_arprot;
+  logic [1:0] s_axi_awburst, s_axi_arburst, s_axi_bresp, s_axi_rresp;
+  logic [3:0] s_axi_awcache, s_axi_arcache, s_axi_wstrb;
+  logic s_axi_awvalid, s_axi_awready, s_axi_wlast, s_axi_wvalid, s_axi_wready;
+  logic s_axi_bvalid, s_axi_bready, s_axi_arvalid, s_axi_arready;
+  logic s_axi_rlast, s_axi_rvalid, s_axi_rready;
+
   always #5 clk = ~clk;
 
   hii_dsp_top #(
@@ -151,39 +162,39 @@ module tb_irq_top;
       .m_axi_rlast_i  (1'b0),
       .m_axi_rvalid_i (1'b0),
       .m_axi_rready_o (),
-      .s_axi_awid_i   ('0),
-      .s_axi_awaddr_i ('0),
-      .s_axi_awlen_i  ('0),
-      .s_axi_awsize_i ('0),
-      .s_axi_awburst_i('0),
-      .s_axi_awcache_i('0),
-      .s_axi_awprot_i ('0),
-      .s_axi_awvalid_i(1'b0),
-      .s_axi_awready_o(),
-      .s_axi_wdata_i  ('0),
-      .s_axi_wstrb_i  ('0),
-      .s_axi_wlast_i  (1'b0),
-      .s_axi_wvalid_i (1'b0),
-      .s_axi_wready_o (),
-      .s_axi_bid_o    (),
-      .s_axi_bresp_o  (),
-      .s_axi_bvalid_o (),
-      .s_axi_bready_i (1'b0),
-      .s_axi_arid_i   ('0),
-      .s_axi_araddr_i ('0),
-      .s_axi_arlen_i  ('0),
-      .s_axi_arsize_i ('0),
-      .s_axi_arburst_i('0),
-      .s_axi_arcache_i('0),
-      .s_axi_arprot_i ('0),
-      .s_axi_arvalid_i(1'b0),
-      .s_axi_arready_o(),
-      .s_axi_rid_o    (),
-      .s_axi_rdata_o  (),
-      .s_axi_rresp_o  (),
-      .s_axi_rlast_o  (),
-      .s_axi_rvalid_o (),
-      .s_axi_rready_i (1'b0),
+      .s_axi_awid_i   (s_axi_awid),
+      .s_axi_awaddr_i (s_axi_awaddr),
+      .s_axi_awlen_i  (s_axi_awlen),
+      .s_axi_awsize_i (s_axi_awsize),
+      .s_axi_awburst_i(s_axi_awburst),
+      .s_axi_awcache_i(s_axi_awcache),
+      .s_axi_awprot_i (s_axi_awprot),
+      .s_axi_awvalid_i(s_axi_awvalid),
+      .s_axi_awready_o(s_axi_awready),
+      .s_axi_wdata_i  (s_axi_wdata),
+      .s_axi_wstrb_i  (s_axi_wstrb),
+      .s_axi_wlast_i  (s_axi_wlast),
+      .s_axi_wvalid_i (s_axi_wvalid),
+      .s_axi_wready_o (s_axi_wready),
+      .s_axi_bid_o    (s_axi_bid),
+      .s_axi_bresp_o  (s_axi_bresp),
+      .s_axi_bvalid_o (s_axi_bvalid),
+      .s_axi_bready_i (s_axi_bready),
+      .s_axi_arid_i   (s_axi_arid),
+      .s_axi_araddr_i (s_axi_araddr),
+      .s_axi_arlen_i  (s_axi_arlen),
+      .s_axi_arsize_i (s_axi_arsize),
+      .s_axi_arburst_i(s_axi_arburst),
+      .s_axi_arcache_i(s_axi_arcache),
+      .s_axi_arprot_i (s_axi_arprot),
+      .s_axi_arvalid_i(s_axi_arvalid),
+      .s_axi_arready_o(s_axi_arready),
+      .s_axi_rid_o    (s_axi_rid),
+      .s_axi_rdata_o  (s_axi_rdata),
+      .s_axi_rresp_o  (s_axi_rresp),
+      .s_axi_rlast_o  (s_axi_rlast),
+      .s_axi_rvalid_o (s_axi_rvalid),
+      .s_axi_rready_i (s_axi_rready),
       .tck_i          (1'b0),
       .tms_i          (1'b0),
       .tdi_i          (1'b0),
@@ -195,6 +206,47 @@ module tb_irq_top;
       .err_nmi_o      (err_nmi),
       .reset_req_o    (reset_req),
       .trace_o        (trace)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DMA HOST ON THE SLAVE PORT
+  // ---------------------------------------------------------------------------
+  axi_dma_host u_dma (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_o   (s_axi_awid),
+      .awaddr_o (s_axi_awaddr),
+      .awlen_o  (s_axi_awlen),
+      .awsize_o (s_axi_awsize),
+      .awburst_o(s_axi_awburst),
+      .awcache_o(s_axi_awcache),
+      .awprot_o (s_axi_awprot),
+      .awvalid_o(s_axi_awvalid),
+      .awready_i(s_axi_awready),
+      .wdata_o  (s_axi_wdata),
+      .wstrb_o  (s_axi_wstrb),
+      .wlast_o  (s_axi_wlast),
+      .wvalid_o (s_axi_wvalid),
+      .wready_i (s_axi_wready),
+      .bid_i    (s_axi_bid),
+      .bresp_i  (s_axi_bresp),
+      .bvalid_i (s_axi_bvalid),
+      .bready_o (s_axi_bready),
+      .arid_o   (s_axi_arid),
+      .araddr_o (s_axi_araddr),
+      .arlen_o  (s_axi_arlen),
+      .arsize_o (s_axi_arsize),
+      .arburst_o(s_axi_arburst),
+      .arcache_o(s_axi_arcache),
+      .arprot_o (s_axi_arprot),
+      .arvalid_o(s_axi_arvalid),
+      .arready_i(s_axi_arready),
+      .rid_i    (s_axi_rid),
+      .rdata_i  (s_axi_rdata),
+      .rresp_i  (s_axi_rresp),
+      .rlast_i  (s_axi_rlast),
+      .rvalid_i (s_axi_rvalid),
+      .rready_o (s_axi_rready)
   );
 
   // ---------------------------------------------------------------------------
@@ -396,6 +448,51 @@ module tb_irq_top;
     return last_value.exists(idx) ? last_value[idx] : '0;
   endfunction
 
+  // REGISTERS OVER THE SLAVE PORT
+  // A clear written to IPEND acts once, so an edge pulsed after it stays pending through the
+  // idle register bus cycles that follow.
+  localparam int unsigned SlaveLine = 5;
+  localparam int unsigned IdleCycles = 24;
+
+  function automatic logic [31:0] mmr_byte(input daddr_t register);
+    return SlvMmrBase + 2 * (32'(register) - 32'(MmrBase));
+  endfunction
+
+  task automatic slave_write(input daddr_t register, input logic [15:0] value);
+    logic [31:0] addr;
+    logic [1:0] resp;
+    addr = mmr_byte(register);
+    u_dma.write32(addr & ~32'd3, addr[1] ? {value, 16'h0000} : {16'h0000, value},
+                  addr[1] ? 4'b1100 : 4'b0011, resp);
+    check(resp == 2'b00, $sformatf("slave write of %04h answered %0d", register, resp));
+  endtask
+
+  task automatic slave_read(input daddr_t register, output logic [15:0] value);
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [1:0] resp;
+    addr = mmr_byte(register);
+    u_dma.read32(addr & ~32'd3, data, resp);
+    check(resp == 2'b00, $sformatf("slave read of %04h answered %0d", register, resp));
+    value = addr[1] ? data[31:16] : data[15:0];
+  endtask
+
+  task automatic slave_pending_case();
+    logic [15:0] value;
+    slave_write(MmrIntcBase + daddr_t'(SlaveLine), 16'h0002);  // edge, disabled
+    slave_read(MmrIntcBase + daddr_t'(SlaveLine), value);
+    check(value == 16'h0002, $sformatf("ICFG%0d %04h, expected 0002", SlaveLine, value));
+    slave_write(MmrIntcBase + 16'h0040, 16'(1 << SlaveLine));
+    pulse_other(SlaveLine);
+    repeat (IdleCycles) @(negedge clk);
+    slave_read(MmrIntcBase + 16'h0040, value);
+    check(value[SlaveLine], $sformatf("IPEND0 %04h after idle bus cycles, line %0d cleared again",
+                                      value, SlaveLine));
+    slave_write(MmrIntcBase + 16'h0040, 16'(1 << SlaveLine));
+    slave_read(MmrIntcBase + 16'h0040, value);
+    check(!value[SlaveLine], $sformatf("IPEND0 %04h after its clear", value));
+  endtask
+
   initial begin
     $assertoff;
     load_image();
@@ -469,6 +566,7 @@ module tb_irq_top;
     check(rpt_takes > 0, "no interrupt taken on the repeated last packet");
     check(dropped_takes > 0, "no take flushed an AC1 packet whose DTCM read had started");
     check(idle_latency != 0, "wake from idle not measured");
+    slave_pending_case();
 
     $display("interrupts %0d, taken with AD or AC1 flushed %0d, AC1 kept %0d, AC1 read dropped %0d",
              pulses, flushed_takes, kept_takes, dropped_takes);
