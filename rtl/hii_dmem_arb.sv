@@ -30,7 +30,7 @@ module hii_dmem_arb #(
 );
 
   logic [REQUESTERS-1:0][BANKS-1:0] need;
-  logic [REQUESTERS-1:0][BANKS-1:0] taken_before;
+  logic [REQUESTERS-1:0][REQUESTERS-1:0] conflict;  // [req][older]
   logic [REQUESTERS-1:0][1:0][BANKS-1:0] select;
 
   // BANKS NEEDED
@@ -45,24 +45,40 @@ module hii_dmem_arb #(
     end
   end
 
-  // PRIORITY CHAIN
-  always_comb begin
-    logic [BANKS-1:0] taken_shared;
-    logic [1:0][BANKS-1:0] taken_core;
-    taken_shared = '0;
-    taken_core   = '0;
+  // CONFLICTS
+  // Pairs of requests are compared on their banks beside the priority chain, so each step of
+  // the chain is one AND-OR of the grants above rather than a vector of taken banks.
+  function automatic logic [REQUESTERS-1:0][REQUESTERS-1:0] seen_pairs();
+    logic [REQUESTERS-1:0][REQUESTERS-1:0] pairs;
     for (int unsigned req = 0; req < REQUESTERS; req++) begin
-      if (SHARED[req]) begin
-        taken_before[req] = taken_shared | taken_core[0] | taken_core[1];
-      end else begin
-        taken_before[req] = taken_shared | taken_core[SECOND[req]];
+      for (int unsigned older = 0; older < REQUESTERS; older++) begin
+        pairs[req][older] = SHARED[req] || SHARED[older] || SECOND[req] == SECOND[older];
       end
-      grant_o[req] = (|need[req]) && !req_block_i[req] && !(|(need[req] & taken_before[req]));
-      if (grant_o[req] && SHARED[req]) begin
-        taken_shared = taken_shared | need[req];
-      end else if (grant_o[req]) begin
-        taken_core[SECOND[req]] = taken_core[SECOND[req]] | need[req];
+    end
+    return pairs;
+  endfunction
+
+  localparam logic [REQUESTERS-1:0][REQUESTERS-1:0] Sees = seen_pairs();  // [req][older]
+
+  always_comb begin
+    conflict = '0;
+    for (int unsigned req = 0; req < REQUESTERS; req++) begin
+      for (int unsigned older = 0; older < req; older++) begin
+        conflict[req][older] = Sees[req][older] && |(need[req] & need[older]);
       end
+    end
+  end
+
+  // PRIORITY
+  always_comb begin
+    grant_o = '0;
+    for (int unsigned req = 0; req < REQUESTERS; req++) begin
+      logic lost;
+      lost = 1'b0;
+      for (int unsigned older = 0; older < req; older++) begin
+        lost = lost || conflict[req][older] && grant_o[older];
+      end
+      grant_o[req] = (|need[req]) && !req_block_i[req] && !lost;
     end
   end
 
@@ -115,12 +131,29 @@ module hii_dmem_arb #(
   end
 
   `HII_ASSERT(OneDriverPerBank_A, &driver_count_ok, clk_i, rst_ni)
+
+  // Banks of the granted requesters above each one that it sees
+  logic [REQUESTERS-1:0][BANKS-1:0] taken_before;
+
+  always_comb begin
+    for (int unsigned req = 0; req < REQUESTERS; req++) begin
+      taken_before[req] = '0;
+      for (int unsigned older = 0; older < req; older++) begin
+        if (grant_o[older] && Sees[req][older]) begin
+          taken_before[req] = taken_before[req] | need[older];
+        end
+      end
+    end
+  end
+
+  for (genvar req = 0; req < REQUESTERS; req++) begin : gen_free_check
+    `HII_ASSERT(GrantFree_A, grant_o[req] |-> !(|(need[req] & taken_before[req])), clk_i, rst_ni)
+  end
 `endif
 
   for (genvar req = 0; req < REQUESTERS; req++) begin : gen_check
     `HII_ASSERT(TwoHalvesTwoBanks_A, &req_valid_i[req] |-> req_bank_i[req][0] != req_bank_i[req][1],
                 clk_i, rst_ni)
-    `HII_ASSERT(GrantFree_A, grant_o[req] |-> !(|(need[req] & taken_before[req])), clk_i, rst_ni)
   end
 
 endmodule
