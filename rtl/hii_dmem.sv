@@ -96,7 +96,6 @@ module hii_dmem #(
   logic [BANKS-1:0][RowWidth-1:0] sram_addr;
   logic [BANKS-1:0][CodeWidth-1:0] sram_wdata;
   logic [BANKS-1:0][CodeWidth-1:0] sram_rdata;
-  logic [BANKS-1:0] write_en;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     hii_sram_sp #(
@@ -112,8 +111,6 @@ module hii_dmem #(
         .rdata_o(sram_rdata[bank])
     );
   end
-
-  assign write_en = sram_req & sram_we;
 
   // ---------------------------------------------------------------------------
   // ARBITER
@@ -270,9 +267,9 @@ module hii_dmem #(
   // ---------------------------------------------------------------------------
   // WRITES OF THIS CYCLE
   // ---------------------------------------------------------------------------
-  // The write-back checks of R and of the DMA read find a write on its requester and grant
-  // rather than on the bank mux, so the mux and its row compare stay off the path into the
-  // write-back buffer. A bank has one driver, so the answer is the same.
+  // Every check of a held word finds a write on its requester and grant rather than on the
+  // bank mux, so the mux and its row compare stay off the paths from the grants. A bank has
+  // one driver, so the answer is the same.
   logic [Requesters-1:0][1:0] req_store;
 
   for (genvar req = 0; req < Requesters; req++) begin : gen_store
@@ -292,6 +289,16 @@ module hii_dmem #(
     return writers;
   endfunction
 
+  // The requesters compare their rows and banks beside the arbiter, and only the grants
+  // arrive late
+  function automatic logic written(
+      input logic [Requesters-1:0] granted, input logic [Requesters-1:0][1:0] store,
+      input logic [Requesters-1:0][1:0][BankWidth-1:0] bank,
+      input logic [Requesters-1:0][RowWidth-1:0] row, input logic [BankWidth-1:0] word_bank,
+      input logic [RowWidth-1:0] word_row);
+    return |(granted & writers_of(store, bank, row, word_bank, word_row));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // READ PORTS
   // ---------------------------------------------------------------------------
@@ -306,6 +313,10 @@ module hii_dmem #(
   logic [Reads-1:0][1:0][CheckWidth-1:0] rd_err_syndrome;
   logic [Reads-1:0][1:0] rd_wb_valid;
   logic [Reads-1:0][1:0][DataWidth-1:0] rd_wb_data;
+  logic [Reads-1:0][1:0][BankWidth-1:0] rd_ac2_bank;
+  logic [Reads-1:0][RowWidth-1:0] rd_ac2_row;
+  logic [Reads-1:0][1:0] rd_ac1_hit;
+  logic [Reads-1:0][1:0] rd_ac2_hit;
   logic [Reads-1:0][1:0] rd_write_hit;
   logic [Reads-1:0][1:0] rd_checks;
   logic [Reads-1:0][BANKS-1:0] rd_need;
@@ -337,9 +348,11 @@ module hii_dmem #(
         .req_bank_o    (req_bank[ReqRead+port]),
         .req_row_o     (row),
         .grant_i       (grant[ReqRead+port]),
+        .ac2_bank_o    (rd_ac2_bank[port]),
+        .ac2_row_o     (rd_ac2_row[port]),
+        .ac1_hit_i     (rd_ac1_hit[port]),
+        .ac2_hit_i     (rd_ac2_hit[port]),
         .r_hit_i       (rd_write_hit[port]),
-        .write_en_i    (write_en),
-        .write_row_i   (sram_addr),
         .sram_rdata_i  (sram_rdata),
         .rdata_o       (rdata[port]),
         .err_valid_o   (rd_err_valid[port]),
@@ -354,9 +367,15 @@ module hii_dmem #(
     );
 
     for (genvar half = 0; half < 2; half++) begin : gen_write_hit
-      assign rd_write_hit[port][half] = |(grant & writers_of(
-          req_store, req_bank, req_row, rd_err_bank[port][half], rd_err_row[port]
-      ));
+      assign rd_ac1_hit[port][half] = written(
+          grant, req_store, req_bank, req_row, req_bank[ReqRead+port][half], row
+      );
+      assign rd_ac2_hit[port][half] = written(
+          grant, req_store, req_bank, req_row, rd_ac2_bank[port][half], rd_ac2_row[port]
+      );
+      assign rd_write_hit[port][half] = written(
+          grant, req_store, req_bank, req_row, rd_err_bank[port][half], rd_err_row[port]
+      );
     end
 
     always_comb begin
@@ -434,6 +453,9 @@ module hii_dmem #(
   logic ext_write;
   logic [1:0][CodeWidth-1:0] ext_code;
   logic [1:0] ext_block;
+  logic [1:0][BankWidth-1:0] ext_read_bank;
+  logic [RowWidth-1:0] ext_read_row;
+  logic [1:0] ext_read_hit;
   logic [1:0] ext_hit;
   logic [1:0] ext_err_valid;
   logic [1:0] ext_err_uncorr;
@@ -475,9 +497,10 @@ module hii_dmem #(
       .w_bank_i       (req_bank[ReqE+:Stores]),
       .w_row_i        (req_row[ReqE+:Stores]),
       .w_drop_o       (wr_drop),
-      .write_en_i     (write_en),
-      .write_row_i    (sram_addr),
       .sram_rdata_i   (sram_rdata),
+      .read_bank_o    (ext_read_bank),
+      .read_row_o     (ext_read_row),
+      .read_hit_i     (ext_read_hit),
       .check_hit_i    (ext_hit),
       .err_valid_o    (ext_err_valid),
       .err_uncorr_o   (ext_err_uncorr),
@@ -504,9 +527,12 @@ module hii_dmem #(
   end
 
   for (genvar half = 0; half < 2; half++) begin : gen_ext_hit
-    assign ext_hit[half] = |(grant & writers_of(
-        req_store, req_bank, req_row, ext_err_bank[half], ext_err_row
-    ));
+    assign ext_read_hit[half] = written(
+        grant, req_store, req_bank, req_row, ext_read_bank[half], ext_read_row
+    );
+    assign ext_hit[half] = written(
+        grant, req_store, req_bank, req_row, ext_err_bank[half], ext_err_row
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -522,6 +548,7 @@ module hii_dmem #(
   logic [WbDepth-1:0][BankWidth-1:0] wb_bank;
   logic [WbDepth-1:0][RowWidth-1:0] wb_row;
   logic [WbDepth-1:0][CodeWidth-1:0] wb_code;
+  logic [WbDepth-1:0] wb_hit;
   logic wb_drop;
 
   always_comb begin
@@ -559,16 +586,18 @@ module hii_dmem #(
       .req_row_o  (wb_row),
       .req_code_o (wb_code),
       .grant_i    (grant[ReqWb+:WbDepth]),
-      .write_en_i (write_en),
-      .write_row_i(sram_addr)
+      .hit_i      (wb_hit)
   );
 
   for (genvar entry = 0; entry < WbDepth; entry++) begin : gen_wb_req
+    assign wb_hit[entry] = written(
+        grant, req_store, req_bank, req_row, wb_bank[entry], wb_row[entry]
+    );
     assign req_valid[ReqWb+entry] = {1'b0, wb_valid[entry]};
-    assign req_bank[ReqWb+entry]  = {wb_bank[entry], wb_bank[entry]};
-    assign req_row[ReqWb+entry]   = wb_row[entry];
+    assign req_bank[ReqWb+entry] = {wb_bank[entry], wb_bank[entry]};
+    assign req_row[ReqWb+entry] = wb_row[entry];
     assign req_write[ReqWb+entry] = 1'b1;
-    assign req_code[ReqWb+entry]  = {wb_code[entry], wb_code[entry]};
+    assign req_code[ReqWb+entry] = {wb_code[entry], wb_code[entry]};
     assign req_block[ReqWb+entry] = 1'b0;
   end
 
@@ -580,6 +609,7 @@ module hii_dmem #(
   logic [BankWidth-1:0] scrub_bank;
   logic [RowWidth-1:0] scrub_row;
   logic [CodeWidth-1:0] scrub_code;
+  logic scrub_hit;
   logic scrub_err_valid;
   logic scrub_err_uncorr;
   logic [BankWidth-1:0] scrub_err_bank;
@@ -603,8 +633,7 @@ module hii_dmem #(
       .req_row_o      (scrub_row),
       .req_code_o     (scrub_code),
       .grant_i        (grant[ReqScrub]),
-      .write_en_i     (write_en),
-      .write_row_i    (sram_addr),
+      .hit_i          (scrub_hit),
       .sram_rdata_i   (sram_rdata),
       .reading_o      (scrub_reading),
       .cfg_event_o    (cfg_event_o),
@@ -615,11 +644,13 @@ module hii_dmem #(
       .err_syndrome_o (scrub_err_syndrome)
   );
 
+  assign scrub_hit = written(grant, req_store, req_bank, req_row, scrub_bank, scrub_row);
+
   assign req_valid[ReqScrub] = {1'b0, scrub_valid};
-  assign req_bank[ReqScrub]  = {scrub_bank, scrub_bank};
-  assign req_row[ReqScrub]   = scrub_row;
+  assign req_bank[ReqScrub] = {scrub_bank, scrub_bank};
+  assign req_row[ReqScrub] = scrub_row;
   assign req_write[ReqScrub] = scrub_write;
-  assign req_code[ReqScrub]  = {scrub_code, scrub_code};
+  assign req_code[ReqScrub] = {scrub_code, scrub_code};
   assign req_block[ReqScrub] = 1'b0;
 
   // ---------------------------------------------------------------------------
@@ -679,26 +710,74 @@ module hii_dmem #(
 
 `ifndef SYNTHESIS
   // write checks by requester agree with the banks
-  logic [Reads-1:0][1:0] rd_bank_hit;
-  logic [1:0] ext_bank_hit;
+  logic [BANKS-1:0] write_en;
+  logic [Reads-1:0][2:0][1:0] rd_hit;  // [port][stage][half], stages AC1, AC2 and R
+  logic [Reads-1:0][2:0][1:0] rd_bank_hit;
+  logic [Reads-1:0][2:0] rd_known;
+  logic [1:0][1:0] ext_bank_hit;  // [stage][half], stages read and check
+  logic [1:0] ext_known;
+  logic [WbDepth-1:0] wb_bank_hit;
+  logic scrub_bank_hit;
 
-  for (genvar half = 0; half < 2; half++) begin : gen_hit_check
-    for (genvar port = 0; port < Reads; port++) begin : gen_port
-      assign rd_bank_hit[port][half] = write_en[rd_err_bank[port][half]] &&
-          sram_addr[rd_err_bank[port][half]] == rd_err_row[port];
+  function automatic logic bank_written(
+      input logic [BANKS-1:0] enable, input logic [BANKS-1:0][RowWidth-1:0] bank_row,
+      input logic [BankWidth-1:0] word_bank, input logic [RowWidth-1:0] word_row);
+    return enable[word_bank] && bank_row[word_bank] == word_row;
+  endfunction
+
+  assign write_en = sram_req & sram_we;
+
+  for (genvar port = 0; port < Reads; port++) begin : gen_rd_hit_check
+    assign rd_hit[port] = {rd_write_hit[port], rd_ac2_hit[port], rd_ac1_hit[port]};
+    assign rd_known[port][0] = !$isunknown({req_bank[ReqRead+port], req_row[ReqRead+port]});
+    assign rd_known[port][1] = !$isunknown({rd_ac2_bank[port], rd_ac2_row[port]});
+    assign rd_known[port][2] = !$isunknown({rd_err_bank[port], rd_err_row[port]});
+    for (genvar half = 0; half < 2; half++) begin : gen_half
+      assign rd_bank_hit[port][0][half] = bank_written(
+          write_en, sram_addr, req_bank[ReqRead+port][half], req_row[ReqRead+port]
+      );
+      assign rd_bank_hit[port][1][half] = bank_written(
+          write_en, sram_addr, rd_ac2_bank[port][half], rd_ac2_row[port]
+      );
+      assign rd_bank_hit[port][2][half] = bank_written(
+          write_en, sram_addr, rd_err_bank[port][half], rd_err_row[port]
+      );
     end
-    assign ext_bank_hit[half] = write_en[ext_err_bank[half]] &&
-        sram_addr[ext_err_bank[half]] == ext_err_row;
+    for (genvar stage = 0; stage < 3; stage++) begin : gen_stage
+      `HII_ASSERT(ReadHitMatchesBanks_A,
+                  rd_known[port][stage] |-> rd_hit[port][stage] == rd_bank_hit[port][stage], clk_i,
+                  rst_ni)
+    end
   end
 
-  // The bank and row of a check stage are unknown until a first request passes through it
-  logic check_unknown;
+  for (genvar half = 0; half < 2; half++) begin : gen_ext_hit_check
+    assign ext_bank_hit[0][half] = bank_written(
+        write_en, sram_addr, ext_read_bank[half], ext_read_row
+    );
+    assign ext_bank_hit[1][half] = bank_written(
+        write_en, sram_addr, ext_err_bank[half], ext_err_row
+    );
+  end
 
-  assign check_unknown = $isunknown({rd_err_bank, rd_err_row, ext_err_bank, ext_err_row});
+  assign ext_known[0] = !$isunknown({ext_read_bank, ext_read_row});
+  assign ext_known[1] = !$isunknown({ext_err_bank, ext_err_row});
 
-  `HII_ASSERT(WriteHitMatchesBanks_A,
-              check_unknown || rd_write_hit == rd_bank_hit && ext_hit == ext_bank_hit, clk_i,
+  `HII_ASSERT(ExtReadHitMatchesBanks_A, ext_known[0] |-> ext_read_hit == ext_bank_hit[0], clk_i,
               rst_ni)
+  `HII_ASSERT(ExtCheckHitMatchesBanks_A, ext_known[1] |-> ext_hit == ext_bank_hit[1], clk_i, rst_ni)
+
+  for (genvar entry = 0; entry < WbDepth; entry++) begin : gen_wb_hit_check
+    assign wb_bank_hit[entry] = bank_written(write_en, sram_addr, wb_bank[entry], wb_row[entry]);
+
+    `HII_ASSERT(
+        WriteBackHitMatchesBanks_A,
+        !$isunknown({wb_bank[entry], wb_row[entry]}) |-> wb_hit[entry] == wb_bank_hit[entry], clk_i,
+        rst_ni)
+  end
+
+  assign scrub_bank_hit = bank_written(write_en, sram_addr, scrub_bank, scrub_row);
+
+  `HII_ASSERT(ScrubHitMatchesBanks_A, scrub_hit == scrub_bank_hit, clk_i, rst_ni)
 `endif
   `HII_ASSERT_KNOWN(HoldKnown_A, {ac1_hold_o, w_hold_o, ext_ready_o}, clk_i, rst_ni)
   `HII_COVER(WriteBackDropped_C, wb_drop, clk_i, rst_ni)

@@ -39,10 +39,11 @@ module hii_dmem_dma #(
     input logic [STORES-1:0][RowWidth-1:0] w_row_i,
     output logic [STORES-1:0][1:0] w_drop_o,  // overwritten by a forced write in this cycle
     // banks
-    input logic [BANKS-1:0] write_en_i,
-    input logic [BANKS-1:0][RowWidth-1:0] write_row_i,
     input logic [BANKS-1:0][CodeWidth-1:0] sram_rdata_i,
-    // granted writes to the words in the check stage
+    // granted writes to the words read in the cycle before and to those in the check stage
+    output logic [1:0][BankWidth-1:0] read_bank_o,
+    output logic [RowWidth-1:0] read_row_o,
+    input logic [1:0] read_hit_i,
     input logic [1:0] check_hit_i,
     // check stage
     output logic [1:0] err_valid_o,
@@ -193,10 +194,9 @@ module hii_dmem_dma #(
   // READ CHECK
   // ---------------------------------------------------------------------------
   // Read data one cycle after the grant, decoded in the next one
-  for (genvar half = 0; half < 2; half++) begin : gen_ext_hit
-    assign ext_hit_s1[half] = write_en_i[ext_s1_q.bank[half]] &&
-        write_row_i[ext_s1_q.bank[half]] == ext_s1_q.row;
-  end
+  assign read_bank_o = ext_s1_q.bank;
+  assign read_row_o  = ext_s1_q.row;
+  assign ext_hit_s1  = read_hit_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -23,11 +23,13 @@ module hii_dmem_port #(
     output logic [1:0][BankWidth-1:0] req_bank_o,
     output logic [RowWidth-1:0] req_row_o,
     input logic grant_i,
-    // granted writes to the words in R
+    // granted writes to the words of each stage
+    output logic [1:0][BankWidth-1:0] ac2_bank_o,
+    output logic [RowWidth-1:0] ac2_row_o,
+    input logic [1:0] ac1_hit_i,
+    input logic [1:0] ac2_hit_i,
     input logic [1:0] r_hit_i,
     // banks
-    input logic [BANKS-1:0] write_en_i,
-    input logic [BANKS-1:0][RowWidth-1:0] write_row_i,
     input logic [BANKS-1:0][CodeWidth-1:0] sram_rdata_i,
     // R stage
     output hii_pkg::dm_rdata_t rdata_o,
@@ -78,11 +80,10 @@ module hii_dmem_port #(
   logic [1:0] hit_ac1;
   logic [1:0] hit_ac2;
 
-  for (genvar half = 0; half < 2; half++) begin : gen_hit
-    assign hit_ac1[half] = write_en_i[ac1.bank[half]] && write_row_i[ac1.bank[half]] == ac1.row;
-    assign hit_ac2[half] = write_en_i[ac2_q.bank[half]] &&
-        write_row_i[ac2_q.bank[half]] == ac2_q.row;
-  end
+  assign ac2_bank_o = ac2_q.bank;
+  assign ac2_row_o  = ac2_q.row;
+  assign hit_ac1    = ac1_hit_i;
+  assign hit_ac2    = ac2_hit_i;
 
   // CAPTURE OF THE READ CYCLE
   logic cap_q;

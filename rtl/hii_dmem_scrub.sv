@@ -23,9 +23,9 @@ module hii_dmem_scrub #(
     output logic                [               RowWidth-1:0]                req_row_o,
     output logic                [              CodeWidth-1:0]                req_code_o,
     input  logic                                                             grant_i,
+    // granted write to the word
+    input  logic                                                             hit_i,
     // banks
-    input  logic                [                  BANKS-1:0]                write_en_i,
-    input  logic                [                  BANKS-1:0][ RowWidth-1:0] write_row_i,
     input  logic                [                  BANKS-1:0][CodeWidth-1:0] sram_rdata_i,
     // error report
     output logic                                                             reading_o,
@@ -253,7 +253,7 @@ module hii_dmem_scrub #(
 
   assign bank  = {addr_q[ADDR_WIDTH-1:RowWidth+1], addr_q[0]};
   assign row   = addr_q[RowWidth:1];
-  assign hit   = write_en_i[bank] && write_row_i[bank] == row;
+  assign hit   = hit_i;
   assign start = state_q == StIdle && ctrl_used[CtrlDtcm] && timer_q == '0;
 
   hii_secded_dec #(

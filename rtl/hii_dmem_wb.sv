@@ -24,9 +24,8 @@ module hii_dmem_wb #(
     output logic [  DEPTH-1:0][          RowWidth-1:0] req_row_o,
     output logic [  DEPTH-1:0][         CodeWidth-1:0] req_code_o,
     input  logic [  DEPTH-1:0]                         grant_i,
-    // every write to the banks in this cycle
-    input  logic [  BANKS-1:0]                         write_en_i,
-    input  logic [  BANKS-1:0][          RowWidth-1:0] write_row_i
+    // granted writes to the word of each entry
+    input  logic [  DEPTH-1:0]                         hit_i
 );
 
   localparam int unsigned RankWidth = $clog2(SOURCES + DEPTH + 1);
@@ -42,8 +41,6 @@ module hii_dmem_wb #(
   logic [RankWidth-1:0] push_count;
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : gen_entry
-    assign hit[entry] = write_en_i[bank_q[entry]] && write_row_i[bank_q[entry]] == row_q[entry];
-
     hii_secded_enc #(
         .DATA_WIDTH (hii_pkg::WordWidth),
         .CHECK_WIDTH(hii_pkg::DmemCheckWidth)
@@ -53,6 +50,7 @@ module hii_dmem_wb #(
     );
   end
 
+  assign hit         = hit_i;
   assign req_valid_o = valid_q;
   assign req_bank_o  = bank_q;
   assign req_row_o   = row_q;
