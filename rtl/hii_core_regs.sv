@@ -151,11 +151,12 @@ module hii_core_regs
   // ---------------------------------------------------------------------------
   // Window accesses serialize, so while one is in AC1 to W no other packet
   // uses the read port or the register bus. AC1 makes one window read per
-  // cycle, in the order C, D, B, and holds until the last one.
+  // cycle, in the order C, D, B, and holds until the last one. B always comes
+  // last, so only C and D are ever kept.
   localparam int unsigned NumReads = 3;
+  localparam int unsigned NumEarly = 2;
   localparam int unsigned ReadC = 0;
   localparam int unsigned ReadD = 1;
-  localparam int unsigned ReadB = 2;
 
   // verilator lint_off UNUSEDSIGNAL
   memop_t   [NumReads-1:0] ac1_reads;
@@ -166,7 +167,7 @@ module hii_core_regs
   // verilator lint_on UNUSEDSIGNAL
   logic     [NumReads-1:0] ac1_left;  // window reads still to make
   logic     [NumReads-1:0] ac1_now;  // the one made in this cycle
-  logic     [NumReads-1:0] ac1_served_q;
+  logic     [NumEarly-1:0] ac1_served_q;
   logic                    ac1_more;
   logic                    ac1_read_now;
   logic                    ac1_window;
@@ -183,9 +184,9 @@ module hii_core_regs
   always_comb begin
     ac1_reads = {ac1_pkt_i.rd_b, ac1_pkt_i.rd_d, ac1_pkt_i.rd_c};
     for (int unsigned index = 0; index < NumReads; index++) begin
-      ac1_left[index] = ac1_pkt_i.valid && ac1_reads[index].valid &&
-          in_mmr(ac1_reads[index].addr) && !ac1_served_q[index];
+      ac1_left[index] = ac1_pkt_i.valid && ac1_reads[index].valid && in_mmr(ac1_reads[index].addr);
     end
+    ac1_left[NumEarly-1:0] &= ~ac1_served_q;
     ac1_now  = ac1_left & ~(ac1_left - NumReads'(1));
     ac1_more = (ac1_left & ~ac1_now) != '0;
     ac1_op   = '0;
@@ -349,7 +350,7 @@ module hii_core_regs
   end
 
   // Reads made before the last one, kept until the packet leaves AC1
-  logic     [NumReads-1:0][31:0] ac1_early_q;
+  logic     [NumEarly-1:0][31:0] ac1_early_q;
   logic                          ac1_error_q;
   logic                          ac1_fail_q;
   reg_idx_e                      ac1_fail_idx_q;
@@ -366,8 +367,8 @@ module hii_core_regs
       ac1_error_q  <= 1'b0;
       ac1_fail_q   <= 1'b0;
     end else if (ac1_more && ac1_go_i) begin
-      ac1_served_q <= ac1_served_q | ac1_now;
-      for (int unsigned index = 0; index < NumReads; index++) begin
+      ac1_served_q <= ac1_served_q | ac1_now[NumEarly-1:0];
+      for (int unsigned index = 0; index < NumEarly; index++) begin
         if (ac1_now[index]) begin
           ac1_early_q[index] <= ac1_data;
         end
@@ -380,7 +381,7 @@ module hii_core_regs
     end
   end
 
-  assign mmr_rdata_b_o = ac1_served_q[ReadB] ? ac1_early_q[ReadB] : ac1_data;
+  assign mmr_rdata_b_o = ac1_data;
   assign mmr_rdata_c_o = ac1_served_q[ReadC] ? ac1_early_q[ReadC] : ac1_data;
   assign mmr_rdata_d_o = ac1_served_q[ReadD] ? ac1_early_q[ReadD] : ac1_data;
   assign mmr_error_o   = ac1_error_q || ac1_error;
