@@ -4,30 +4,37 @@
 module hii_agu
   import hii_pkg::*;
   import hii_core_pkg::first_reg;
+  import hii_core_pkg::WWrites;
+  import hii_core_pkg::w_writes_t;
+  import hii_core_pkg::slot_names_ptr;
+  import hii_core_pkg::slot_names_any;
 #(
     parameter int unsigned DTCM_WORDS    = 32768,
     parameter int unsigned REPLAY_STAGES = 3       // W, X, R, then younger stages kept
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  packet_t                                       ad_pkt_i,
-    input  logic                                          ad_advance_i,
-    output packet_t                                       ad_pkt_o,
-    output logic                                          ad_mmr_o,
-    output reg_idx_e                                      par_reg_o,     // first failing register
-    output logic                                          frame_bad_o,   // ccall frame unmapped
-    input  word_t                                         t0_i,
-    input  word_t                                         t1_i,
-    input  logic       [               1:0]               t_par_bad_i,   // t0, t1 fail parity
-    input  word_t                                         st1_i,
-    input  reg_write_t [TraceRegWrites-1:0]               w_bus_i,
-    input  logic                                          w_commit_i,
-    input  logic                                          flush_i,
-    input  logic                                          mispredict_i,  // or an interrupt take
-    input  ad_write_t  [ REPLAY_STAGES-1:0][AdWrites-1:0] replay_i,
-    input  reg_idx_e                                      rd_idx_i,
-    output acc_t                                          rd_val_o,
-    output logic                                          rd_par_bad_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  packet_t                                     ad_pkt_i,
+    input  logic                                        ad_advance_i,
+    output packet_t                                     ad_pkt_o,
+    output logic                                        ad_mmr_o,
+    output reg_idx_e                                    par_reg_o,     // first failing register
+    output logic                                        frame_bad_o,   // ccall frame unmapped
+    input  word_t                                       t0_i,
+    input  word_t                                       t1_i,
+    input  logic      [              1:0]               t_par_bad_i,   // t0, t1 fail parity
+    input  word_t                                       st1_i,
+    // the flow unit's slots never name a register of this unit
+    // verilator lint_off UNUSEDSIGNAL
+    input  w_writes_t                                   w_writes_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                        w_commit_i,
+    input  logic                                        flush_i,
+    input  logic                                        mispredict_i,  // or an interrupt take
+    input  ad_write_t [REPLAY_STAGES-1:0][AdWrites-1:0] replay_i,
+    input  reg_idx_e                                    rd_idx_i,
+    output acc_t                                        rd_val_o,
+    output logic                                        rd_par_bad_o
 );
 
   localparam int unsigned NumCirc = 9;  // r0..r7 and c have a circular buffer
@@ -252,12 +259,32 @@ module hii_agu
   // A committed pointer write also goes to the speculative copy, except the
   // echo of the committing packet's own AD write: a younger packet may have
   // stepped that pointer again since, and its newer value must stay. The last
-  // bus entry of a pointer decides, as it does for the committed copy.
+  // W write naming a register decides, in both copies. Each write's parity and
+  // echo are found beside its value and chosen with it.
+  logic [WWrites-1:0] slot_par;
+  logic [WWrites-1:0] slot_st2_par;
+  logic [WWrites-1:0][AdWrites-1:0] slot_replayed;  // the value of a W-stage AD write
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < WWrites; slot++) begin
+      slot_par[slot] = ^w_writes_i[slot].value[WordWidth-1:0];
+      slot_st2_par[slot] = ^(w_writes_i[slot].value[WordWidth-1:0] & St2WriteMask);
+      for (int unsigned step = 0; step < AdWrites; step++) begin
+        slot_replayed[slot][step] = replay_i[0][step].valid &&
+            replay_i[0][step].value == w_writes_i[slot].value[WordWidth-1:0];
+      end
+    end
+  end
+
   always_comb begin
     logic  echo;
+    logic  com_we;
     word_t value;
-    echo  = 1'b0;
+    logic  value_par;
+    com_we = 1'b0;
+    echo = 1'b0;
     value = '0;
+    value_par = 1'b0;
     for (int unsigned index = 0; index < NumPtr; index++) begin
       com_d[index] = com_q[index];
       com_par_d[index] = com_par_q[index];
@@ -275,41 +302,52 @@ module hii_agu
 
     // W commits
     if (w_commit_i) begin
-      for (int unsigned entry = 0; entry < TraceRegWrites; entry++) begin
-        value = w_bus_i[entry].value[WordWidth-1:0];
-        for (int unsigned index = 0; index < NumPtr; index++) begin
-          if (w_bus_i[entry].valid && w_bus_i[entry].idx == reg_idx_e'(RegR0 + 6'(index))) begin
-            com_d[index] = value;
-            com_par_d[index] = ^value;
+      for (int unsigned index = 0; index < NumPtr; index++) begin
+        com_we = 1'b0;
+        echo = 1'b0;
+        value = '0;
+        value_par = 1'b0;
+        for (int unsigned slot = 0; slot < WWrites; slot++) begin
+          if (slot_names_ptr(
+                  slot
+              ) && w_writes_i[slot].valid &&
+                  w_writes_i[slot].idx == reg_idx_e'(RegR0 + 6'(index))) begin
+            com_we = 1'b1;
+            value = w_writes_i[slot].value[WordWidth-1:0];
+            value_par = slot_par[slot];
             echo = 1'b0;
-            for (int unsigned slot = 0; slot < AdWrites; slot++) begin
-              if (replay_i[0][slot].valid && replay_i[0][slot].ptr == 4'(index) &&
-                  replay_i[0][slot].value == value) begin
+            for (int unsigned step = 0; step < AdWrites; step++) begin
+              if (slot_replayed[slot][step] && replay_i[0][step].ptr == 4'(index)) begin
                 echo = 1'b1;
               end
             end
-            if (echo) begin
-              spec_d[index] = spec_q[index];
-              spec_par_d[index] = spec_par_q[index];
-            end else begin
-              spec_d[index] = value;
-              spec_par_d[index] = ^value;
+          end
+        end
+        if (com_we) begin
+          com_d[index] = value;
+          com_par_d[index] = value_par;
+          if (!echo) begin
+            spec_d[index] = value;
+            spec_par_d[index] = value_par;
+          end
+        end
+      end
+      for (int unsigned slot = 0; slot < WWrites; slot++) begin
+        if (slot_names_any(slot) && w_writes_i[slot].valid) begin
+          for (int unsigned index = 0; index < NumCirc; index++) begin
+            if (w_writes_i[slot].idx == reg_idx_e'(RegBk0 + 6'(index))) begin
+              bk_d[index] = w_writes_i[slot].value[WordWidth-1:0];
+              bk_par_d[index] = slot_par[slot];
+            end
+            if (w_writes_i[slot].idx == reg_idx_e'(RegBsa0 + 6'(index))) begin
+              bsa_d[index] = w_writes_i[slot].value[WordWidth-1:0];
+              bsa_par_d[index] = slot_par[slot];
             end
           end
-        end
-        for (int unsigned index = 0; index < NumCirc; index++) begin
-          if (w_bus_i[entry].valid && w_bus_i[entry].idx == reg_idx_e'(RegBk0 + 6'(index))) begin
-            bk_d[index] = value;
-            bk_par_d[index] = ^value;
+          if (w_writes_i[slot].idx == RegSt2) begin
+            st2_d = w_writes_i[slot].value[WordWidth-1:0] & St2WriteMask;
+            st2_par_d[0] = slot_st2_par[slot];
           end
-          if (w_bus_i[entry].valid && w_bus_i[entry].idx == reg_idx_e'(RegBsa0 + 6'(index))) begin
-            bsa_d[index] = value;
-            bsa_par_d[index] = ^value;
-          end
-        end
-        if (w_bus_i[entry].valid && w_bus_i[entry].idx == RegSt2) begin
-          st2_d = value & St2WriteMask;
-          st2_par_d[0] = ^(value & St2WriteMask);
         end
       end
     end

@@ -368,19 +368,19 @@ module hii_core
   // ---------------------------------------------------------------------------
   localparam int unsigned ReplayStages = 5;  // W, X, R, AC2, AC1
 
-  packet_t                                       ad_pkt;
-  logic                                          ad_mmr;
-  logic                                          ad_advance;
-  word_t                                         t0;
-  word_t                                         t1;
-  logic       [               1:0]               t_par_bad;
-  reg_idx_e                                      ad_par_reg;
-  logic                                          ad_frame_bad;
-  reg_write_t [TraceRegWrites-1:0]               w_bus;
-  ad_write_t  [  ReplayStages-1:0][AdWrites-1:0] replay;
-  reg_idx_e                                      agu_rd_idx;
-  acc_t                                          agu_rd_val;
-  logic                                          agu_rd_par_bad;
+  packet_t                                    ad_pkt;
+  logic                                       ad_mmr;
+  logic                                       ad_advance;
+  word_t                                      t0;
+  word_t                                      t1;
+  logic      [             1:0]               t_par_bad;
+  reg_idx_e                                   ad_par_reg;
+  logic                                       ad_frame_bad;
+  w_writes_t                                  w_writes;
+  ad_write_t [ReplayStages-1:0][AdWrites-1:0] replay;
+  reg_idx_e                                   agu_rd_idx;
+  acc_t                                       agu_rd_val;
+  logic                                       agu_rd_par_bad;
 
   assign ad_advance = pkt_q[StAd].valid && !hold[StAd] && !flush[StAd];
 
@@ -412,7 +412,7 @@ module hii_core
       .t1_i        (t1),
       .t_par_bad_i (t_par_bad),
       .st1_i       (side_q[StAd].state.st1),
-      .w_bus_i     (w_bus),
+      .w_writes_i  (w_writes),
       .w_commit_i  (w_commit || dbg_write.valid),
       .flush_i     (w_flush || wait_flush),
       .mispredict_i(r_mispredict || preempt),
@@ -782,7 +782,8 @@ module hii_core
       .w_parity_fault_o(parity_fault),
       .w_parity_reg_o  (parity_reg),
       .w_commit_i      (w_commit || dbg_write.valid),
-      .w_bus_i         (w_bus),
+      .w_results_i     (w_commit),
+      .w_window_i      (w_writes[WSlotWindow+:2]),
       .flush_i         (w_flush || wait_flush),
       .acc_r_o         (acc_r),
       .t_r_o           (t_r),
@@ -911,7 +912,7 @@ module hii_core
       .st_data_f_i(st_data_f),
       .w_ext_o(w_ext),
       .w_pfu_i(w_pfu),
-      .w_bus_o(w_bus),
+      .w_writes_o(w_writes),
       .dm_wr_e_o(dm_wr_e_o),
       .dm_wr_f_o(dm_wr_f_o),
       .xst_req_o(xst_req_o),
@@ -1283,6 +1284,15 @@ module hii_core
   assign mmr_read = regs_mmr_req.valid && !regs_mmr_req.write;
   assign mmr_write = regs_mmr_req.valid && regs_mmr_req.write;
 
+  logic w_writes_any;
+
+  always_comb begin
+    w_writes_any = 1'b0;
+    for (int unsigned slot = 0; slot < WWrites; slot++) begin
+      w_writes_any |= w_writes[slot].valid;
+    end
+  end
+
   `HII_ASSERT(ReportedPacketLeaves_A, w_report_sent_q |-> !flush[StW], clk_i, rst_ni)
   `HII_ASSERT(FetchEccFaults_A, w_fetch_ecc |-> pkt_q[StW].fault == FaultEcc, clk_i, rst_ni)
   `HII_ASSERT(TraceOnePerCycle_A, !trace_o.valid || $past(w_leave), clk_i, rst_ni)
@@ -1291,7 +1301,7 @@ module hii_core
     `HII_ASSERT(SplitOneCycle_A, w_split && !w_force_hold |=> !w_split, clk_i, rst_ni)
   end
   `HII_ASSERT(NoStoreFromFault_A, !(dm_wr_e_o.valid || dm_wr_f_o.valid) || w_store, clk_i, rst_ni)
-  `HII_ASSERT(FaultedPacketSilent_A, w_fault == FaultNone || !(|w_bus), clk_i, rst_ni)
+  `HII_ASSERT(FaultedPacketSilent_A, w_fault == FaultNone || !w_writes_any, clk_i, rst_ni)
   `HII_ASSERT(ParityEventOnFault_A, !err_event_o.valid || !w_commit, clk_i, rst_ni)
   `HII_ASSERT(
       NoReadFromFaulted_A,

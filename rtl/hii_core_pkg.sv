@@ -13,6 +13,42 @@ package hii_core_pkg;
 
   typedef reg_write_t [ExtWrites-1:0] ext_writes_t;
 
+  // Every W write at a fixed position, a later one winning: the DU results,
+  // the AGU pointer steps, the flow unit's changes and the two window stores
+  localparam int unsigned PfuWrites = 10;
+  localparam int unsigned WWrites = ExtWrites + AdWrites + PfuWrites;
+  localparam int unsigned WSlotAd = ExtWrites - 2;
+  localparam int unsigned WSlotPfu = WSlotAd + AdWrites;
+  localparam int unsigned WSlotWindow = WSlotPfu + PfuWrites;
+
+  typedef reg_write_t [WWrites-1:0] w_writes_t;
+
+  // The register that each flow unit slot names
+  localparam reg_idx_e [PfuWrites-1:0] PfuSlotRegs = {
+    RegRea1, RegRsa1, RegRea0, RegRsa0, RegBrc1, RegBrc0, RegRptc, RegSt1, RegCfct, RegReta
+  };
+
+  // Slots that can name a pointer, and slots that can name any register
+  function automatic logic slot_names_ptr(input int unsigned slot);
+    return slot < WSlotPfu || slot >= WSlotWindow;
+  endfunction
+
+  function automatic logic slot_names_any(input int unsigned slot);
+    return slot < WSlotAd || slot >= WSlotWindow;
+  endfunction
+
+  // X results of the packet in W for the DU's own files, by register
+  typedef struct packed {
+    logic [3:0]  acc_valid;
+    acc_t [3:0]  acc;
+    logic [3:0]  t_valid;
+    word_t [3:0] t;
+    logic [1:0]  trn_valid;
+    word_t [1:0] trn;
+    logic        st0_valid;
+    word_t       st0;
+  } du_own_t;
+
   typedef enum logic [2:0] {
     StD   = 3'd0,
     StAd  = 3'd1,

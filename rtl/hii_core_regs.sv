@@ -1,4 +1,4 @@
-// Core register window, X-stage read mux, W broadcast bus and retirement trace.
+// Core register window, X-stage read mux, W register writes and retirement trace.
 `include "hii_assert.svh"
 
 module hii_core_regs
@@ -59,8 +59,8 @@ module hii_core_regs
     input logic [31:0] st_data_e_i,
     input logic [31:0] st_data_f_i,
     output ext_writes_t w_ext_o,
-    input reg_write_t [9:0] w_pfu_i,
-    output reg_write_t [TraceRegWrites-1:0] w_bus_o,
+    input reg_write_t [PfuWrites-1:0] w_pfu_i,
+    output w_writes_t w_writes_o,
     output dm_write_t dm_wr_e_o,
     output dm_write_t dm_wr_f_o,
     output xst_pair_t xst_req_o,  // stores into the external window, E first
@@ -150,7 +150,7 @@ module hii_core_regs
   // WINDOW ACCESSES
   // ---------------------------------------------------------------------------
   // Window accesses serialize, so while one is in AC1 to W no other packet
-  // uses the read port or the register bus. AC1 makes one window read per
+  // uses the read port or the W register writes. AC1 makes one window read per
   // cycle, in the order C, D, B, and holds until the last one. B always comes
   // last, so only C and D are ever kept.
   localparam int unsigned NumReads = 3;
@@ -223,8 +223,18 @@ module hii_core_regs
 
   // Copy of the committed circular registers and st2 for X-stage sources, with
   // even parity. A packet can name two of them while the AGU has one read port,
-  // which serves the register window. Unpacked storage, as in the AGU.
+  // which serves the register window. Unpacked storage, as in the AGU. Only
+  // the DU results and the window stores name them, the last one deciding,
+  // and each one's parity is found beside its value.
   localparam int unsigned NumCirc = 9;
+
+  logic [ExtWrites-1:0] ext_par;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ExtWrites; slot++) begin
+      ext_par[slot] = ^w_ext_o[slot].value[WordWidth-1:0];
+    end
+  end
 
   word_t bk_q[NumCirc];
   logic bk_par_q[NumCirc];
@@ -244,17 +254,21 @@ module hii_core_regs
       st2_q[0]     <= '0;
       st2_par_q[0] <= 1'b0;
     end else if (w_commit_i || dbg_write_i.valid) begin
-      for (int unsigned index = 0; index < TraceRegWrites; index++) begin
-        if (w_bus_o[index].valid) begin
-          if (w_bus_o[index].idx >= RegBk0 && w_bus_o[index].idx <= RegBkc) begin
-            bk_q[4'(w_bus_o[index].idx-RegBk0)] <= w_bus_o[index].value[WordWidth-1:0];
-            bk_par_q[4'(w_bus_o[index].idx-RegBk0)] <= ^w_bus_o[index].value[WordWidth-1:0];
-          end else if (w_bus_o[index].idx >= RegBsa0 && w_bus_o[index].idx <= RegBsac) begin
-            bsa_q[4'(w_bus_o[index].idx-RegBsa0)] <= w_bus_o[index].value[WordWidth-1:0];
-            bsa_par_q[4'(w_bus_o[index].idx-RegBsa0)] <= ^w_bus_o[index].value[WordWidth-1:0];
-          end else if (w_bus_o[index].idx == RegSt2) begin
-            st2_q[0] <= w_bus_o[index].value[WordWidth-1:0];
-            st2_par_q[0] <= ^w_bus_o[index].value[WordWidth-1:0];
+      for (int unsigned slot = 0; slot < ExtWrites; slot++) begin
+        if (w_ext_o[slot].valid) begin
+          for (int unsigned index = 0; index < NumCirc; index++) begin
+            if (w_ext_o[slot].idx == reg_idx_e'(RegBk0 + 6'(index))) begin
+              bk_q[index]     <= w_ext_o[slot].value[WordWidth-1:0];
+              bk_par_q[index] <= ext_par[slot];
+            end
+            if (w_ext_o[slot].idx == reg_idx_e'(RegBsa0 + 6'(index))) begin
+              bsa_q[index]     <= w_ext_o[slot].value[WordWidth-1:0];
+              bsa_par_q[index] <= ext_par[slot];
+            end
+          end
+          if (w_ext_o[slot].idx == RegSt2) begin
+            st2_q[0]     <= w_ext_o[slot].value[WordWidth-1:0];
+            st2_par_q[0] <= ext_par[slot];
           end
         end
       end
@@ -439,36 +453,47 @@ module hii_core_regs
   // ---------------------------------------------------------------------------
   // X SOURCES
   // ---------------------------------------------------------------------------
-  function automatic acc_t bypass(input reg_idx_e idx, input acc_t value,
-                                  input reg_write_t [TraceRegWrites-1:0] bus);
+  // The W writes bypass to X, the last one naming a register winning. A flow
+  // unit slot always names the same register.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic slot_names(input int unsigned slot, input reg_write_t write,
+                                      input reg_idx_e idx);
+    if (slot >= WSlotPfu && slot < WSlotWindow) begin
+      return write.valid && idx == PfuSlotRegs[slot-WSlotPfu];
+    end
+    return write.valid && write.idx == idx;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic acc_t bypass(input reg_idx_e idx, input acc_t value, input w_writes_t writes);
     acc_t result;
     result = value;
-    for (int unsigned index = 0; index < TraceRegWrites; index++) begin
-      if (bus[index].valid && bus[index].idx == idx) begin
-        result = bus[index].value;
+    for (int unsigned slot = 0; slot < WWrites; slot++) begin
+      if (slot_names(slot, writes[slot], idx)) begin
+        result = writes[slot].value;
       end
     end
     return result;
   endfunction
 
-  function automatic logic on_bus(input reg_idx_e idx, input reg_write_t [TraceRegWrites-1:0] bus);
+  function automatic logic written(input reg_idx_e idx, input w_writes_t writes);
     logic hit;
     hit = 1'b0;
-    for (int unsigned index = 0; index < TraceRegWrites; index++) begin
-      hit |= bus[index].valid && bus[index].idx == idx;
+    for (int unsigned slot = 0; slot < WWrites; slot++) begin
+      hit |= slot_names(slot, writes[slot], idx);
     end
     return hit;
   endfunction
 
   function automatic acc_t x_value(input reg_idx_e idx, input acc_t circ, input flow_state_t state,
-                                   input pc_t vbr, input reg_write_t [TraceRegWrites-1:0] bus);
+                                   input pc_t vbr, input w_writes_t writes);
     acc_t value;
     if (is_agu_reg(idx)) begin
       value = circ;
     end else begin
       value = flow_value(idx, state, vbr);
     end
-    return bypass(idx, value, bus);
+    return bypass(idx, value, writes);
   endfunction
 
   for (genvar index = 0; index < 2; index++) begin : gen_ext_src
@@ -479,7 +504,7 @@ module hii_core_regs
         ),
         com_state_i,
         vbr_i,
-        w_bus_o
+        w_writes_o
     );
   end
 
@@ -490,7 +515,7 @@ module hii_core_regs
       ),
       com_state_i,
       vbr_i,
-      w_bus_o
+      w_writes_o
   );
   assign st_ext_f_o = x_value(
       x_pkt_i.st_f.src,
@@ -499,7 +524,7 @@ module hii_core_regs
       ),
       com_state_i,
       vbr_i,
-      w_bus_o
+      w_writes_o
   );
 
   // Parity of the committed flow registers, vbr and the circular copies,
@@ -527,9 +552,9 @@ module hii_core_regs
   logic merge_f_fail_q;
 
   always_comb begin
-    x_merge_value =
-        bypass(x_idx, window_value(x_idx, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i), w_bus_o);
-    x_merge_fail = x_window && merge_needed(x_op, x_idx) && !on_bus(x_idx, w_bus_o) &&
+    x_merge_value = bypass(
+        x_idx, window_value(x_idx, du_rd_val_i, agu_rd_val_i, com_state_i, vbr_i), w_writes_o);
+    x_merge_fail = x_window && merge_needed(x_op, x_idx) && !written(x_idx, w_writes_o) &&
         read_fail(x_idx, du_rd_par_bad_i, agu_rd_par_bad_i, com_par_bad_i, vbr_par_bad_i);
     r_merge_fail = r_window && merge_needed(r_op, r_idx) &&
         read_fail(r_idx, du_rd_par_bad_i, agu_rd_par_bad_i, com_par_bad_i, vbr_par_bad_i);
@@ -664,66 +689,53 @@ module hii_core_regs
     end
   end
 
-  // Broadcast bus: every write packed into the lowest free entries. The
-  // register files take the last entry of an index, so the window stores come
-  // last and a pointer step comes after a load into that pointer.
-  localparam int unsigned NumCand = ExtWrites + AdWrites + 10;
-  localparam int unsigned CandAd = NumDuWrites;
-  localparam int unsigned CandPfu = CandAd + AdWrites;
-  localparam int unsigned CandWindow = CandPfu + 10;
-
-  reg_write_t  [NumCand-1:0] cand;
-  int unsigned               cand_count;
-
+  // Every write at its fixed position, the order in which they take effect:
+  // a pointer step comes after a load into that pointer, and the window
+  // stores come last.
   always_comb begin
     for (int unsigned index = 0; index < NumDuWrites; index++) begin
-      cand[index] = w_ext_o[index];
+      w_writes_o[index] = w_ext_o[index];
     end
     for (int unsigned index = 0; index < AdWrites; index++) begin
-      cand[CandAd+index].valid = w_commit_i && w_pkt_i.ad_wr[index].valid;
-      cand[CandAd+index].idx   = ptr_reg(w_pkt_i.ad_wr[index].ptr);
-      cand[CandAd+index].value = acc_t'(w_pkt_i.ad_wr[index].value);
+      w_writes_o[WSlotAd+index].valid = w_commit_i && w_pkt_i.ad_wr[index].valid;
+      w_writes_o[WSlotAd+index].idx   = ptr_reg(w_pkt_i.ad_wr[index].ptr);
+      w_writes_o[WSlotAd+index].value = acc_t'(w_pkt_i.ad_wr[index].value);
     end
-    for (int unsigned index = 0; index < 10; index++) begin
-      cand[CandPfu+index] = w_pfu_i[index];
+    for (int unsigned index = 0; index < PfuWrites; index++) begin
+      w_writes_o[WSlotPfu+index] = w_pfu_i[index];
     end
-    cand[CandWindow] = w_ext_o[WindowE];
-    cand[CandWindow+1] = w_ext_o[WindowF];
-
-    w_bus_o = '0;
-    cand_count = 0;
-    for (int unsigned index = 0; index < NumCand; index++) begin
-      if (cand[index].valid) begin
-        if (cand_count < TraceRegWrites) begin
-          w_bus_o[cand_count] = cand[index];
-        end
-        cand_count++;
-      end
-    end
+    w_writes_o[WSlotWindow]   = w_ext_o[WindowE];
+    w_writes_o[WSlotWindow+1] = w_ext_o[WindowF];
   end
 
-  // The trace lists each register once, with the entry that stands. The bus
-  // keeps the candidates in order, so an entry stands unless a later one names
-  // its register, and the trace packs the entries that stand.
-  logic       [TraceRegWrites-1:0] bus_stands;
-  reg_write_t [TraceRegWrites-1:0] trace_regs;
+  // The trace lists each register once, with the write that stands: a write
+  // stands unless a later one names its register. The standing writes are
+  // packed in order straight from their fixed positions, so the path into the
+  // trace register holds one packing.
+  logic        [       WWrites-1:0] write_stands;
+  reg_write_t  [TraceRegWrites-1:0] trace_regs;
+  int unsigned                      write_count;
 
   always_comb begin
     int unsigned count;
-    for (int unsigned index = 0; index < TraceRegWrites; index++) begin
-      bus_stands[index] = w_bus_o[index].valid;
-      for (int unsigned later = index + 1; later < TraceRegWrites; later++) begin
-        if (w_bus_o[later].valid && w_bus_o[later].idx == w_bus_o[index].idx) begin
-          bus_stands[index] = 1'b0;
+    write_count = 0;
+    for (int unsigned index = 0; index < WWrites; index++) begin
+      write_count += 32'(w_writes_o[index].valid);
+      write_stands[index] = w_writes_o[index].valid;
+      for (int unsigned later = index + 1; later < WWrites; later++) begin
+        if (slot_names(later, w_writes_o[later], w_writes_o[index].idx)) begin
+          write_stands[index] = 1'b0;
         end
       end
     end
 
     trace_regs = '0;
     count = 0;
-    for (int unsigned index = 0; index < TraceRegWrites; index++) begin
-      if (bus_stands[index]) begin
-        trace_regs[count] = w_bus_o[index];
+    for (int unsigned index = 0; index < WWrites; index++) begin
+      if (write_stands[index]) begin
+        if (count < TraceRegWrites) begin
+          trace_regs[count] = w_writes_o[index];
+        end
         count++;
       end
     end
@@ -845,7 +857,16 @@ module hii_core_regs
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HII_ASSERT(BusFits_A, cand_count <= TraceRegWrites, clk_i, rst_ni)
+  logic pfu_slot_moved;  // a flow unit write outside its own slot
+
+  always_comb begin
+    pfu_slot_moved = 1'b0;
+    for (int unsigned slot = 0; slot < PfuWrites; slot++) begin
+      pfu_slot_moved |= w_pfu_i[slot].valid && w_pfu_i[slot].idx != PfuSlotRegs[slot];
+    end
+  end
+
+  `HII_ASSERT(BusFits_A, write_count <= TraceRegWrites, clk_i, rst_ni)
   `HII_ASSERT(WindowAlone_A, !((|w_core || |w_unit) && ac1_left != '0), clk_i, rst_ni)
   `HII_ASSERT(MergeReadAlone_A, !(x_window && (ac1_window || r_window || |w_core)), clk_i, rst_ni)
   `HII_ASSERT(MergeReadFAlone_A, !(r_window && (ac1_window || |w_core)), clk_i, rst_ni)
@@ -853,7 +874,9 @@ module hii_core_regs
               rst_ni)
   `HII_ASSERT(LastReadLeaves_A, ac1_more && ac1_go_i && !ac1_leave_i |=> ac1_left != '0, clk_i,
               rst_ni)
-  `HII_ASSERT(NoWriteUnlessCommit_A, w_commit_i || dbg_write_i.valid || !(|w_bus_o), clk_i, rst_ni)
+  `HII_ASSERT(PfuSlotFixed_A, !pfu_slot_moved, clk_i, rst_ni)
+  `HII_ASSERT(NoWriteUnlessCommit_A, w_commit_i || dbg_write_i.valid || write_count == 0, clk_i,
+              rst_ni)
   `HII_ASSERT(DebugWriteAlone_A, !(dbg_write_i.valid && (w_pkt_i.valid || ac1_pkt_i.valid)), clk_i,
               rst_ni)
   `HII_ASSERT(DebugReadAlone_A, !(dbg_sel_i && (x_window || r_window || |w_core || ac1_window)),

@@ -5,44 +5,46 @@ module hii_du
   import hii_pkg::*;
   import hii_arith_pkg::*;
   import hii_core_pkg::first_reg;
+  import hii_core_pkg::du_own_t;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // Address fields, flow and the pointer writes belong to other stages
     /* verilator lint_off UNUSEDSIGNAL */
-    input  packet_t                         x_pkt_i,
+    input  packet_t                   x_pkt_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            x_advance_i,
+    input  logic                      x_advance_i,
     // The coefficient port reads one word
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [              31:0] opnd_b_i,
+    input  logic       [        31:0] opnd_b_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [              31:0] opnd_c_i,
-    input  logic       [              31:0] opnd_d_i,
-    input  word_t                           st1_i,
-    input  acc_t       [               1:0] ext_src_i,
-    input  acc_t                            st_ext_e_i,
-    input  acc_t                            st_ext_f_i,
-    input  logic       [              63:0] frame_i,
-    input  word_t      [      PtrReads-1:0] ptr_val_i,
-    output reg_write_t [               5:0] w_writes_o,
-    output logic       [              31:0] w_st_data_e_o,
-    output logic       [              31:0] w_st_data_f_o,
-    output logic                            w_parity_fault_o,
-    output reg_idx_e                        w_parity_reg_o,
-    input  logic                            w_commit_i,
-    input  reg_write_t [TraceRegWrites-1:0] w_bus_i,
-    input  logic                            flush_i,
-    output acc_t       [               3:0] acc_r_o,
-    output word_t      [               3:0] t_r_o,
-    output word_t                           st0_r_o,
-    output reg_mask_t                       r_par_bad_o,       // those values failing parity
-    output word_t                           t0_o,
-    output word_t                           t1_o,
-    output logic       [               1:0] t_par_bad_o,
-    input  reg_idx_e                        rd_idx_i,
-    output acc_t                            rd_val_o,
-    output logic                            rd_par_bad_o
+    input  logic       [        31:0] opnd_c_i,
+    input  logic       [        31:0] opnd_d_i,
+    input  word_t                     st1_i,
+    input  acc_t       [         1:0] ext_src_i,
+    input  acc_t                      st_ext_e_i,
+    input  acc_t                      st_ext_f_i,
+    input  logic       [        63:0] frame_i,
+    input  word_t      [PtrReads-1:0] ptr_val_i,
+    output reg_write_t [         5:0] w_writes_o,
+    output logic       [        31:0] w_st_data_e_o,
+    output logic       [        31:0] w_st_data_f_o,
+    output logic                      w_parity_fault_o,
+    output reg_idx_e                  w_parity_reg_o,
+    input  logic                      w_commit_i,        // or a debug register write
+    input  logic                      w_results_i,       // the packet in W commits
+    input  reg_write_t [         1:0] w_window_i,        // window stores E and F
+    input  logic                      flush_i,
+    output acc_t       [         3:0] acc_r_o,
+    output word_t      [         3:0] t_r_o,
+    output word_t                     st0_r_o,
+    output reg_mask_t                 r_par_bad_o,       // those values failing parity
+    output word_t                     t0_o,
+    output word_t                     t1_o,
+    output logic       [         1:0] t_par_bad_o,
+    input  reg_idx_e                  rd_idx_i,
+    output acc_t                      rd_val_o,
+    output logic                      rd_par_bad_o
 );
 
   localparam int unsigned XwEntries = 6;
@@ -98,12 +100,14 @@ module hii_du
   word_t [1:0] trn_file;
   word_t st0_file;
   reg_mask_t parity_bad;
+  du_own_t xw_own_q;  // valid while the packet in W has not committed
 
   hii_du_regs u_regs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .w_commit_i  (w_commit_i),
-      .w_bus_i     (w_bus_i),
+      .own_commit_i(w_results_i),
+      .own_i       (xw_own_q),
+      .window_i    (w_window_i),
       .acc_o       (acc_file),
       .t_o         (t_file),
       .trn_o       (trn_file),
@@ -115,21 +119,10 @@ module hii_du
   // X/W REGISTER AND BYPASS
   // ---------------------------------------------------------------------------
   // Besides the W entries, the X/W register keeps the results for the own
-  // files by register, so the bypass is one 2:1 select per register.
-  typedef struct packed {
-    logic [3:0]  acc_valid;
-    acc_t [3:0]  acc;
-    logic [3:0]  t_valid;
-    word_t [3:0] t;
-    logic [1:0]  trn_valid;
-    word_t [1:0] trn;
-    logic        st0_valid;
-    word_t       st0;
-  } own_writes_t;
-
+  // files by register, so the bypass is one 2:1 select per register and the
+  // files take their writes from fixed positions.
   reg_write_t [XwEntries-1:0] xw_writes_q;
-  own_writes_t xw_own_q;  // valid while the packet in W has not committed
-  own_writes_t own_writes;
+  du_own_t own_writes;
   logic [31:0] xw_st_e_q;
   logic [31:0] xw_st_f_q;
   logic xw_parity_q;

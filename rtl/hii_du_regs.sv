@@ -1,18 +1,20 @@
-// Accumulator, t, trn and st0 files with parity, written from the W bus.
+// Accumulator, t, trn and st0 files with parity, written at W.
 `include "hii_assert.svh"
 
 module hii_du_regs
   import hii_pkg::*;
+  import hii_core_pkg::du_own_t;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            w_commit_i,
-    input  reg_write_t [TraceRegWrites-1:0] w_bus_i,
-    output acc_t       [               3:0] acc_o,
-    output word_t      [               3:0] t_o,
-    output word_t      [               1:0] trn_o,
-    output word_t                           st0_o,
-    output reg_mask_t                       parity_bad_o  // stored parity fails, by register index
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             own_commit_i,  // the packet in W commits its X results
+    input  du_own_t          own_i,
+    input  reg_write_t [1:0] window_i,      // window stores E and F, later wins
+    output acc_t       [3:0] acc_o,
+    output word_t      [3:0] t_o,
+    output word_t      [1:0] trn_o,
+    output word_t            st0_o,
+    output reg_mask_t        parity_bad_o   // stored parity fails, by register index
 );
 
   localparam int unsigned NumAcc = 4;
@@ -30,56 +32,81 @@ module hii_du_regs
   logic st0_par_q[1];
 
   acc_t acc_d[NumAcc];
+  logic acc_par_d[NumAcc];
   word_t t_d[NumT];
+  logic t_par_d[NumT];
   word_t trn_d[NumTrn];
+  logic trn_par_d[NumTrn];
   word_t st0_d;
+  logic st0_par_d;
   logic [NumAcc-1:0] acc_we;
   logic [NumT-1:0] t_we;
   logic [NumTrn-1:0] trn_we;
   logic st0_we;
 
   // ---------------------------------------------------------------------------
-  // W BUS
+  // W WRITES
   // ---------------------------------------------------------------------------
-  // A later bus entry to the same register wins.
+  // Parity is taken from each source beside its value and chosen with it, so
+  // no parity tree sits behind the choice.
+  logic [1:0] window_acc_par;
+  logic [1:0] window_word_par;
+  logic [1:0] window_st0_par;
+
+  always_comb begin
+    for (int unsigned index = 0; index < 2; index++) begin
+      window_acc_par[index]  = ^window_i[index].value;
+      window_word_par[index] = ^window_i[index].value[WordWidth-1:0];
+      window_st0_par[index]  = ^(window_i[index].value[WordWidth-1:0] & St0WriteMask);
+    end
+  end
+
+  // A window store wins over the X results, and F over E
   always_comb begin
     for (int unsigned index = 0; index < NumAcc; index++) begin
-      acc_d[index] = acc_q[index];
+      acc_d[index] = own_i.acc[index];
+      acc_par_d[index] = ^own_i.acc[index];
+      acc_we[index] = own_commit_i && own_i.acc_valid[index];
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (window_i[port].valid && window_i[port].idx == reg_idx_e'(RegA0 + 6'(index))) begin
+          acc_d[index] = window_i[port].value;
+          acc_par_d[index] = window_acc_par[port];
+          acc_we[index] = 1'b1;
+        end
+      end
     end
     for (int unsigned index = 0; index < NumT; index++) begin
-      t_d[index] = t_q[index];
+      t_d[index] = own_i.t[index];
+      t_par_d[index] = ^own_i.t[index];
+      t_we[index] = own_commit_i && own_i.t_valid[index];
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (window_i[port].valid && window_i[port].idx == reg_idx_e'(RegT0 + 6'(index))) begin
+          t_d[index] = window_i[port].value[WordWidth-1:0];
+          t_par_d[index] = window_word_par[port];
+          t_we[index] = 1'b1;
+        end
+      end
     end
     for (int unsigned index = 0; index < NumTrn; index++) begin
-      trn_d[index] = trn_q[index];
-    end
-    st0_d  = st0_q[0];
-    acc_we = '0;
-    t_we   = '0;
-    trn_we = '0;
-    st0_we = 1'b0;
-    if (w_commit_i) begin
-      for (int unsigned entry = 0; entry < TraceRegWrites; entry++) begin
-        if (w_bus_i[entry].valid) begin
-          unique case (w_bus_i[entry].idx)
-            RegA0, RegA1, RegA2, RegA3: begin
-              acc_d[w_bus_i[entry].idx[1:0]]  = w_bus_i[entry].value;
-              acc_we[w_bus_i[entry].idx[1:0]] = 1'b1;
-            end
-            RegT0, RegT1, RegT2, RegT3: begin
-              t_d[w_bus_i[entry].idx[1:0]]  = w_bus_i[entry].value[WordWidth-1:0];
-              t_we[w_bus_i[entry].idx[1:0]] = 1'b1;
-            end
-            RegTrn0, RegTrn1: begin
-              trn_d[w_bus_i[entry].idx==RegTrn1]  = w_bus_i[entry].value[WordWidth-1:0];
-              trn_we[w_bus_i[entry].idx==RegTrn1] = 1'b1;
-            end
-            RegSt0: begin
-              st0_d  = w_bus_i[entry].value[WordWidth-1:0] & St0WriteMask;
-              st0_we = 1'b1;
-            end
-            default: ;
-          endcase
+      trn_d[index] = own_i.trn[index];
+      trn_par_d[index] = ^own_i.trn[index];
+      trn_we[index] = own_commit_i && own_i.trn_valid[index];
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (window_i[port].valid && window_i[port].idx == reg_idx_e'(RegTrn0 + 6'(index))) begin
+          trn_d[index] = window_i[port].value[WordWidth-1:0];
+          trn_par_d[index] = window_word_par[port];
+          trn_we[index] = 1'b1;
         end
+      end
+    end
+    st0_d = own_i.st0 & St0WriteMask;
+    st0_par_d = ^(own_i.st0 & St0WriteMask);
+    st0_we = own_commit_i && own_i.st0_valid;
+    for (int unsigned port = 0; port < 2; port++) begin
+      if (window_i[port].valid && window_i[port].idx == RegSt0) begin
+        st0_d = window_i[port].value[WordWidth-1:0] & St0WriteMask;
+        st0_par_d = window_st0_par[port];
+        st0_we = 1'b1;
       end
     end
   end
@@ -107,24 +134,24 @@ module hii_du_regs
       for (int unsigned index = 0; index < NumAcc; index++) begin
         if (acc_we[index]) begin
           acc_q[index] <= acc_d[index];
-          acc_par_q[index] <= ^acc_d[index];
+          acc_par_q[index] <= acc_par_d[index];
         end
       end
       for (int unsigned index = 0; index < NumT; index++) begin
         if (t_we[index]) begin
           t_q[index] <= t_d[index];
-          t_par_q[index] <= ^t_d[index];
+          t_par_q[index] <= t_par_d[index];
         end
       end
       for (int unsigned index = 0; index < NumTrn; index++) begin
         if (trn_we[index]) begin
           trn_q[index] <= trn_d[index];
-          trn_par_q[index] <= ^trn_d[index];
+          trn_par_q[index] <= trn_par_d[index];
         end
       end
       if (st0_we) begin
         st0_q[0] <= st0_d;
-        st0_par_q[0] <= ^st0_d;
+        st0_par_q[0] <= st0_par_d;
       end
     end
   end
@@ -150,6 +177,6 @@ module hii_du_regs
     parity_bad_o[RegSt0] = st0_par_q[0] != ^st0_q[0];
   end
 
-  `HII_ASSERT_KNOWN(CommitKnown_A, w_commit_i, clk_i, rst_ni)
+  `HII_ASSERT_KNOWN(CommitKnown_A, own_commit_i, clk_i, rst_ni)
 
 endmodule

@@ -19,7 +19,7 @@ module tb_agu;
   logic frame_bad;
   logic rd_par_bad;
   word_t st1;
-  reg_write_t [TraceRegWrites-1:0] w_bus;
+  hii_core_pkg::w_writes_t w_writes;  // fixed positions, DU result slots first
   logic w_commit;
   logic flush;
   logic mispredict;
@@ -42,7 +42,7 @@ module tb_agu;
       .t1_i        (t1),
       .t_par_bad_i (t_par_bad),
       .st1_i       (st1),
-      .w_bus_i     (w_bus),
+      .w_writes_i  (w_writes),
       .w_commit_i  (w_commit),
       .flush_i     (flush),
       .mispredict_i(mispredict),
@@ -245,27 +245,30 @@ module tb_agu;
   task automatic idle_inputs();
     ad_pkt_in = '0;
     ad_advance = 1'b0;
-    w_bus = '0;
+    w_writes = '0;
     w_commit = 1'b0;
     flush = 1'b0;
     mispredict = 1'b0;
     replay = '0;
   endtask
 
-  // Commit register writes at W (both copies of a pointer)
+  // Commit register writes at W (both copies of a pointer), in the DU result
+  // slots, which can name any register
+  localparam int unsigned AnySlots = hii_core_pkg::WSlotAd;
+
   task automatic commit_regs(input reg_idx_e idx[$], input int values[$]);
-    if (idx.size() > TraceRegWrites) begin
-      commit_regs(idx[TraceRegWrites:$], values[TraceRegWrites:$]);
-      idx = idx[0:TraceRegWrites-1];
-      values = values[0:TraceRegWrites-1];
+    if (idx.size() > AnySlots) begin
+      commit_regs(idx[AnySlots:$], values[AnySlots:$]);
+      idx = idx[0:AnySlots-1];
+      values = values[0:AnySlots-1];
     end
     @(negedge clk);
     idle_inputs();
     w_commit = 1'b1;
     foreach (idx[entry]) begin
-      w_bus[entry].valid = 1'b1;
-      w_bus[entry].idx = idx[entry];
-      w_bus[entry].value = acc_t'(values[entry]);
+      w_writes[entry].valid = 1'b1;
+      w_writes[entry].idx = idx[entry];
+      w_writes[entry].value = acc_t'(values[entry]);
       if (idx[entry] >= RegR0 && idx[entry] <= RegSsp) begin
         ref_spec[idx[entry]-RegR0] = values[entry] & 16'hFFFF;
         ref_com[idx[entry]-RegR0] = values[entry] & 16'hFFFF;
@@ -828,11 +831,11 @@ module tb_agu;
       idle_inputs();
       // A W commit in the same cycle lands first
       w_commit = $urandom_range(0, 1);
-      w_bus[0].valid = 1'b1;
-      w_bus[0].idx = reg_idx_e'(RegR0 + $urandom_range(0, NumPtr - 1));
-      w_bus[0].value = acc_t'($urandom_range(0, 65535));
+      w_writes[0].valid = 1'b1;
+      w_writes[0].idx = reg_idx_e'(RegR0 + $urandom_range(0, NumPtr - 1));
+      w_writes[0].value = acc_t'($urandom_range(0, 65535));
       if (w_commit) begin
-        ref_com[w_bus[0].idx-RegR0] = int'(w_bus[0].value);
+        ref_com[w_writes[0].idx-RegR0] = int'(w_writes[0].value);
       end
       ad_pkt_in.valid = 1'b1;
       ad_pkt_in.rd_c = random_memop(0, 1);
@@ -878,9 +881,9 @@ module tb_agu;
     @(negedge clk);
     idle_inputs();
     w_commit = 1'b1;
-    w_bus[0].valid = 1'b1;
-    w_bus[0].idx = RegR1;
-    w_bus[0].value = acc_t'('h101);
+    w_writes[0].valid = 1'b1;
+    w_writes[0].idx = RegR1;
+    w_writes[0].value = acc_t'('h101);
     replay[0][0].valid = 1'b1;
     replay[0][0].ptr = 4'd1;
     replay[0][0].value = 16'h0101;
@@ -906,12 +909,12 @@ module tb_agu;
       @(negedge clk);
       idle_inputs();
       w_commit = 1'b1;
-      w_bus[order].valid = 1'b1;
-      w_bus[order].idx = RegSp;
-      w_bus[order].value = acc_t'('h1234);
-      w_bus[1-order].valid = 1'b1;
-      w_bus[1-order].idx = RegSp;
-      w_bus[1-order].value = acc_t'(ref_spec[PtrIdxSp]);
+      w_writes[order].valid = 1'b1;
+      w_writes[order].idx = RegSp;
+      w_writes[order].value = acc_t'('h1234);
+      w_writes[1-order].valid = 1'b1;
+      w_writes[1-order].idx = RegSp;
+      w_writes[1-order].value = acc_t'(ref_spec[PtrIdxSp]);
       replay[0][0].valid = 1'b1;
       replay[0][0].ptr = PtrIdxSp;
       replay[0][0].value = word_t'(ref_spec[PtrIdxSp]);

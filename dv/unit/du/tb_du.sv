@@ -28,7 +28,8 @@ module tb_du;
   logic [1:0] t_par_bad;
   logic rd_par_bad;
   logic w_commit;
-  reg_write_t [TraceRegWrites-1:0] w_bus;
+  logic w_results;
+  reg_write_t [1:0] w_window;
   logic flush;
   acc_t [3:0] acc_r;
   word_t [3:0] t_r;
@@ -58,7 +59,8 @@ module tb_du;
       .w_parity_fault_o(w_parity_fault),
       .w_parity_reg_o  (w_parity_reg),
       .w_commit_i      (w_commit),
-      .w_bus_i         (w_bus),
+      .w_results_i     (w_results),
+      .w_window_i      (w_window),
       .flush_i         (flush),
       .acc_r_o         (acc_r),
       .t_r_o           (t_r),
@@ -869,10 +871,27 @@ module tb_du;
 
   task automatic drive_commit();
     w_commit = 1'b1;
-    w_bus = '0;
-    for (int entry = 0; entry < XwEntries; entry++) begin
-      w_bus[entry] = w_writes[entry];
+    w_results = 1'b1;
+    w_window = '0;
+  endtask
+
+  // Register writes through the window ports, two a cycle, F after E. The
+  // commit clears the X/W bypass without writing its results.
+  task automatic write_window(input reg_write_t writes[$]);
+    while (writes.size() > 0) begin
+      @(negedge clk);
+      w_commit = 1'b1;
+      w_results = 1'b0;
+      w_window = '0;
+      for (int port = 0; port < 2 && writes.size() > 0; port++) begin
+        w_window[port] = writes.pop_front();
+      end
+      @(posedge clk);
+      #1;
     end
+    w_commit = 1'b0;
+    w_results = 1'b0;
+    w_window = '0;
   endtask
 
   task automatic snapshot_committed();
@@ -895,48 +914,33 @@ module tb_du;
     check(rd_val == com_acc[rd_idx], $sformatf("%s: rd_val", what));
   endtask
 
-  // Load random corner values straight through the W bus, after committing
-  // what is still in W
+  // Load random corner values straight through the window ports, after
+  // committing what is still in W
   task automatic load_state();
+    reg_write_t writes[$];
     @(negedge clk);
     x_pkt = '0;
     x_advance = 1'b0;
     drive_commit();
+    @(posedge clk);
+    #1;
     for (int index = 0; index < 4; index++) begin
       ref_acc[index] = corner40();
-      w_bus[XwEntries+index] = '{valid: 1'b1, idx: reg_idx_e'(index), value: ref_acc[index]};
+      writes.push_back('{valid: 1'b1, idx: reg_idx_e'(index), value: ref_acc[index]});
     end
     for (int index = 0; index < 2; index++) begin
       ref_t[2*$urandom_range(0, 1)+index] = corner16();
     end
-    w_bus = w_bus;
-    begin
-      reg_write_t extra[$];
-      for (int index = 0; index < 4; index++) begin
-        extra.push_back('{valid: 1'b1, idx: reg_idx_e'(RegT0 + index), value: acc_t'(ref_t[index])});
-      end
-      ref_trn[0] = corner16();
-      ref_trn[1] = corner16();
-      ref_st0 = word_t'($urandom()) & St0WriteMask;
-      // Two cycles: the bus has room for twelve entries
-      for (int index = 0; index < 2; index++) begin
-        w_bus[XwEntries+4+index] = extra[index];
-      end
-      @(posedge clk);
-      #1;
-      @(negedge clk);
-      w_bus = '0;
-      w_commit = 1'b1;
-      w_bus[0] = extra[2];
-      w_bus[1] = extra[3];
-      w_bus[2] = '{valid: 1'b1, idx: RegTrn0, value: acc_t'(ref_trn[0])};
-      w_bus[3] = '{valid: 1'b1, idx: RegTrn1, value: acc_t'(ref_trn[1])};
-      w_bus[4] = '{valid: 1'b1, idx: RegSt0, value: acc_t'(ref_st0)};
-      @(posedge clk);
-      #1;
-      w_commit = 1'b0;
-      w_bus = '0;
+    for (int index = 0; index < 4; index++) begin
+      writes.push_back('{valid: 1'b1, idx: reg_idx_e'(RegT0 + index), value: acc_t'(ref_t[index])});
     end
+    ref_trn[0] = corner16();
+    ref_trn[1] = corner16();
+    ref_st0 = word_t'($urandom()) & St0WriteMask;
+    writes.push_back('{valid: 1'b1, idx: RegTrn0, value: acc_t'(ref_trn[0])});
+    writes.push_back('{valid: 1'b1, idx: RegTrn1, value: acc_t'(ref_trn[1])});
+    writes.push_back('{valid: 1'b1, idx: RegSt0, value: acc_t'(ref_st0)});
+    write_window(writes);
     snapshot_committed();
   endtask
 
@@ -959,7 +963,8 @@ module tb_du;
         drive_commit();
       end else begin
         w_commit = 1'b0;
-        w_bus = '0;
+        w_results = 1'b0;
+        w_window = '0;
       end
       check_read_ports($sformatf("stream %0d", count));
       x_pkt = bubble ? packet_t'('0) : pkt;
@@ -983,6 +988,7 @@ module tb_du;
     @(posedge clk);
     #1;
     w_commit = 1'b0;
+    w_results = 1'b0;
     snapshot_committed();
   endtask
 
@@ -990,7 +996,8 @@ module tb_du;
   task automatic run_alone(input packet_t pkt, input string what);
     @(negedge clk);
     w_commit = 1'b0;
-    w_bus = '0;
+    w_results = 1'b0;
+    w_window = '0;
     x_pkt = pkt;
     x_advance = 1'b1;
     expect_packet(pkt);
@@ -1005,32 +1012,37 @@ module tb_du;
     @(posedge clk);
     #1;
     w_commit = 1'b0;
+    w_results = 1'b0;
     snapshot_committed();
   endtask
 
   task automatic set_acc(input int index, input acc_t value);
     @(negedge clk);
     w_commit = 1'b1;
-    w_bus = '0;
-    w_bus[0] = '{valid: 1'b1, idx: reg_idx_e'(index), value: value};
+    w_results = 1'b0;
+    w_window = '0;
+    w_window[0] = '{valid: 1'b1, idx: reg_idx_e'(index), value: value};
     ref_acc[index] = value;
     @(posedge clk);
     #1;
     w_commit = 1'b0;
-    w_bus = '0;
+    w_results = 1'b0;
+    w_window = '0;
     snapshot_committed();
   endtask
 
   task automatic set_t(input int index, input word_t value);
     @(negedge clk);
     w_commit = 1'b1;
-    w_bus = '0;
-    w_bus[0] = '{valid: 1'b1, idx: reg_idx_e'(RegT0 + index), value: acc_t'(value)};
+    w_results = 1'b0;
+    w_window = '0;
+    w_window[0] = '{valid: 1'b1, idx: reg_idx_e'(RegT0 + index), value: acc_t'(value)};
     ref_t[index] = value;
     @(posedge clk);
     #1;
     w_commit = 1'b0;
-    w_bus = '0;
+    w_results = 1'b0;
+    w_window = '0;
     snapshot_committed();
   endtask
 
@@ -1232,12 +1244,14 @@ module tb_du;
       x_pkt = '0;
       x_advance = 1'b0;
       w_commit = 1'b1;
-      w_bus = '0;
-      w_bus[0] = '{valid: 1'b1, idx: targets[which], value: 40'h0};
+      w_results = 1'b0;
+      w_window = '0;
+      w_window[0] = '{valid: 1'b1, idx: targets[which], value: 40'h0};
       @(posedge clk);
       #1;
       w_commit = 1'b0;
-      w_bus = '0;
+      w_results = 1'b0;
+      w_window = '0;
       pkt.fault = FaultNone;
       pkt.regs.rd_r = '0;
       pkt.regs.rd_x[targets[which]] = 1'b1;
@@ -1289,12 +1303,14 @@ module tb_du;
       x_advance = 1'b0;
       x_pkt = '0;
       w_commit = 1'b1;
-      w_bus = '0;
-      w_bus[0] = '{valid: 1'b1, idx: RegA1, value: 40'h1234};
+      w_results = 1'b0;
+      w_window = '0;
+      w_window[0] = '{valid: 1'b1, idx: RegA1, value: 40'h1234};
       @(posedge clk);
       #1;
       w_commit = 1'b0;
-      w_bus = '0;
+      w_results = 1'b0;
+      w_window = '0;
     end
   endtask
 
@@ -1334,7 +1350,8 @@ module tb_du;
     x_pkt = '0;
     x_advance = 1'b0;
     w_commit = 1'b0;
-    w_bus = '0;
+    w_results = 1'b0;
+    w_window = '0;
     flush = 1'b0;
     rd_idx = RegA0;
     randomize_inputs();
