@@ -374,6 +374,18 @@ or of t3 must fault its ``st #k16`` with slot 10 and be captured in the same way
 replaces r4 and a 32-bit window store replaces the committed reta, which the window then reads,
 so those two runs must stay bit-exact with no fault and no count.
 
+The same option runs ``reg_routes``, which writes one register through each route that W has:
+a DU result beside a window store, two window stores, cmpsel, a flag update of st0, exp and mpy,
+loads into their own stepped pointer, a move beside a window store and 32-bit window stores, on
+a1, a3, t0, t2, trn0, trn1, st0, r2, r4, r5, ssp, cfct, brc1, reta, bk2 and bsa2. A 400-cycle
+``rpt`` then runs before the reads of the same registers. Each register is upset twice, in runs
+of its own. An upset before the first packet must fault the route's packet where it reads the
+register (slot 10, as for ``reg_replace``) and must leave the run bit-exact with no count where
+the route replaces the register whole. An upset placed 100 cycles into the ``rpt`` (the cycle
+is taken from a clean run's trace) must fault the first read behind it. An upset of cfct or
+reta also sends the fault's entry to slot 14. A 16-bit window store to a pointer checks the
+committed copy, and one to bk or bsa the address stage's copy, so both copies are upset.
+
 Cache trials (``--cache`` and ``--cache-double`` of the campaign, ``test-upset-cache`` in CI) put a
 single- or double-bit upset into a tag entry or data word of the instruction cache at a random
 cycle of a ``cache_*`` program or a kernel moved to 0x100000. The results must stay bit-exact,

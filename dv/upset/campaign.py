@@ -1173,13 +1173,47 @@ REG_CASES = (("adop-mov", "agu.spec r4 parity", None),
              ("adop-add", "agu.spec r5 parity", "add_dst"))
 
 
-def run_register_case(args, bench_args, image, symbols, case, name, label):
-    """One parity upset before the first packet: a replaced register leaves the run bit-exact
-    with no event, and a register that a packet reads (an address-stage AU op, a 16-bit window
-    store) faults exactly that packet."""
+# Routes by which W writes a register (dv/tests/cases/upset/reg_routes.s): (case, upset register
+# bit, label of the packet that faults with an upset before the first packet or None where the
+# route replaces the register whole, label of the first read after the program's rpt or None
+# where no packet reads that copy after it). A 16-bit window store to a pointer checks the
+# committed copy, and one to bk or bsa the address stage's copy.
+ROUTE_SOURCE = os.path.join(HERE, "..", "tests", "cases", "upset", "reg_routes.s")
+ROUTE_CASES = (("route-a1", "du a1 parity", "a1_write", "a1_read"),
+               ("route-t2", "du t2 parity", "t2_write", "t2_read"),
+               ("route-trn0", "du trn0 parity", "trn0_write", "trn0_read"),
+               ("route-trn1", "du trn1 parity", None, "trn1_read"),
+               ("route-st0", "du st0 parity", "st0_write", "st0_read"),
+               ("route-a3", "du a3 parity", None, "a3_read"),
+               ("route-t0", "du t0 parity", None, "t0_read"),
+               ("route-r2", "agu.spec r2 parity", None, "r2_read"),
+               ("route-r4", "agu.spec r4 parity", None, "r4_read"),
+               ("route-r5", "agu.spec r5 parity", None, "r5_read"),
+               ("route-r5-committed", "agu.com r5 parity", "r5_write", None),
+               ("route-ssp", "agu.spec ssp parity", None, "ssp_read"),
+               ("route-cfct", "pfu.com cfct parity", "cfct_write", "cfct_read"),
+               ("route-brc1", "pfu.com brc1 parity", "brc1_write", "brc1_read"),
+               ("route-reta", "pfu.com reta parity", None, "reta_read"),
+               ("route-bk2", "agu bk2 parity", "bk2_write", "circ_read"),
+               ("route-bk2-copy", "regs bk2 parity", None, "bk2_read"),
+               ("route-bsa2", "agu bsa2 parity", "bsa2_write", "circ_read"),
+               ("route-bsa2-copy", "regs bsa2 parity", None, "bsa2_read"))
+ROUTE_DELAY_OFFSET = 100  # cycles into the program's 400-cycle rpt at which the later upset lands
+
+
+def run_register_case(args, bench_args, image, symbols, case, name, label, cycle=0):
+    """One parity upset, before the first packet or at the given cycle: a replaced register
+    leaves the run bit-exact with no event, and a register that a packet reads (an
+    address-stage AU op, a 16-bit window store, a later read) faults exactly that packet."""
     folder = os.path.join(args.out, "directed")
     command = [args.tb, "+prog=" + image] + bench_args + [
-        "+upset_array=reg", "+upset_reg=" + name, "+upset_cycle=0"]
+        "+upset_array=reg", "+upset_reg=" + name, "+upset_cycle=%d" % cycle]
+    # The entry of a parity fault reads reta, cfct and st1 itself, so an upset in one of them
+    # sends that entry to slot 14, which the model cannot follow; the run then ends in a
+    # mismatch at the entry, which must be the slot 14 entry that the instruction set gives.
+    # ssp is read from the committed pointer file, which the fault restores before the entry.
+    register = name.split(" ")[1]
+    entry_fault = label is not None and name.startswith("pfu.") and register in ENTRY_FAULT_REGISTERS
     if label:
         command.append("+upset_model=%x,1,10" % symbols[label])
     log = os.path.join(folder, case + ".log")
@@ -1189,7 +1223,16 @@ def run_register_case(args, bench_args, image, symbols, case, name, label):
     problems = []
     if run.register != name:
         problems.append("upset %s, %s expected" % (run.register or "none", name))
-    if not run.passed:
+    if entry_fault:
+        seen = run.seen_record or {}
+        slot14 = symbols["slot14"]
+        if not run.mismatch or not fault or run.mismatch[0] != int(fault.get("packet", "0")) + 1:
+            problems.append("no mismatch at the entry behind the fault: %s" % what_happened(run))
+        elif seen.get("entry") != "1" or int(seen.get("pc", "0"), 16) != slot14 or \
+                seen.get("ssp") != ENTRY_FAULT_STATE["ssp"]:
+            problems.append("entry %s, slot 14 at %06x with ssp %s expected" % (
+                seen or "none", slot14, ENTRY_FAULT_STATE["ssp"]))
+    elif not run.passed:
         problems.append("bench: %s" % what_happened(run))
     if label is None:
         if fault:
@@ -1203,6 +1246,8 @@ def run_register_case(args, bench_args, image, symbols, case, name, label):
                 end.counters.get(CNT_REG, 0), end.valid))
     elif fault.get("slot") != "10" or int(fault.get("pc", "0"), 16) != symbols[label]:
         problems.append("first parity fault %s, slot 10 at pc %06x expected" % (fault or "none", symbols[label]))
+    elif entry_fault:
+        pass
     elif run.model == 0 or int(fault["packet"]) != run.model:
         problems.append("fault at packet %s, the model's packet is %d" % (fault["packet"], run.model))
     else:
@@ -1210,7 +1255,9 @@ def run_register_case(args, bench_args, image, symbols, case, name, label):
         readout, _ = check_readout(trial, run, 10, symbols[label])
         problems += ["error unit " + text for text in readout]
     verdict = "PASS" if not problems else "FAIL"
-    if label:
+    if entry_fault:
+        detail = "slot 10 at packet %s, its entry to slot 14" % fault.get("packet")
+    elif label:
         detail = "slot 10 at packet %s" % fault.get("packet")
     else:
         detail = "bit-exact, no event"
@@ -1218,20 +1265,48 @@ def run_register_case(args, bench_args, image, symbols, case, name, label):
     return not problems, say_text
 
 
-def run_register_cases(args, bench_args, say):
-    """The directed register cases of REG_CASES, each a run of its own."""
-    folder = os.path.join(args.out, "directed")
-    os.makedirs(folder, exist_ok=True)
-    with open(REG_SOURCE, encoding="utf-8") as handle:
+def directed_image(folder, path):
+    with open(path, encoding="utf-8") as handle:
         source = handle.read()
-    assembler, text = hiias.assemble(source, REG_SOURCE, SIZES)
-    image = os.path.join(folder, "reg_replace.img")
+    assembler, text = hiias.assemble(source, path, SIZES)
+    image = os.path.join(folder, os.path.splitext(os.path.basename(path))[0] + ".img")
     with open(image, "w", encoding="utf-8") as handle:
         handle.write(text)
+    return image, assembler.symbols
+
+
+def delay_cycle(args, bench_args, image, pc, folder):
+    """The cycle of the first trace record at pc in a run without upsets, plus ROUTE_DELAY_OFFSET."""
+    log = os.path.join(folder, "reg_routes_clean.log")
+    _, lines = run_bench([args.tb, "+prog=" + image, "+trace"] + bench_args, log)
+    for line in lines:
+        match = re.match(r"(\d+): pc=([0-9a-f]+) ", line)
+        if match and int(match.group(2), 16) == pc:
+            return int(match.group(1)) + ROUTE_DELAY_OFFSET
+    raise CampaignError("the clean run of %s never retired the packet at %06x, log %s" % (image, pc, log))
+
+
+def run_register_cases(args, bench_args, say):
+    """The directed register cases of REG_CASES and ROUTE_CASES, each a run of its own. Every
+    route case runs twice: with the upset before the first packet and during the rpt."""
+    folder = os.path.join(args.out, "directed")
+    os.makedirs(folder, exist_ok=True)
+    image, symbols = directed_image(folder, REG_SOURCE)
+    route_image, route_symbols = directed_image(folder, ROUTE_SOURCE)
+    try:
+        cycle = delay_cycle(args, bench_args, route_image, route_symbols["delay"], folder)
+    except CampaignError as exc:
+        say("%-16s FAIL %s" % ("route-delay", exc))
+        return 0, 1
+    jobs = [(image, symbols, case + (0,)) for case in REG_CASES]
+    for case, name, before, after in ROUTE_CASES:
+        jobs.append((route_image, route_symbols, (case + "-before", name, before, 0)))
+        if after:
+            jobs.append((route_image, route_symbols, (case + "-after", name, after, cycle)))
     results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda case: run_register_case(args, bench_args, image, assembler.symbols, *case),
-                                REG_CASES))
+        results = list(pool.map(lambda job: run_register_case(args, bench_args, job[0], job[1], *job[2]),
+                                jobs))
     for _, text in results:
         say(text)
     return sum(1 for good, _ in results if good), sum(1 for good, _ in results if not good)

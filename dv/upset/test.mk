@@ -38,7 +38,7 @@ test-$(1): tb-build
 	  test -x $$$$bench || bench=not-built; \
 	  $(UPSET_CAMPAIGN) --tb $$$$bench --out $(BUILD)/$(1)/run $(2) $(TEST_RUN_ARGS); \
 	} >$(BUILD)/$(1)/test.log 2>&1 || code=$$$$?; \
-	grep -E '^(mac2-coefficient|adop-|window-|MISS|single-bit|double-bit|register|error unit|campaign not run)' $(BUILD)/$(1)/test.log || true; \
+	grep -E '^(mac2-coefficient|adop-|window-|route-|MISS|single-bit|double-bit|register|error unit|campaign not run)' $(BUILD)/$(1)/test.log || true; \
 	dv/test_result.sh record $(1) $$$$code $(BUILD)/$(1)/test.log $(BUILD)/$(1)/status
 endef
 
