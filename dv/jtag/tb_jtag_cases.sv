@@ -1171,6 +1171,108 @@ module tb_jtag_cases #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // jtag_regs: DU and AGU registers written at a breakpoint, read right behind the resume
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RegsRounds = 6;
+  localparam int unsigned RegsData = 'h1500;  // 16 words that the program initializes
+
+  // One part of a register written while halted; the model and the trace shadow follow
+  task automatic write_reg_part(input logic [5:0] idx, input int unsigned part,
+                                input logic [15:0] value, input string what);
+    logic [ 2:0] status;
+    logic [15:0] result;
+    logic [47:0] word;
+    command(OpWriteReg, reg_addr(idx, part), value, status, result);
+    check(status === StatusDone, $sformatf(
+          "%s: write of %s part %0d: status %s", what, reg_name(idx), part, status_name(status)));
+    if (status !== StatusDone) return;
+    word = 48'(tb_top.iss.regs[idx]);
+    word[16*part+:16] = value;
+    tb_top.iss.regs[idx] = 40'(word) & reg_mask(idx);
+    tb_top.shadow_regs[idx] = tb_top.iss.regs[idx];
+  endtask
+
+  // Pointers stay inside their circular buffers within the program's 16 words, so every value
+  // drawn keeps the loop's accesses on initialized words
+  task automatic write_regs_round(input string what);
+    int unsigned start;
+    int unsigned size;
+    for (int unsigned part = 0; part < 3; part++)
+      write_reg_part(6'h00, part, 16'(random_below(1 << 16)), what);  // a0
+    write_reg_part(6'h04, 0, 16'(1 + random_below(3)), what);  // t0, the step of r3
+    write_reg_part(6'h13, 0, 16'(random_below(1 << 16)), what);  // trn0
+    write_reg_part(6'h15, 0, 16'(random_below(1 << 16)), what);  // st0
+    start = RegsData + random_below(4);
+    size  = 4 + random_below(9);
+    write_reg_part(6'h32, 0, 16'(start), what);  // bsa2
+    write_reg_part(6'h22, 0, 16'(size), what);  // bk2
+    write_reg_part(6'h0A, 0, 16'(start + random_below(size)), what);  // r2
+    write_reg_part(6'h0B, 0, 16'(RegsData + 8 + random_below(8)), what);  // r3
+    start = RegsData + random_below(4);
+    size  = 4 + random_below(9);
+    write_reg_part(6'h38, 0, 16'(start), what);  // bsac
+    write_reg_part(6'h28, 0, 16'(size), what);  // bkc
+    write_reg_part(6'h10, 0, 16'(start + random_below(size)), what);  // c
+    write_reg_part(6'h17, 0, 16'(16'h0004 | 16'(random_below(2) << 3) | 16'(random_below(2) << 8)),
+                   what);  // st2, r2 circular
+  endtask
+
+  // The registers that a round writes, with a1 and t2, which the loop writes from them
+  localparam logic [5:0] RegsChecked[14] = '{
+      6'h00,
+      6'h01,
+      6'h04,
+      6'h06,
+      6'h13,
+      6'h15,
+      6'h32,
+      6'h22,
+      6'h0A,
+      6'h0B,
+      6'h38,
+      6'h28,
+      6'h10,
+      6'h17
+  };
+
+  task automatic check_regs_round(input string what);
+    foreach (RegsChecked[i]) begin
+      for (int unsigned part = 0; part < ((reg_width(RegsChecked[i]) > 16) ? 3 : 1); part++) begin
+        check_reg_part(RegsChecked[i], part, what);
+      end
+    end
+  endtask
+
+  task automatic regs_case();
+    logic [23:0] loop_pc;
+    bit seen;
+    tb_top.u_jtag.reset_trst();
+    core_cycles(300);
+    halt_core(seen);
+    if (!seen) return;
+    loop_pc = table_pc(0);
+    set_breakpoint(0, loop_pc);
+    write_dbg(IdxDbgCtrl, 0, CtrlBp0, "breakpoint on");
+    resume_core_for_event("first breakpoint", seen);
+    for (int unsigned round = 0; round < RegsRounds && seen; round++) begin
+      check(tb_top.iss.pc == loop_pc, $sformatf(
+            "round %0d: halted with the next packet at %06h", round, tb_top.iss.pc));
+      write_regs_round($sformatf("round %0d", round));
+      check_regs_round($sformatf("round %0d, written", round));
+      // odd rounds step the first packet behind the writes, even ones resume into it
+      if (round % 2 == 1) begin
+        step_core($sformatf("round %0d step", round));
+        check_regs_round($sformatf("round %0d, stepped", round));
+      end
+      resume_core_for_event($sformatf("breakpoint of round %0d", round), seen);
+      if (seen) check_regs_round($sformatf("round %0d, one pass later", round));
+    end
+    write_dbg(IdxDbgCtrl, 0, 16'h0000, "breakpoint off");
+    resume_core();
+    stop_program();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // jtag_step: a random program stepped, with registers read over JTAG against the model
   // ---------------------------------------------------------------------------
   localparam int unsigned StepRounds = 6;
@@ -2095,6 +2197,7 @@ module tb_jtag_cases #(
       "jtag_dma": fork dma_case(); join
       "jtag_reset": fork reset_case(); join
       "jtag_run": fork run_case(); join
+      "jtag_regs": fork regs_case(); join
       "jtag_step": fork step_case(); join
       "jtag_mpu": fork mpu_case(); join
       "jtag_irq": fork irq_case(); join
