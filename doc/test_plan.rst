@@ -186,7 +186,11 @@ what each covers is in ``dv/tests/cases/top/README.rst``. They cover every instr
 addressing mode, status mode, pairing rule (legal and illegal), interlock class of design review
 DR-5, bank conflicts, branches, calls, nested repeats and the mispredict cases of DR-1 and DR-3.
 Every fourth random program also programs a random MPU map, and about one absolute address in 16
-goes to the external data window.
+goes to the external data window. In supervisor code, every 25th packet at the top level is
+followed by a packet that writes one register twice and a packet that reads it at once: a move
+beside a register-window store or two window stores to an accumulator half, t2, t3, trn0 or
+trn1, or a 16- or 32-bit load into the pointer that it steps. These draw no random number, so
+every other draw of a seed is as before, though the code behind them moves.
 
 The ``xmem_*`` programs run loads and stores through the external data window against device
 models on the AXI master port (a START/RESULT pair that must see a RESULT read only after the

@@ -439,6 +439,64 @@ package tb_random_pkg;
       end
     endfunction
 
+    // REGISTER WRITTEN TWICE IN ONE PACKET
+    // Every SameRegisterEvery-th packet of the supervisor main code is followed by a packet
+    // that writes one register twice (a move beside a window store, two window stores, or a
+    // load into the pointer that it steps) and by a packet that reads that register at once.
+    // The construct draws no random number, so every other draw of a seed stays as it was.
+    localparam int unsigned SameRegisterEvery = 25;
+    localparam logic [5:0] SameRegisterTargets[8] = '{
+        6'h00,
+        6'h01,
+        6'h02,
+        6'h03,
+        6'h06,
+        6'h07,
+        6'h13,
+        6'h14
+    };
+    localparam logic [7:0] WindowPointer = 8'h0E;  // Smem *r7
+    int unsigned same_register_count;
+
+    function void same_register_construct();
+      logic [5:0] target;
+      logic [2:0] pointer;
+      logic [15:0] window;
+      logic [15:0] restore;
+      int unsigned n;
+      int unsigned k;
+      n = same_register_count++;
+      k = n / 4 * 2 + n % 2;  // counts the window constructs
+      target = SameRegisterTargets[k%8];
+      window = MmrCoreBase + 16'(2 * target) + 16'(target < 6'h04 && (k / 8) % 2 == 1);
+      restore = 16'(dtcm_at(8) + n % 64);
+      pointer = 3'(n % 7);
+      case (n % 4)
+        0: begin
+          emit('{8'h2F, window[7:0], window[15:8]});  // lda r7, #window
+          emit('{8'h1C, 8'h13, {2'b00, target}, 8'h91, 8'h06, WindowPointer});
+          emit('{8'h11, {2'b00, target}, WindowPointer});
+          emit('{8'h2F, restore[7:0], restore[15:8]});
+        end
+        1: begin
+          emit('{8'h2F, window[7:0], window[15:8]});
+          emit('{8'h11, 8'h13, WindowPointer, 8'h91, 8'h06, WindowPointer});
+          emit('{8'h11, {2'b00, target}, WindowPointer});
+          emit('{8'h2F, restore[7:0], restore[15:8]});
+        end
+        2: begin
+          // ld *rN+, rN or ld *rN-, rN, then a load through rN
+          emit('{8'h10, {5'b00001, pointer}, {4'((n / 4) % 2 + 1), pointer, 1'b0}});
+          emit('{8'h10, 8'h07, {4'h0, pointer, 1'b0}});
+        end
+        default: begin
+          // ldl *rN+, rN or ldl *rN-, rN
+          emit('{8'h13, {5'b00001, pointer}, {4'((n / 4) % 2 + 1), pointer, 1'b0}});
+          emit('{8'h10, 8'h07, {4'h0, pointer, 1'b0}});
+        end
+      endcase
+    endfunction
+
     // A sequence of constructs; nested block repeats use level 1
     function void block(int depth, int count);
       int kind;
@@ -446,6 +504,8 @@ package tb_random_pkg;
         kind = $urandom_range(0, 99);
         if (kind < 70) begin
           packet();
+          if (depth == 0 && !user_tail && generated_packets % SameRegisterEvery == 0)
+            same_register_construct();
         end else if (kind < 75) begin
           emit('{8'h0F, 8'($urandom_range(0, 4))});
           packet();
@@ -542,7 +602,8 @@ package tb_random_pkg;
       handler_code(illegal_base, code);
 
       code.delete();
-      generated_packets = 0;
+      generated_packets   = 0;
+      same_register_count = 0;
       prologue();
       user_tail = 0;
       user_allowed = 1'($urandom_range(0, 1)) || mpu_map;
