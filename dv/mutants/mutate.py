@@ -250,10 +250,28 @@ def run_mutant(row, files, timeout, jobs, objects):
     return result
 
 
-# Tests on the top-level benches, whose mutants take longest and start first
-TOP_BENCH_TESTS = {"test-top", "test-penalty", "test-kernels", "test-latency", "test-cycles",
-                   "test-jtag-boot", "test-top-small", "test-top-large"}
+# Tests on the top-level benches, whose mutants take longest and start first, the two-core
+# bench ahead of the others because it takes longest to verilate
+TOP_BENCH_TESTS = {"test-top-cluster": 0, "test-top": 1, "test-penalty": 1, "test-kernels": 1,
+                   "test-latency": 1, "test-cycles": 1, "test-jtag-boot": 1, "test-top-small": 1,
+                   "test-top-large": 1}
 RUNNING = set()  # process groups of the tests in flight
+
+
+def recorded_seconds(test):
+    """Seconds that the last make test or make ci recorded for a test, 0 when it has no result.
+    A unit test's time covers the build of its bench and its run."""
+    path = os.path.join(ROOT, "build", test[len("test-"):], "status")
+    if not os.path.exists(path):
+        return 0
+    with open(path) as handle:
+        found = re.search(r", (\d+) s(;|$)", handle.read().strip())
+    return int(found.group(1)) if found else 0
+
+
+def start_order(row):
+    """Top-level bench rows first, then the others by the time of their test, longest first."""
+    return (TOP_BENCH_TESTS.get(row["test"], 2), -recorded_seconds(row["test"]), int(row["id"]))
 
 
 def stop(signum, frame):
@@ -270,7 +288,7 @@ def run(ids, timeout, workers, jobs, objects):
     """Run the mutants in parallel on the compiler cache of the test builds, which make test
     fills. With an empty cache every mutant compiles its whole bench."""
     rows = [r for r in read_table() if not ids or r["id"] in ids]
-    rows.sort(key=lambda r: (r["test"] not in TOP_BENCH_TESTS, int(r["id"])))
+    rows.sort(key=start_order)
     known = known_mutants()
     files = tree_files()
     signal.signal(signal.SIGTERM, stop)
