@@ -184,9 +184,11 @@ endef
 
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
 
-# The benches that several tests wait for are built first and not remade after (-o), because
-# make starts a goal that waits for a running prerequisite only after every later goal
-TEST_BUILDS := tb-build tb-small-build tb-large-build tb-cluster-build test-iss
+# The benches that several tests wait for, and the program image of test-run and coverage-run,
+# are built first and not remade after (-o), because make starts a goal that waits for a
+# running prerequisite only after every later goal
+TEST_BUILDS := tb-build tb-small-build tb-large-build tb-cluster-build test-iss \
+  $(BUILD)/run/run_prog.img
 test:
 	@rm -f $(foreach test,$(TESTS),$(BUILD)/$(test)/status)
 	@mkdir -p $(BUILD)
