@@ -203,8 +203,9 @@ test:
 # TEST_JOBS slots, then the coverage report, and sums up both. make starts a goal that waits
 # for a prerequisite only after it has started every later goal, so the four top-level benches
 # and the reference model are built first and are not remade after (-o). The proofs start
-# beside the builds in a make of their own, four at a time (CI_FORMAL_JOBS), so that they end
-# with the simulations rather than after them. The rest starts longest first: the parameter
+# beside the builds in a make of their own, CI_FORMAL_JOBS at a time, so that they end with
+# the simulations rather than after them. That is half the cores, from one to four, because
+# each proof must end within FORMAL_TIMEOUT while it shares the machine with the builds. The rest starts longest first: the parameter
 # ends and the top-level tests and coverage runs, then the unit tests and their coverage runs.
 CI_BUILDS := $(TEST_BUILDS) coverage-tb-build
 CI_FIRST := test-top-small test-top-large
@@ -214,7 +215,7 @@ CI_TOP := test-top coverage-top test-top-cluster test-upset test-jtag-top test-k
 CI_JOBS = $(CI_FIRST) $(filter $(addprefix test-,$(TESTS)) $(addprefix coverage-,$(COV_RUNS)),$(CI_TOP)) \
   $(filter-out $(CI_FIRST) $(CI_TOP) test-formal test-iss,$(addprefix test-,$(TESTS))) \
   $(filter-out $(CI_TOP),$(addprefix coverage-,$(COV_RUNS)))
-CI_FORMAL_JOBS ?= 4
+CI_FORMAL_JOBS ?= $(shell cores=$$(nproc); echo $$((cores < 2 ? 1 : cores > 8 ? 4 : cores / 2)))
 .PHONY: ci
 ci:
 	@rm -f $(foreach test,$(TESTS),$(BUILD)/$(test)/status)
