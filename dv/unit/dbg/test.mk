@@ -1,4 +1,4 @@
-$(eval $(call unit_test,dbg,tb_dbg))
+$(eval $(call unit_test,dbg,tb_dbg,$(QUICK_BUILD)))
 $(eval $(call unit_test,dbg-cluster,tb_dbg_cluster))
 $(eval $(call unit_test,dbg-mem,tb_dbg_mem,,+hii_sram_init=zero))
 $(eval $(call unit_test,dbg-trst,tb_dbg_trst,$(QUICK_BUILD)))

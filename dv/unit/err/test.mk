@@ -1,2 +1,2 @@
-$(eval $(call unit_test,err,tb_err_unit))
-$(eval $(call unit_test,err-banks8,tb_err_unit,-GDTCM_BANKS=8))
+$(eval $(call unit_test,err,tb_err_unit,$(QUICK_BUILD)))
+$(eval $(call unit_test,err-banks8,tb_err_unit,$(QUICK_BUILD) -GDTCM_BANKS=8))
