@@ -30,7 +30,7 @@ $(TB_BENCH): $(RTL_SOURCES) $(TB_SOURCES)
 #                       test-top, penalty, kernels, cycles, latency, jtag-top,
 #                       jtag-boot, adc, irq-random, the upset tests and the long runs
 #   build/tb-small      every parameter at its small end, and build/tb-large at its large end,
-#                       unoptimized (test-top-small, test-top-large, top-ends-long)
+#                       optimized (test-top-small, test-top-large, top-ends-long)
 #   build/coverage/tb   default parameters with line, branch and functional coverage points
 #                       (make coverage)
 # The netlist bench of make gate-sim (tools/gatesim.mk) is built outside CI.
@@ -99,8 +99,8 @@ top-long: tb
 # end, and runs there the directed programs that fit, random programs from the ITCM and from
 # external memory, the kernels and the upset classes (dv/tb/run_end.sh). test-top-small and
 # test-top-large run fixed-seed subsets in make test. make top-ends-long runs the longer set.
-# These benches compile without optimization, because make test builds them for a short run
-# each, and the optimized build takes about two and a half times the CPU time.
+# These benches are optimized as the default one is. Their make test runs take about six times
+# the CPU time without optimization, more than the build saves.
 END_PARAMS_small := ItcmKb=8 DtcmKb=16 DtcmBanks=8 IcacheKb=4 IrqLines=8
 END_PARAMS_large := ItcmKb=64 DtcmKb=64 DtcmBanks=16 IcacheKb=16 IrqLines=64
 END_CASES := cache_* dma_tcm_ends irq_line_ends
@@ -118,7 +118,7 @@ tb-$(1): $(BUILD)/tb-$(1)/obj/Vtb_top
 
 $(BUILD)/tb-$(1)/obj/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES)
 	@mkdir -p $(BUILD)/tb-$(1)
-	$(VERILATOR_SIM) $(SIM_SPLIT) $(QUICK_BUILD) -F dv/tb/files.f --top-module tb_top \
+	$(VERILATOR_SIM) $(SIM_SPLIT) -F dv/tb/files.f --top-module tb_top \
 	  $(addprefix -G,$(END_PARAMS_$(1))) -Mdir $(BUILD)/tb-$(1)/obj
 	$$(call trim_objects,$(BUILD)/tb-$(1)/obj)
 
