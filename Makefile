@@ -205,13 +205,15 @@ test:
 # and the reference model are built first and are not remade after (-o). The proofs start
 # beside the builds in a make of their own, CI_FORMAL_JOBS at a time, so that they end with
 # the simulations rather than after them. That is half the cores, from one to four, because
-# each proof must end within FORMAL_TIMEOUT while it shares the machine with the builds. The rest starts longest first: the parameter
-# ends and the top-level tests and coverage runs, then the unit tests and their coverage runs.
+# each proof must end within FORMAL_TIMEOUT while it shares the machine with the builds. The
+# rest starts longest first, by the times of the last CI run: test-jtag-top, the other
+# top-level tests and coverage runs, then the unit tests and their coverage runs.
 CI_BUILDS := $(TEST_BUILDS) coverage-tb-build
-CI_FIRST := test-top-small test-top-large
-CI_TOP := test-top coverage-top test-top-cluster test-upset test-jtag-top test-kernels coverage-kernels \
-  test-upset-reg test-upset-cache test-upset-double coverage-upset test-irq-random \
-  coverage-irq-random test-adc test-penalty test-cycles coverage-cycles test-latency
+CI_FIRST := test-jtag-top
+CI_TOP := coverage-upset test-upset test-latency coverage-top test-top-cluster test-top \
+  test-top-large test-top-small coverage-irq-random test-upset-double test-upset-reg \
+  test-irq-random coverage-kernels test-upset-cache test-penalty test-cycles coverage-cycles \
+  test-kernels test-adc
 CI_JOBS = $(CI_FIRST) $(filter $(addprefix test-,$(TESTS)) $(addprefix coverage-,$(COV_RUNS)),$(CI_TOP)) \
   $(filter-out $(CI_FIRST) $(CI_TOP) test-formal test-iss,$(addprefix test-,$(TESTS))) \
   $(filter-out $(CI_TOP),$(addprefix coverage-,$(COV_RUNS)))
