@@ -2,9 +2,12 @@
 #
 # make equiv proves each unit of EQCHECK_UNITS against its RTL. Each unit runs in
 # build/equiv/UNIT/, with its inputs one folder below in in/, because eqcheck refuses inputs in
-# its working folder and paths through links. The unit is synthesized first, and its netlist and
-# stages are copied there, so that a later synthesis does not change what was proven.
-# NETLIST_SYNTH=0 takes the netlist of an earlier make synth-UNIT instead.
+# its working folder and paths through links. The unit is synthesized first into syn/ of that
+# folder, never into build/syn/, where make pnr, make synth or another job may synthesize the
+# same unit at the same time. NETLIST_SYNTH=0 copies the netlist and stages of an earlier
+# make synth-UNIT instead. Either way the stages are checked against the netlist before the
+# proof, because stages of another run or cut short leave the hints without effect, and the
+# proof then ends undecided with every register that synthesis dropped or joined unpaired.
 
 EQCHECK       ?= eqcheck
 NETLIST_SYNTH ?= 1
@@ -31,18 +34,30 @@ eqcheck_list = $(subst $(space),$(comma)$(space),$(foreach name,$(1),'$(name)'))
 
 .PHONY: equiv equiv-routed equiv-routed-gates
 
+# Where the netlist and stages of a unit are taken from, and how. The job's own synthesis is
+# moved, so its stages are not kept twice.
+eqcheck_source = $(if $(filter 1,$(NETLIST_SYNTH)),$(EQCHECK_DIR)/$(1)/syn/$(1),$(SYNTH_DIR)/$(1))
+eqcheck_take = $(if $(filter 1,$(NETLIST_SYNTH)),mv,cp -r)
+
 # $(call eqcheck_unit,UNIT)
 define eqcheck_unit
 .PHONY: equiv-$(1)
-equiv-$(1): $(if $(filter 1,$(NETLIST_SYNTH)),synth-$(1),check-synth-inputs)
-	@test -f $(SYNTH_DIR)/$(1)/$(1).v || \
-	  { echo "equiv-$(1): no netlist, run make synth-$(1) first" >&2; exit 1; }
-	@test -d $(SYNTH_DIR)/$(1)/$(SYNTH_STAGES) || \
-	  { echo "equiv-$(1): no stages in $(SYNTH_DIR)/$(1), run make synth-$(1)" >&2; exit 1; }
+equiv-$(1): check-synth-inputs
 	@rm -rf $(EQCHECK_DIR)/$(1)
 	@mkdir -p $(EQCHECK_DIR)/$(1)/in
-	@cp $(SYNTH_DIR)/$(1)/$(1).v $(EQCHECK_DIR)/$(1)/in/net.v
-	@cp -r $(SYNTH_DIR)/$(1)/$(SYNTH_STAGES) $(EQCHECK_DIR)/$(1)/in/stages
+	$(if $(filter 1,$(NETLIST_SYNTH)),@$(MAKE) --no-print-directory synth-$(1) \
+	  SYNTH_DIR=$(EQCHECK_DIR)/$(1)/syn)
+	@test -f $(call eqcheck_source,$(1))/$(1).v || \
+	  { echo "equiv-$(1): no netlist, run make synth-$(1) first" >&2; exit 1; }
+	@test -d $(call eqcheck_source,$(1))/$(SYNTH_STAGES) || \
+	  { echo "equiv-$(1): no stages in $(call eqcheck_source,$(1)), run make synth-$(1)" >&2; \
+	    exit 1; }
+	@$(call eqcheck_take) $(call eqcheck_source,$(1))/$(1).v $(EQCHECK_DIR)/$(1)/in/net.v
+	@$(call eqcheck_take) $(call eqcheck_source,$(1))/$(SYNTH_STAGES) $(EQCHECK_DIR)/$(1)/in/stages
+	@awk -v stages=$(EQCHECK_DIR)/$(1)/in/stages -f tools/stages_check.awk \
+	  $(EQCHECK_DIR)/$(1)/in/stages/ladder.txt $(EQCHECK_DIR)/$(1)/in/net.v || \
+	  { echo "equiv-$(1): FAILED, the stages do not belong to the netlist," \
+	    "run make synth-$(1) again with nothing else synthesizing it" >&2; exit 1; }
 	@echo "equiv-$(1): reference, log in $(EQCHECK_DIR)/$(1)/ref.log"
 	@$(GATESYN) ref --top $(1) $(addprefix --lib ,$(SYNTH_STDCELL_LIB) $(SYNTH_SRAM_LIBS)) \
 	  $(addprefix -D ,$(SYNTH_DEFINES)) -F $(SYNTH_LIST) \
@@ -75,8 +90,11 @@ equiv-$(1): $(if $(filter 1,$(NETLIST_SYNTH)),synth-$(1),check-synth-inputs)
 	} >$(EQCHECK_DIR)/$(1)/job.yaml
 	@echo "equiv-$(1): proving, log in $(EQCHECK_DIR)/$(1)/eqcheck.log"
 	@cd $(EQCHECK_DIR)/$(1) && code=0; \
-	  $(EQCHECK) --config job.yaml >eqcheck.out 2>&1 || code=$$$$?; \
+	  EQCHECK_VERBOSE=1 $(EQCHECK) --config job.yaml >eqcheck.out 2>&1 || code=$$$$?; \
 	  tail -n 5 eqcheck.out; \
+	  grep -E '^ladder: [0-9]+ rungs' eqcheck.out | tail -n 1; \
+	  python3 -c 'import json; print("hints:", json.load(open("report.json"))["hints"] or "none")' || \
+	    true; \
 	  echo "exit $$$$code" >status; \
 	  if [ $$$$code -ne 0 ]; then echo "equiv-$(1): FAILED, exit $$$$code" >&2; exit 1; fi
 	@echo "equiv-$(1): equivalent"
