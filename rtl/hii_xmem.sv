@@ -180,33 +180,44 @@ module hii_xmem
     logic                      err;
   } kept_t;
 
-  kept_t  [KeptLevels-1:0] kept_q;
-  logic   [KeptLevels-1:0] kept_match;
-  logic                    kept_hit;
-  logic                    keep_write;
-  logic   [LevelWidth-1:0] keep_level;
-  kept_t                   keep_entry;
-  depth_t                  depth_q;  // entries committed less retis committed
-  logic                    arm_q;
-  depth_t                  arm_depth_q;
-  logic                    replay;
-  logic                    replay_end;
-  logic                    ld_accept;
-  logic                    kept_take;
+  kept_t  [    KeptLevels-1:0] kept_q;
+  logic   [EventAddrWidth-1:0] kept_event_addr;
+  logic   [              31:0] kept_data;
+  logic                        kept_err;
+  logic   [    KeptLevels-1:0] kept_match;
+  logic                        kept_hit;
+  logic                        keep_write;
+  logic   [    LevelWidth-1:0] keep_level;
+  kept_t                       keep_entry;
+  depth_t                      depth_q;  // entries committed less retis committed
+  logic                        arm_q;
+  depth_t                      arm_depth_q;
+  logic                        replay;
+  logic                        replay_end;
+  logic                        ld_accept;
+  logic                        kept_take;
 
   assign replay = arm_q && arm_depth_q == depth_q;
   assign replay_end = replay && (ld_accept || ld_commit_i.packet);
   assign kept_take = ld_accept && kept_hit;
 
   always_comb begin
+    kept_hit = 1'b0;
+    kept_event_addr = '0;
+    kept_data = '0;
+    kept_err = 1'b0;
     for (int unsigned level = 0; level < KeptLevels; level++) begin
       kept_match[level] = replay && kept_q[level].valid && kept_q[level].depth == depth_q &&
           kept_q[level].pc == ld_req_i.pc && kept_q[level].page == page_q && !page_bad &&
           kept_q[level].offset == offset_t'(ld_req_i.addr) && kept_q[level].wide == ld_req_i.wide;
+      if (kept_match[level]) begin
+        kept_hit = 1'b1;
+        kept_event_addr = kept_q[level].event_addr;
+        kept_data = kept_q[level].data;
+        kept_err = kept_q[level].err;
+      end
     end
   end
-
-  assign kept_hit = |kept_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,9 +263,7 @@ module hii_xmem
   // ---------------------------------------------------------------------------
   // One load at a time. Its answer comes from the bus or, one cycle after acceptance, from
   // the kept entry it matched, and goes to the core or, when its packet was flushed, to the
-  // kept entry of the flushing level. Only the match is registered at acceptance, and the
-  // entry is read in the answer cycle, to keep the search off the wide data flops. No keep
-  // can be written in an accepting cycle, so the entry holds until it is read.
+  // kept entry of the flushing level.
   typedef struct packed {
     pc_t                       pc;
     word_t                     page;
@@ -263,61 +272,35 @@ module hii_xmem
     logic [EventAddrWidth-1:0] event_addr;
   } load_info_t;
 
-  logic                               ld_busy_q;
-  logic                               ld_from_kept_q;
-  logic          [    KeptLevels-1:0] ld_kept_sel_q;  // one-hot, the matched entry
-  logic                               ld_refused_q;  // answered here for XPAGE parity
-  logic                               ld_orphan_q;
-  logic          [    LevelWidth-1:0] ld_orphan_level_q;
-  depth_t                             ld_orphan_depth_q;
-  logic                               ld_orphan_drop_q;  // its replay did not come
-  logic                               orphan_dropped;
-  logic                               answer_flushed;
-  load_info_t                         ld_info_q;
-  load_info_t                         answer_info;
-  logic          [EventAddrWidth-1:0] kept_event_addr;
-  logic          [              31:0] kept_data;
-  logic                               kept_err;
-  axi_load_req_t                      bus_req_q;
-  logic                               answer;
-  logic          [              31:0] answer_data;
-  logic                               answer_err;
-  xld_rsp_t                           rsp_q;
-  load_info_t                         rsp_info_q;
-  logic                               rsp_keep;
-  logic                               answer_keep;
-  axi_addr_t                          ld_addr;
+  logic                           ld_busy_q;
+  logic                           ld_from_kept_q;
+  logic                           ld_refused_q;  // answered here for XPAGE parity
+  logic                           ld_orphan_q;
+  logic          [LevelWidth-1:0] ld_orphan_level_q;
+  depth_t                         ld_orphan_depth_q;
+  logic                           ld_orphan_drop_q;  // its replay did not come
+  logic                           orphan_dropped;
+  logic                           answer_flushed;
+  load_info_t                     ld_info_q;
+  logic          [          31:0] kept_data_q;
+  logic                           kept_err_q;
+  axi_load_req_t                  bus_req_q;
+  logic                           answer;
+  logic          [          31:0] answer_data;
+  logic                           answer_err;
+  xld_rsp_t                       rsp_q;
+  load_info_t                     rsp_info_q;
+  logic                           rsp_keep;
+  logic                           answer_keep;
+  axi_addr_t                      ld_addr;
 
   assign ld_addr = window_addr(page_q, offset_t'(ld_req_i.addr), ld_req_i.wide);
   assign ld_accept = ld_req_i.valid && !ld_busy_q && !rsp_q.valid && !ld_keep_i;
 
   // A refused load is never kept, so that its replay checks XPAGE again
   assign answer = ld_busy_q && (ld_from_kept_q || ld_refused_q || load_rsp_i.valid);
-
-  // kept entry of the answer
-  always_comb begin
-    kept_event_addr = '0;
-    kept_data = '0;
-    kept_err = 1'b0;
-    for (int unsigned level = 0; level < KeptLevels; level++) begin
-      if (ld_kept_sel_q[level]) begin
-        kept_event_addr = kept_event_addr | kept_q[level].event_addr;
-        kept_data = kept_data | kept_q[level].data;
-        kept_err = kept_err | kept_q[level].err;
-      end
-    end
-  end
-
-  assign answer_data = ld_from_kept_q ? kept_data : ld_refused_q ? '0 : load_rsp_i.data;
-  assign answer_err  = ld_from_kept_q ? kept_err : ld_refused_q || load_rsp_i.err;
-
-  always_comb begin
-    answer_info = ld_info_q;
-    if (ld_from_kept_q) begin
-      answer_info.event_addr = kept_event_addr;
-    end
-  end
-
+  assign answer_data = ld_from_kept_q ? kept_data_q : ld_refused_q ? '0 : load_rsp_i.data;
+  assign answer_err = ld_from_kept_q ? kept_err_q : ld_refused_q || load_rsp_i.err;
   assign orphan_dropped = ld_orphan_q &&
       (ld_orphan_drop_q || replay_end && ld_orphan_depth_q == depth_q);
   assign answer_flushed = answer && (ld_orphan_q || ld_keep_i);
@@ -328,7 +311,6 @@ module hii_xmem
     if (!rst_ni) begin
       ld_busy_q         <= 1'b0;
       ld_from_kept_q    <= 1'b0;
-      ld_kept_sel_q     <= '0;
       ld_refused_q      <= 1'b0;
       ld_orphan_q       <= 1'b0;
       ld_orphan_level_q <= '0;
@@ -341,20 +323,15 @@ module hii_xmem
         bus_req_q.valid <= 1'b0;
       end
       if (ld_accept) begin
-        ld_busy_q <= 1'b1;
+        ld_busy_q      <= 1'b1;
         ld_from_kept_q <= kept_hit;
-        ld_kept_sel_q <= kept_match;
-        ld_refused_q <= !kept_hit && page_bad;
-        bus_req_q <= '{
-            valid: !kept_hit && !page_bad,
-            addr: ld_addr,
-            wide: ld_req_i.wide,
-            user: ld_req_i.user
-        };
+        ld_refused_q   <= !kept_hit && page_bad;
+        if (!kept_hit && !page_bad) begin
+          bus_req_q <= '{valid: 1'b1, addr: ld_addr, wide: ld_req_i.wide, user: ld_req_i.user};
+        end
       end else if (answer) begin
         ld_busy_q        <= 1'b0;
         ld_from_kept_q   <= 1'b0;
-        ld_kept_sel_q    <= '0;
         ld_refused_q     <= 1'b0;
         ld_orphan_q      <= 1'b0;
         ld_orphan_drop_q <= 1'b0;
@@ -381,11 +358,13 @@ module hii_xmem
           page: page_q,
           offset: offset_t'(ld_req_i.addr),
           wide: ld_req_i.wide,
-          event_addr: ld_addr[EventAddrWidth:1]
+          event_addr: kept_hit ? kept_event_addr : ld_addr[EventAddrWidth:1]
       };
+      kept_data_q <= kept_data;
+      kept_err_q <= kept_err;
     end
     if (answer) begin
-      rsp_info_q <= answer_info;
+      rsp_info_q <= ld_info_q;
     end
   end
 
@@ -396,11 +375,11 @@ module hii_xmem
     keep_entry = '{
         valid: 1'b1,
         depth: ld_orphan_q ? ld_orphan_depth_q : depth_q,
-        pc: answer_info.pc,
-        page: answer_info.page,
-        offset: answer_info.offset,
-        wide: answer_info.wide,
-        event_addr: answer_info.event_addr,
+        pc: ld_info_q.pc,
+        page: ld_info_q.page,
+        offset: ld_info_q.offset,
+        wide: ld_info_q.wide,
+        event_addr: ld_info_q.event_addr,
         data: answer_data,
         err: answer_err
     };
@@ -492,8 +471,6 @@ module hii_xmem
   `HII_COVER(KeptAnswer_C, kept_take, clk_i, rst_ni)
   `HII_COVER(KeptDropped_C, replay_end && !kept_take, clk_i, rst_ni)
   `HII_ASSERT(OneKeptMatch_A, $onehot0(kept_match), clk_i, rst_ni)
-  `HII_ASSERT(KeptHeldToAnswer_A, !(ld_accept && keep_write), clk_i, rst_ni)
-  `HII_ASSERT(KeptSelected_A, ld_from_kept_q == (ld_kept_sel_q != '0), clk_i, rst_ni)
   `HII_COVER(OrphanKept_C, answer_keep && ld_orphan_q, clk_i, rst_ni)
   `HII_COVER(EventsMeet_C, store_err_i.valid && load_error, clk_i, rst_ni)
 
