@@ -51,9 +51,9 @@ exception. Debug halts, steps and reaches every register and memory over JTAG.
 SymbiYosys proves the bank arbiter, the DTCM's DMA and debug port, the repeat counters, the
 restores of the repeat state on faults, mispredicts, interrupt takes and returns, and the
 interlocks at small sizes, and the same properties run as concurrent assertions in simulation.
-The release 1.0 top met 64 MHz at the IHP SG13G2 slow corner after layout, with no hold violation at the
-fast corner and no router DRC violation. Its synthesized netlist is checked against the RTL, run
-under the top-level bench and started from unknown values (see `syn/README.rst`).
+The top meets 64 MHz at the IHP SG13G2 slow corner after layout, with no hold violation at
+either corner and no router DRC violation. Its synthesized netlist is checked against the RTL,
+run under the top-level bench and started from unknown values (see `syn/README.rst`).
 
 ### Since release 1.0
 
@@ -106,12 +106,11 @@ under the top-level bench and started from unknown values (see `syn/README.rst`)
 - An uncorrectable ITCM word is counted and captured only for the packet that uses it, and that
   packet waits in W until the event is in the error unit.
 
-The synthesis estimate of the default top on this RTL meets 64 MHz by 0.19 ns, with its latest
-path from the W-stage packet register into the flow unit's speculative parity flops. No layout
-was made on this RTL. The layout of the RTL before the W register writes were taken off the
-packed bus missed by 1.57 ns at the slow corner, on paths from the W-stage packet register into
-the DU's register parity flops (known issue `timing-pnr-x-acc`). The release 1.0 RTL met 64 MHz
-after layout. The netlist checks on this RTL are given in the table.
+The layout of this RTL meets 64 MHz at the IHP SG13G2 slow corner with 0.286 ns to spare, with
+no hold violation at either corner and no router DRC violation (`make pnr`). The register files,
+the X-stage bypass and the trace take the W writes from fixed positions rather than from one
+packed bus, and the DTCM grants come from pairwise bank conflicts, which took the layout from
+1.57 ns short to met. The netlist checks on this RTL are given in the table.
 
 What is still open is listed in `dv/known_issues.txt`, a line and a reason each. It includes
 an interrupt take that keeps an AC1 packet whose DTCM read has started while an older packet
@@ -175,7 +174,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines, this RTL and release RTL, except 20 cycles from resident lines while the cache refills a line that neither path needs (`cache_penalty_refill`, a known issue); a mispredict into a missing cache line costs 5 to 29 cycles and is printed, not bounded | `make test-penalty` |
+| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines, this RTL and release RTL, except 20 cycles from resident lines while the cache refills a line that neither path needs (`cache_penalty_refill`, a known issue; missed after two attempts, one of which reached 8 cycles but broke the cache's unit checks); a mispredict into a missing cache line costs 5 to 29 cycles and is printed, not bounded | `make test-penalty` |
 | mispredict with a delayed alternate fill (branches back to back, DMA on the ITCM port) | at most 5 cycles | 5 cycles | `make test-cycles` |
 | 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles), this RTL and release RTL | `make test-kernels` |
 | FIR, radix-2 FFT and correlation against NumPy integer models | bit-exact | bit-exact, release RTL | `make test-kernels` |
@@ -203,10 +202,10 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven, each proof within five minutes | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; in the CI rehearsal (four at a time, load average about 12) the longest took 155 s (`dmem_progress_ecc`) and every restore part at most 86 s; `dmem_progress_ecc` took 324 s at a load average of 8 to 15 elsewhere (known issue `weak-formal-dmem-ecc-time`); `make formal-planted` fails every split proof on a planted fault; on this RTL the proofs that the hold and take change touches (`hazard`, `hazard_covers`, `repeat_pfu`, every restore proof and `restore_covers`) were run again and pass, and `make formal-planted` fails every split proof and `restore_mispredict` (a mispredict that drops the repeat-state changes of a packet that W holds) on its planted faults | `make formal`, `make formal-planted` |
 | deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 126 rows on this RTL (rows 93, 94, 131 and 135 left the table when this change rewrote their lines): 117 killed (rows 79, 80 and 106 redrawn on the W register writes of this RTL and run again, all three killed); 60, 72 and 91 proven equal (72 on the RTL before this change, not run again), 50 and 82 waived as not visible in simulation, and 123, 126, 127 and 143 survive as missing tests (listed in `dv/known_issues.txt`), so the target is missed | `make mutants` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | this RTL (at the commit before the last README and known-issue lines): passed in 59 minutes on 8 cores with an empty HOME and an empty compiler cache, beside an equivalence run and a cluster synthesis, keeping 6.2 GB on the disk: lint and elaboration beside the 72 tests of `make test` and the 57 coverage runs with the report in 32 minutes (128 passed, 2 known), then the mutants in 27 minutes (row 143 alone 490 s, as it rebuilds the two-core bench); the run before this change took 34 minutes on a quieter machine, so the half-hour aim is missed (known issue `ci-time-cluster`) | `bash .ci/run` |
-| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the default top meets by 0.19 ns (230,345 cells, latest path from the W-stage packet register into the flow unit's speculative parity flops); the RTL before the W register writes were taken off the packed bus: the default top missed by 0.66 ns (245,587 cells, latest path from the slave's read request through the DTCM arbiter into a read port's stale flag); the same RTL without the cache's refetch of a cancelled lookup with a code error met by 0.08 ns (244,865 cells); the cluster build missed by 0.85 ns (483,865 cells, latest path from core 1's packet register into the DTCM's write-back data); the RTL before this change: the default top met by 0.05 ns (233,163 cells) and the cluster build by 0.10 ns (453,395 cells); release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`) | `make synth-hii_dsp_top`, `make synth-cluster`, `make synth` |
-| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | this RTL: not laid out; the RTL before the W register writes were taken off the packed bus: missed, setup -1.570 ns at the slow corner (total -144.576 ns) on paths from the W-stage packet register into the DU's register parity flops, hold 0.109 ns at the fast corner and 0.096 ns at the slow one, 0 of 303,670 nets unrouted, 0 DRC and 0 antenna violations, 302,546 cells, shortest period 17.19 ns, the JTAG ports on the TCK edges the host uses with 18.85 ns of slack at `tdo_o` (known issue `timing-pnr-x-acc`, one layout made); RTL before the hold and take change: setup -0.460 ns; release RTL: setup 0.381 ns, hold 0.159 ns, 0 of 285,784 nets unrouted, 0 DRC and 0 antenna violations, shortest period 15.24 ns | `make pnr` |
-| synthesized netlist of `hii_dsp_top` against its RTL | proven equal | this RTL: undecided, the run ended at its 90-minute budget on two threads beside other jobs with 7,862 compare points not decided and 5,136 registers without a partner (known issue `equiv-undecided`); release RTL: equivalent, release RTL (30 minutes on two threads), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof | `make equiv` |
-| routed netlist of `hii_dsp_top` against its RTL | proven equal | equivalent, release RTL, in two steps: the routed netlist against the synthesized one, register by register (95 seconds), then that netlist against the RTL as `make equiv` does (36 minutes on three threads), with the same limits | `make equiv-routed`, after `make pnr` |
-| synthesized and routed netlists under the top-level bench | passes as the RTL does | this RTL, synthesized netlist: kernels bit-exact (FIR 1.939), `irq_nest_priority`, `irq_idle_enter`, `dma_read`, `dma_itcm`, `load_store`, three random programs from the ITCM and one from external memory, `jtag_reset` and `jtag_dma` pass; the routed netlist of this RTL was not run; release RTL: the same on both netlists (upset injection and coverage left out) | `make gate-sim`, for the routed netlist with `NETLIST_SYNTH=0 GATE_NETLIST=...` |
+| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the default top meets by 0.003 ns (224,861 cells, the netlist that was laid out, latest path from the W-stage packet register into the trace register) and the cluster build by 0.03 ns (445,797 cells, latest path from the synchronized reset into a DTCM macro's write enable); the estimate of one RTL moves by up to 0.7 ns between runs (known issue `timing-top-estimate-margin`); release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`) | `make synth-hii_dsp_top`, `make synth-cluster`, `make synth` |
+| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | this RTL: met, setup 0.286 ns at the slow corner and 1.621 ns at the fast one, hold 0.102 ns at the fast corner and 0.095 ns at the slow one, 0 of 278,978 nets unrouted, 0 DRC and 0 antenna violations, 277,868 cells, shortest period 15.34 ns, the JTAG ports on the TCK edges the host uses with 18.33 ns of slack at `tdo_oe_o`; the RTL before its W register and DTCM grant changes missed by 1.570 ns and, in a second layout, by 2.311 ns; release RTL: setup 0.381 ns, hold 0.159 ns, shortest period 15.24 ns | `make pnr` |
+| synthesized netlist of `hii_dsp_top` against its RTL | proven equal | this RTL: equivalent, exit 0, on the netlist that was laid out (398 seconds on three threads, 6,527 compare points), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof; release RTL: equivalent (30 minutes on two threads) with the same limits | `make equiv` |
+| routed netlist of `hii_dsp_top` against its RTL | proven equal | this RTL: equivalent, in two steps: the routed netlist against the synthesized one, register by register (18 seconds, 20,391 registers paired), then that netlist against the RTL as `make equiv` does, with the same limits; release RTL: the same (38 minutes) | `make equiv-routed`, after `make pnr` |
+| synthesized and routed netlists under the top-level bench | passes as the RTL does | this RTL, synthesized and routed netlists of the layout above: kernels bit-exact (FIR 1.939), `irq_nest_priority`, `irq_idle_enter`, `dma_read`, `dma_itcm`, `load_store`, three random programs from the ITCM and one from external memory, `jtag_reset` and `jtag_dma` pass on both; release RTL: the same (upset injection and coverage left out) | `make gate-sim`, for the routed netlist with `NETLIST_SYNTH=0 GATE_NETLIST=...` |
 | every JTAG program at bench seeds 1 to 10 (TCK period and phase, host timing against reset) | pass | 130 of 130 on the release RTL (45 minutes with 2 jobs on a shared machine) | `make jtag-seeds` |
-| reset from unknown flops and SRAM words, RTL and synthesized netlist | every control output known | both pass on this RTL and on the release RTL: ports, SRAM macro pins, clock gate enables and, in the netlist, every reset flop known | `make x-start` |
+| reset from unknown flops and SRAM words, RTL and synthesized netlist | every control output known | both pass on this RTL (the netlist that was laid out) and on the release RTL: ports, SRAM macro pins, clock gate enables and, in the netlist, every reset flop known | `make x-start` |
