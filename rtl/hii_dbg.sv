@@ -129,13 +129,17 @@ module hii_dbg
   // reset is asserted at a clk_i edge as well as released at one, so a register and its
   // parity bit clear together and run control sees the enables change only at an edge.
   logic reg_rst_n;
+  logic unused_reg_ram_rst;
+  logic unused_reg_port_rst;
 
   hii_rst_sync #(
-      .SYNC_ASSERT(1'b1)
+      .EXTRA_STAGES(1'b1)
   ) u_reg_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(dbg_rst_ni),
-      .rst_no(reg_rst_n)
+      .clk_i      (clk_i),
+      .rst_ni     (dbg_rst_ni),
+      .rst_no     (reg_rst_n),
+      .ram_rst_no (unused_reg_ram_rst),
+      .port_rst_no(unused_reg_port_rst)
   );
 
   logic [CtrlBits-1:0] ctrl_q;

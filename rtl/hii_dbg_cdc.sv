@@ -15,6 +15,7 @@ module hii_dbg_cdc
     // clk_i side
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    input  logic                               port_rst_ni,  // falls with rst_ni, ahead of it
     output logic     [CORES-1:0]               cmd_valid_o,
     output dbg_cmd_t                           cmd_o,
     input  logic     [CORES-1:0]               cmd_done_i,
@@ -27,7 +28,9 @@ module hii_dbg_cdc
 
   // Crossing signals. Each is a flop in its own domain and enters the other through
   // hii_sync, except cmd_q with core_q and rsp_q, which are held stable while their handshake
-  // is up.
+  // is up. The two flags of the clk_i side pass a gate with the early reset, so the TCK side
+  // sees the reset at once. Neither gate can glitch, because the flag behind it holds its
+  // reset value from the edge after the early reset falls until after it rises.
   logic     req_q;  // TCK: command waiting in cmd_q
   dbg_cmd_t cmd_q;  // TCK: held while req_q
   core_t    core_q;  // TCK: held with cmd_q
@@ -35,30 +38,35 @@ module hii_dbg_cdc
   dbg_rsp_t rsp_q;  // clk_i: held while ack_q
   logic     reset_flag_q;  // clk_i: set by rst_ni until the TCK side has seen it
   logic     reset_ack_q;  // TCK: reset_flag_q seen, no request up
+  logic     ack_cross;
+  logic     reset_flag_cross;
+
+  assign ack_cross        = ack_q && port_rst_ni;
+  assign reset_flag_cross = reset_flag_q || !port_rst_ni;
 
   // ---------------------------------------------------------------------------
   // TCK SIDE
   // ---------------------------------------------------------------------------
-  logic     ack_tck;
-  logic     reset_flag_tck;
-  logic     tck_idle;
-  logic     start;
-  core_t    start_core;
-  logic     req_d;
+  logic  ack_tck;
+  logic  reset_flag_tck;
+  logic  tck_idle;
+  logic  start;
+  core_t start_core;
+  logic  req_d;
   dbg_status_e [CORES-1:0] status_d, status_q;  // result of each core's last command
   logic [CORES-1:0][CmdDataWidth-1:0] data_d, data_q;
 
   hii_sync u_ack_sync (
       .clk_i (tck_i),
       .rst_ni(tck_rst_ni),
-      .d_i   (ack_q),
+      .d_i   (ack_cross),
       .q_o   (ack_tck)
   );
 
   hii_sync u_reset_flag_sync (
       .clk_i (tck_i),
       .rst_ni(tck_rst_ni),
-      .d_i   (reset_flag_q),
+      .d_i   (reset_flag_cross),
       .q_o   (reset_flag_tck)
   );
 

@@ -8,6 +8,7 @@ module hii_dmem #(
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            ram_rst_ni,       // early reset, for the RAM gates only
     // AC1 to R
     input  hii_pkg::dm_read_t   [CORES-1:0] rd_b_i,
     input  hii_pkg::dm_read_t   [CORES-1:0] rd_c_i,
@@ -102,13 +103,13 @@ module hii_dmem #(
         .DEPTH(Words),
         .WIDTH(CodeWidth)
     ) u_sram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (sram_req[bank]),
-        .we_i   (sram_we[bank]),
-        .addr_i (sram_addr[bank]),
-        .wdata_i(sram_wdata[bank]),
-        .rdata_o(sram_rdata[bank])
+        .clk_i     (clk_i),
+        .ram_rst_ni(ram_rst_ni),
+        .req_i     (sram_req[bank]),
+        .we_i      (sram_we[bank]),
+        .addr_i    (sram_addr[bank]),
+        .wdata_i   (sram_wdata[bank]),
+        .rdata_o   (sram_rdata[bank])
     );
   end
 

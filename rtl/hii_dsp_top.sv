@@ -108,12 +108,19 @@ module hii_dsp_top
   // ---------------------------------------------------------------------------
   // RESET
   // ---------------------------------------------------------------------------
+  // The domain takes the reset at the next clk_i edge. The early copies fall with rst_ni and
+  // close the RAM enables and the port handshakes, so no flop that the reset clears can move a
+  // RAM pin before its enable is closed, and the ports drop at once.
   logic rst_n;
+  logic ram_rst_n;
+  logic port_rst_n;
 
   hii_rst_sync u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_no     (rst_n),
+      .ram_rst_no (ram_rst_n),
+      .port_rst_no(port_rst_n)
   );
 
   // ---------------------------------------------------------------------------
@@ -188,6 +195,7 @@ module hii_dsp_top
     ) u_tile (
         .clk_i            (clk_i),
         .rst_ni           (rst_n),
+        .ram_rst_ni       (ram_rst_n),
         .dbg_rst_ni       (trst_ni),
         .test_en_i        (test_en_i),
         .fetch_en_i       (fetch_en_i[core]),
@@ -260,7 +268,7 @@ module hii_dsp_top
     assign group_halt[core] = CORES > 1 && group_halted[CORES-1-core];
   end
 
-  assign reset_req_o = |tile_reset_req;
+  assign reset_req_o = |tile_reset_req && port_rst_n;
 
   // ---------------------------------------------------------------------------
   // SHARED REGISTERS
@@ -344,6 +352,7 @@ module hii_dsp_top
   ) u_dmem (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .ram_rst_ni     (ram_rst_n),
       .rd_b_i         (dm_rd_b),
       .rd_c_i         (dm_rd_c),
       .rd_d_i         (dm_rd_d),
@@ -375,6 +384,14 @@ module hii_dsp_top
   // ---------------------------------------------------------------------------
   // AXI MASTER
   // ---------------------------------------------------------------------------
+  logic master_awvalid;
+  logic master_wvalid;
+  logic master_arvalid;
+
+  assign m_axi_awvalid_o = master_awvalid && port_rst_n;
+  assign m_axi_wvalid_o  = master_wvalid && port_rst_n;
+  assign m_axi_arvalid_o = master_arvalid && port_rst_n;
+
   hii_axi_master #(
       .CORES(CORES)
   ) u_axi_master (
@@ -397,12 +414,12 @@ module hii_dsp_top
       .m_axi_awburst_o(m_axi_awburst_o),
       .m_axi_awcache_o(m_axi_awcache_o),
       .m_axi_awprot_o (m_axi_awprot_o),
-      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awvalid_o(master_awvalid),
       .m_axi_awready_i(m_axi_awready_i),
       .m_axi_wdata_o  (m_axi_wdata_o),
       .m_axi_wstrb_o  (m_axi_wstrb_o),
       .m_axi_wlast_o  (m_axi_wlast_o),
-      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wvalid_o (master_wvalid),
       .m_axi_wready_i (m_axi_wready_i),
       .m_axi_bid_i    (m_axi_bid_i),
       .m_axi_bresp_i  (m_axi_bresp_i),
@@ -415,7 +432,7 @@ module hii_dsp_top
       .m_axi_arburst_o(m_axi_arburst_o),
       .m_axi_arcache_o(m_axi_arcache_o),
       .m_axi_arprot_o (m_axi_arprot_o),
-      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arvalid_o(master_arvalid),
       .m_axi_arready_i(m_axi_arready_i),
       .m_axi_rid_i    (m_axi_rid_i),
       .m_axi_rdata_i  (m_axi_rdata_i),
@@ -428,6 +445,18 @@ module hii_dsp_top
   // ---------------------------------------------------------------------------
   // SYSTEM SLAVE
   // ---------------------------------------------------------------------------
+  logic slave_awready;
+  logic slave_wready;
+  logic slave_bvalid;
+  logic slave_arready;
+  logic slave_rvalid;
+
+  assign s_axi_awready_o = slave_awready && port_rst_n;
+  assign s_axi_wready_o  = slave_wready && port_rst_n;
+  assign s_axi_bvalid_o  = slave_bvalid && port_rst_n;
+  assign s_axi_arready_o = slave_arready && port_rst_n;
+  assign s_axi_rvalid_o  = slave_rvalid && port_rst_n;
+
   hii_sys_slave #(
       .CORES     (CORES),
       .ITCM_WORDS(ItcmWords),
@@ -443,15 +472,15 @@ module hii_dsp_top
       .s_axi_awcache_i(s_axi_awcache_i),
       .s_axi_awprot_i (s_axi_awprot_i),
       .s_axi_awvalid_i(s_axi_awvalid_i),
-      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_awready_o(slave_awready),
       .s_axi_wdata_i  (s_axi_wdata_i),
       .s_axi_wstrb_i  (s_axi_wstrb_i),
       .s_axi_wlast_i  (s_axi_wlast_i),
       .s_axi_wvalid_i (s_axi_wvalid_i),
-      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_wready_o (slave_wready),
       .s_axi_bid_o    (s_axi_bid_o),
       .s_axi_bresp_o  (s_axi_bresp_o),
-      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bvalid_o (slave_bvalid),
       .s_axi_bready_i (s_axi_bready_i),
       .s_axi_arid_i   (s_axi_arid_i),
       .s_axi_araddr_i (s_axi_araddr_i),
@@ -461,12 +490,12 @@ module hii_dsp_top
       .s_axi_arcache_i(s_axi_arcache_i),
       .s_axi_arprot_i (s_axi_arprot_i),
       .s_axi_arvalid_i(s_axi_arvalid_i),
-      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_arready_o(slave_arready),
       .s_axi_rid_o    (s_axi_rid_o),
       .s_axi_rdata_o  (s_axi_rdata_o),
       .s_axi_rresp_o  (s_axi_rresp_o),
       .s_axi_rlast_o  (s_axi_rlast_o),
-      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rvalid_o (slave_rvalid),
       .s_axi_rready_i (s_axi_rready_i),
       .itcm_req_o     (itcm_dma_req),
       .itcm_ready_i   (itcm_dma_ready),
@@ -513,6 +542,7 @@ module hii_dsp_top
       .capture_o  (dbg_capture),
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
+      .port_rst_ni(port_rst_n),
       .cmd_valid_o(dbg_cmd_valid),
       .cmd_o      (dbg_cmd),
       .cmd_done_i (dbg_cmd_done),

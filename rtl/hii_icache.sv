@@ -9,6 +9,7 @@ module hii_icache
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic ram_rst_ni, // early reset, for the RAM enable gates only
 
     // fetch, a hit answers two cycles after the grant like the ITCM
     input  ifetch_req_t fetch_req_i,
@@ -224,13 +225,13 @@ module hii_icache
       .DEPTH(Sets),
       .WIDTH(Ways * EntryCodeWidth)
   ) u_tag (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (tag_req),
-      .we_i   (tag_we),
-      .addr_i (tag_addr),
-      .wdata_i(tag_wdata),
-      .rdata_o(tag_rdata)
+      .clk_i     (clk_i),
+      .ram_rst_ni(ram_rst_ni),
+      .req_i     (tag_req),
+      .we_i      (tag_we),
+      .addr_i    (tag_addr),
+      .wdata_i   (tag_wdata),
+      .rdata_o   (tag_rdata)
   );
 
   for (genvar way = 0; way < Ways; way++) begin : gen_way
@@ -238,13 +239,13 @@ module hii_icache
         .DEPTH(Sets * LineWords),
         .WIDTH(DataCodeWidth)
     ) u_data (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (data_req[way]),
-        .we_i   (data_we[way]),
-        .addr_i (data_addr),
-        .wdata_i(data_wdata),
-        .rdata_o(data_rdata[way])
+        .clk_i     (clk_i),
+        .ram_rst_ni(ram_rst_ni),
+        .req_i     (data_req[way]),
+        .we_i      (data_we[way]),
+        .addr_i    (data_addr),
+        .wdata_i   (data_wdata),
+        .rdata_o   (data_rdata[way])
     );
   end
 

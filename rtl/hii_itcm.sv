@@ -7,6 +7,7 @@ module hii_itcm #(
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
+    input  logic                 ram_rst_ni,   // early reset, for the RAM enable gates only
     // fetch
     input  hii_pkg::ifetch_req_t fetch_req_i,
     output logic                 fetch_gnt_o,
@@ -56,13 +57,13 @@ module hii_itcm #(
       .DEPTH(ITCM_WORDS),
       .WIDTH(CodeWidth)
   ) u_sram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (sram_req),
-      .we_i   (sram_we),
-      .addr_i (sram_addr),
-      .wdata_i(sram_wdata),
-      .rdata_o(sram_rdata)
+      .clk_i     (clk_i),
+      .ram_rst_ni(ram_rst_ni),
+      .req_i     (sram_req),
+      .we_i      (sram_we),
+      .addr_i    (sram_addr),
+      .wdata_i   (sram_wdata),
+      .rdata_o   (sram_rdata)
   );
 
   assign write_en = sram_req && sram_we;

@@ -7,7 +7,7 @@ module hii_sram_macro #(
     localparam int unsigned AddrWidth = unsigned'($clog2(DEPTH))
 ) (
     input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input  logic                 ram_rst_ni,
     input  logic                 req_i,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] addr_i,
@@ -20,9 +20,9 @@ module hii_sram_macro #(
   logic write;
   logic read;
 
-  // The reset closes the enables at the pins, ahead of the address and data flops that the
-  // same reset clears, so its asynchronous assertion cannot write a row that no request named
-  assign enable = req_i & rst_ni;
+  // The early reset closes the enables at the pins. The flops in front of the address and data
+  // pins take the reset only at the next clk_i edge, so no pin moves before the gate is closed.
+  assign enable = req_i & ram_rst_ni;
   assign write  = enable & we_i;
   assign read   = enable & ~we_i;
 

@@ -7,7 +7,7 @@ module hii_sram_sp #(
     localparam int unsigned AddrWidth = unsigned'($clog2(DEPTH))
 ) (
     input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input  logic                 ram_rst_ni,
     input  logic                 req_i,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] addr_i,
@@ -18,8 +18,8 @@ module hii_sram_sp #(
   logic req;
   logic read;
 
-  // Closed at once by the reset, as at the macro pins
-  assign req  = req_i & rst_ni;
+  // Closed at once by the early reset, as at the macro pins
+  assign req  = req_i & ram_rst_ni;
   assign read = req & ~we_i;
 
 `ifndef HII_SRAM_MACRO
@@ -152,7 +152,7 @@ module hii_sram_sp #(
         .WIDTH(64)
     ) u_macro (
         .clk_i  (clk_i),
-        .rst_ni (rst_ni),
+        .ram_rst_ni(ram_rst_ni),
         .req_i  (req),
         .we_i   (we_i),
         .addr_i (addr_i[AddrWidth-1:1]),
@@ -200,7 +200,7 @@ module hii_sram_sp #(
           .WIDTH(SplitLowWidth)
       ) u_low (
           .clk_i  (clk_i),
-          .rst_ni (rst_ni),
+          .ram_rst_ni(ram_rst_ni),
           .req_i  (bank_req),
           .we_i   (we_i),
           .addr_i (addr_i[12:0]),
@@ -215,7 +215,7 @@ module hii_sram_sp #(
             .WIDTH(SplitHighWidth)
         ) u_high (
             .clk_i  (clk_i),
-            .rst_ni (rst_ni),
+            .ram_rst_ni(ram_rst_ni),
             .req_i  (bank_req && addr_i[12] == 1'(side)),
             .we_i   (we_i),
             .addr_i (addr_i[11:0]),
@@ -271,7 +271,7 @@ module hii_sram_sp #(
             .WIDTH(TileWidth)
         ) u_tile (
             .clk_i  (clk_i),
-            .rst_ni (rst_ni),
+            .ram_rst_ni(ram_rst_ni),
             .req_i  (req && row == RowSelectWidth'(tile_row)),
             .we_i   (we_i),
             .addr_i (tile_addr),

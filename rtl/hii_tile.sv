@@ -15,6 +15,7 @@ module hii_tile
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic ram_rst_ni,  // early reset, for the RAM enable gates only
     input logic dbg_rst_ni,
     input logic test_en_i,
     input logic fetch_en_i,
@@ -234,6 +235,7 @@ module hii_tile
   ) u_itcm (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .ram_rst_ni (ram_rst_ni),
       .fetch_req_i(itcm_req),
       .fetch_gnt_o(itcm_gnt),
       .fetch_rsp_o(itcm_rsp),
@@ -266,6 +268,7 @@ module hii_tile
   ) u_icache (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .ram_rst_ni    (ram_rst_ni),
       .fetch_req_i   (icache_req),
       .fetch_user_i  (icache_user),
       .fetch_gnt_o   (icache_gnt),

@@ -48,8 +48,8 @@ set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 $data_outputs
 
 # ASYNCHRONOUS INPUTS OF THE TOP
-# At the top, rst_ni only reaches hii_rst_sync, whose output is the timed reset
-# of the clk_i domain, so the port itself needs no recovery check. irq_i enters
+# At the top, rst_ni only reaches hii_rst_sync, whose outputs are the timed
+# resets of the clk_i domain, so the port itself needs no recovery check. irq_i enters
 # through hii_sync. trst_ni clears the TAP and the TCK side of the debug
 # crossing directly and reaches clk_i only through the reset synchronizer of
 # the debug registers. Its recovery and removal against tck_i are left untimed,
@@ -61,10 +61,13 @@ if {$jtag_top} {
 }
 
 # RAM ENABLE GATES
-# The RAM wrapper closes every macro enable with the synchronized reset at the
-# pins. The gate must close before any flop that the same reset clears can move
-# a macro's address or data, so the path from the synchronizer to the enable
-# pins is held to 3 ns. The reset tree must not reach those flops sooner.
+# The RAM wrapper closes every macro enable with the early reset (sync_q) at
+# the pins. The rest of the domain takes the reset from late_q at the next
+# clk_i edge, so an address or data pin moves only after that edge. The path
+# from sync_q to the enable pins is held to 3 ns, so that the gate is closed
+# long before the edge after, at which a moved pin would be sampled. late_q
+# drives the reset pins as an ordinary clk_i register, with recovery and
+# removal timed.
 set ram_gate_delay 3.0
 
 if {$jtag_top} {

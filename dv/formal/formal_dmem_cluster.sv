@@ -51,6 +51,7 @@ module formal_dmem_cluster #(
   ) u_dmem (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .ram_rst_ni     (rst_ni),
       .rd_b_i         (rd_b_i),
       .rd_c_i         (rd_c_i),
       .rd_d_i         (rd_d_i),

@@ -359,6 +359,7 @@ module tb_core #(
   ) u_itcm (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .ram_rst_ni (rst_n),
       .fetch_req_i(itcm_req),
       .fetch_gnt_o(itcm_gnt),
       .fetch_rsp_o(itcm_rsp),
@@ -380,6 +381,7 @@ module tb_core #(
   ) u_dmem (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .ram_rst_ni     (rst_n),
       .rd_b_i         (rd_b),
       .rd_c_i         (rd_c),
       .rd_d_i         (rd_d),

@@ -24,6 +24,7 @@ module tb_dbg;
   logic clk = 1'b0;
   logic rst_n_in;
   logic rst_n;
+  logic port_rst_n;
   logic tck = 1'b0;
   logic trst_n_in;
   logic tms = 1'b1;
@@ -71,9 +72,11 @@ module tb_dbg;
   logic halt_on_reset;
 
   hii_rst_sync u_rst_sync (
-      .clk_i (clk),
-      .rst_ni(rst_n_in),
-      .rst_no(rst_n)
+      .clk_i      (clk),
+      .rst_ni     (rst_n_in),
+      .rst_no     (rst_n),
+      .ram_rst_no (),
+      .port_rst_no(port_rst_n)
   );
 
 
@@ -97,6 +100,7 @@ module tb_dbg;
       .capture_o  (capture),
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .port_rst_ni(port_rst_n),
       .cmd_valid_o(cmd_valid),
       .cmd_o      (cmd),
       .cmd_done_i (cmd_done),

@@ -33,6 +33,7 @@ module tb_dbg_cluster;
   logic clk = 1'b0;
   logic rst_n_in;
   logic rst_n;
+  logic port_rst_n;
   logic tck = 1'b0;
   logic trst_n_in;
   logic tms = 1'b1;
@@ -70,9 +71,11 @@ module tb_dbg_cluster;
   mmr_rsp_t [Cores-1:0] mmr_rsp;
 
   hii_rst_sync u_rst_sync (
-      .clk_i (clk),
-      .rst_ni(rst_n_in),
-      .rst_no(rst_n)
+      .clk_i      (clk),
+      .rst_ni     (rst_n_in),
+      .rst_no     (rst_n),
+      .ram_rst_no (),
+      .port_rst_no(port_rst_n)
   );
 
 
@@ -100,6 +103,7 @@ module tb_dbg_cluster;
       .capture_o  (capture),
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .port_rst_ni(port_rst_n),
       .cmd_valid_o(cmd_valid),
       .cmd_o      (cmd),
       .cmd_done_i (cmd_done),

@@ -140,6 +140,7 @@ module tb_dbg_mem;
   ) u_itcm (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .ram_rst_ni (rst_n),
       .fetch_req_i('0),
       .fetch_gnt_o(unused_fetch_gnt),
       .fetch_rsp_o(unused_fetch_rsp),
@@ -161,6 +162,7 @@ module tb_dbg_mem;
   ) u_dmem (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .ram_rst_ni     (rst_n),
       .rd_b_i         ('0),
       .rd_c_i         ('0),
       .rd_d_i         ('0),

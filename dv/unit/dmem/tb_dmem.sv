@@ -43,6 +43,7 @@ module tb_dmem #(
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .ram_rst_ni     (rst_n),
       .rd_b_i         (rd_b),
       .rd_c_i         (rd_c),
       .rd_d_i         (rd_d),

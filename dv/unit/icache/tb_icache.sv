@@ -58,6 +58,7 @@ module tb_icache #(
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .ram_rst_ni    (rst_n),
       .fetch_req_i   (fetch_req),
       .fetch_user_i  (fetch_user),
       .fetch_gnt_o   (fetch_gnt),

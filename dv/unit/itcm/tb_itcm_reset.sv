@@ -29,6 +29,7 @@ module tb_itcm_reset #(
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .ram_rst_ni (rst_n),
       .fetch_req_i(fetch_req),
       .fetch_gnt_o(fetch_gnt),
       .fetch_rsp_o(fetch_rsp),

@@ -196,6 +196,7 @@ module tb_sys_slave #(
   ) u_itcm (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .ram_rst_ni (rst_n),
       .fetch_req_i(fetch_req),
       .fetch_gnt_o(fetch_gnt),
       .fetch_rsp_o(fetch_rsp),
@@ -217,6 +218,7 @@ module tb_sys_slave #(
   ) u_dmem (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .ram_rst_ni     (rst_n),
       .rd_b_i         ('0),
       .rd_c_i         ('0),
       .rd_d_i         ('0),

@@ -28,7 +28,7 @@ module tb_sram_shape #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk_i  (clk_i),
-      .rst_ni (1'b1),
+      .ram_rst_ni(1'b1),
       .req_i  (req),
       .we_i   (we),
       .addr_i (addr),

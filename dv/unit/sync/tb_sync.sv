@@ -11,6 +11,8 @@ module tb_sync;
   logic [Width-1:0] q;
   logic rst_async_n;
   logic rst_sync_n;
+  logic rst_ram_n;
+  logic rst_port_n;
 
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -28,9 +30,11 @@ module tb_sync;
   );
 
   hii_rst_sync u_rst_sync (
-      .clk_i (clk),
-      .rst_ni(rst_async_n),
-      .rst_no(rst_sync_n)
+      .clk_i      (clk),
+      .rst_ni     (rst_async_n),
+      .rst_no     (rst_sync_n),
+      .ram_rst_no (rst_ram_n),
+      .port_rst_no(rst_port_n)
   );
 
   task automatic expect_true(logic condition, string what);
@@ -81,34 +85,60 @@ module tb_sync;
   endtask
 
   // RESET SYNCHRONIZER
+  // The early copies fall at once, the domain reset at the first edge after, and all three
+  // rise together at the second edge after the release
   task automatic check_rst_sync(int unsigned offset);
     rst_async_n = 1'b1;
     repeat (2) @(posedge clk);
     repeat (offset) #1;
     rst_async_n = 1'b0;
     #1;
-    expect_true(!rst_sync_n, $sformatf("asynchronous assertion at offset %0d", offset));
+    expect_true(!rst_ram_n && !rst_port_n, $sformatf("early assertion at offset %0d", offset));
+    if (offset < 9) begin
+      expect_true(rst_sync_n, $sformatf("no domain reset before an edge at offset %0d", offset));
+    end
+    @(posedge clk);
+    #1;
+    expect_true(!rst_sync_n, "domain reset at the first edge");
     repeat (3) begin
       @(posedge clk);
       #1;
-      expect_true(!rst_sync_n, "held while the reset input is low");
+      expect_true(!rst_sync_n && !rst_ram_n && !rst_port_n, "held while the reset input is low");
     end
 
     repeat (offset % 8) #1;
     rst_async_n = 1'b1;
     #1;
-    expect_true(!rst_sync_n, "no release before an edge");
+    expect_true(!rst_sync_n && !rst_ram_n, "no release before an edge");
     @(posedge clk);
     #1;
-    expect_true(!rst_sync_n, "no release at the first edge");
+    expect_true(!rst_sync_n && !rst_ram_n && !rst_port_n, "no release at the first edge");
     @(posedge clk);
     #1;
-    expect_true(rst_sync_n, "release at the second edge");
+    expect_true(rst_sync_n && rst_ram_n && rst_port_n, "release at the second edge");
     repeat (3) begin
       @(posedge clk);
       #1;
-      expect_true(rst_sync_n, "stays released");
+      expect_true(rst_sync_n && rst_ram_n && rst_port_n, "stays released");
     end
+  endtask
+
+  // A pulse between two edges still reaches the domain at the next edge
+  task automatic check_rst_pulse(int unsigned offset);
+    @(posedge clk);
+    repeat (offset) #1;
+    rst_async_n = 1'b0;
+    #1;
+    rst_async_n = 1'b1;
+    #1;
+    expect_true(!rst_ram_n && !rst_port_n, "early copies hold a short pulse");
+    expect_true(rst_sync_n, "no domain reset before an edge after a short pulse");
+    @(posedge clk);
+    #1;
+    expect_true(!rst_sync_n && !rst_ram_n, "domain reset at the first edge after a short pulse");
+    @(posedge clk);
+    #1;
+    expect_true(rst_sync_n && rst_ram_n && rst_port_n, "release at the second edge after a pulse");
   endtask
 
   initial begin
@@ -119,6 +149,9 @@ module tb_sync;
     check_sync();
     for (int unsigned offset = 1; offset < 10; offset++) begin
       check_rst_sync(offset);
+    end
+    for (int unsigned offset = 1; offset < 8; offset++) begin
+      check_rst_pulse(offset);
     end
 
     $display("%0d passed, %0d failed", passed, failed);
