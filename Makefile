@@ -33,7 +33,8 @@ RAM_SHAPES := 512x22 1024x22 2048x22 4096x22 2048x39 8192x39 16384x39 512x39 102
   128x38 256x38 512x38 128x40 512x36
 
 .PHONY: all lint elab test clean check-tools
-.PHONY: lint-verible lint-verilator lint-slang lint-chip elab-top elab-ram
+.PHONY: lint-verible lint-verilator lint-slang lint-chip elab-top elab-ram elab-reset
+.PHONY: reset-order-netlist
 
 all: lint elab test
 
@@ -87,7 +88,7 @@ else
 endif
 
 # ELABORATION
-elab: elab-ram elab-top
+elab: elab-ram elab-top elab-reset
 
 elab-ram:
 	@for shape in $(RAM_SHAPES); do \
@@ -110,6 +111,45 @@ ifneq ($(TOP_SOURCE),)
 else
 	@echo "SKIPPED: elaboration of $(TOP) at $(words $(ELAB_CORNERS)) corners: $(TOP_SKIP_REASON)"
 endif
+
+# RESET ORDER
+# syn/reset_order.py checks that the early resets of the top reach no reset pin, that every SRAM
+# enable pin is gated by the early reset and that the domain reset reaches none. elab-reset runs
+# it on a Yosys elaboration of the top, by default and at each corner, with the SRAM macros as
+# cells of their Liberty files. reset-order-netlist runs it on a gate netlist.
+RESET_ORDER_DIR := $(BUILD)/reset_order
+RESET_ORDER_NETLIST ?= $(SYNTH_DIR)/hii_dsp_top/hii_dsp_top.v
+SRAM_SLOW_LIBS = $(sort $(wildcard \
+  $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_*_slow_1p08V_125C.lib))
+STDCELL_SLOW_LIB = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+
+elab-reset:
+ifneq ($(TOP_SOURCE),)
+	@test -n "$(SRAM_SLOW_LIBS)" || { echo "missing SRAM Liberty files" >&2; exit 1; }
+	@mkdir -p $(RESET_ORDER_DIR)
+	@for corner in default $(ELAB_CORNERS); do \
+	  params=""; [ "$$corner" = default ] || params="-G $${corner//:/ -G }"; \
+	  name=$${corner//[:=]/_}; json=$(RESET_ORDER_DIR)/$$name.json; \
+	  echo "$(TOP) $$params: reset order on the elaborated RTL"; \
+	  $(YOSYS) -q -l $(RESET_ORDER_DIR)/$$name.log -p "read_liberty -lib $(SRAM_SLOW_LIBS); \
+	    read_slang -D SYNTHESIS -D HII_SRAM_MACRO -F $(TOP_LIST) --top $(TOP) $$params; \
+	    hierarchy -top $(TOP); proc; flatten; opt_clean; write_json $$json" >/dev/null; \
+	  python3 syn/reset_order.py $$json; \
+	  rm -f $$json; \
+	done
+else
+	@echo "SKIPPED: reset order of $(TOP): $(TOP_SKIP_REASON)"
+endif
+
+reset-order-netlist:
+	@test -f $(RESET_ORDER_NETLIST) || { echo "missing netlist: $(RESET_ORDER_NETLIST)" >&2; exit 1; }
+	@mkdir -p $(RESET_ORDER_DIR)
+	@echo "reset order of $(RESET_ORDER_NETLIST)"
+	@$(YOSYS) -q -l $(RESET_ORDER_DIR)/netlist.log -p "read_liberty -lib $(STDCELL_SLOW_LIB) \
+	  $(SRAM_SLOW_LIBS); read_verilog $(RESET_ORDER_NETLIST); hierarchy -top $(TOP); flatten; \
+	  write_json $(RESET_ORDER_DIR)/netlist.json" >/dev/null
+	@python3 syn/reset_order.py $(RESET_ORDER_DIR)/netlist.json
+	@rm -f $(RESET_ORDER_DIR)/netlist.json
 
 # TESTS
 # A test registers itself with one line in a file test.mk beside its testbench:

@@ -18,8 +18,11 @@ SECDED, every width                  test-secded           every single and doub
                                                            widths 12, 13, 14, 16 and 32
 RAM wrapper                          test-sram,            read, write, hold, bit flips, the      runs
                                      test-sram-macro       macro mapping on the PDK models
-synchronizers and clock gate         test-sync,            latency, reset release, gating         runs
-                                     test-clock-gate
+synchronizers and clock gate         test-sync,            latency, reset assertion order and     runs
+                                     test-clock-gate       release, short reset pulses, gating
+reset order of the top               elab-reset,           no reset pin on the early resets,      runs
+                                     reset-order-netlist   every SRAM enable gated by them, none
+                                                           by the domain reset
 DTCM                                 test-dmem,            banks, arbitration, ECC write-back,    runs
                                      test-dmem-small       DMA ordering, scrubber, scrub setup
                                                            parity (reset rate, no step)
