@@ -53,6 +53,8 @@ synth-$(1): check-synth-inputs
 	  { grep -E '^ERROR' $(SYNTH_DIR)/$(1)/synth.log | head -20 >&2; \
 	    echo "synth-$(1): FAILED" >&2; exit 1; }
 	@grep -E 'FLOW-04[0-2]' $(SYNTH_DIR)/$(1)/synth.log || true
+	$(if $(filter hii_dsp_top,$(1)),@$(MAKE) --no-print-directory reset-order-netlist \
+	  RESET_ORDER_NETLIST=$(SYNTH_DIR)/$(1)/$(1).v)
 endef
 
 $(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit))))
@@ -70,6 +72,8 @@ synth-cluster: check-synth-inputs
 	  { grep -E '^ERROR' $(SYNTH_DIR)/cluster/synth.log | head -20 >&2; \
 	    echo "synth-cluster: FAILED" >&2; exit 1; }
 	@grep -E 'FLOW-04[0-2]' $(SYNTH_DIR)/cluster/synth.log || true
+	@$(MAKE) --no-print-directory reset-order-netlist \
+	  RESET_ORDER_NETLIST=$(SYNTH_DIR)/cluster/hii_dsp_top.v
 
 synth-units:
 	@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_UNITS))

@@ -5,8 +5,9 @@ SLANG          ?= slang
 VERIBLE_LINT   ?= verible-verilog-lint
 VERIBLE_FORMAT ?= verible-verilog-format
 GATESYN        ?= gatesyn
+YOSYS          ?= yosys
 
-REQUIRED_TOOLS := $(VERILATOR) $(SLANG) $(VERIBLE_LINT) $(VERIBLE_FORMAT) $(GATESYN)
+REQUIRED_TOOLS := $(VERILATOR) $(SLANG) $(VERIBLE_LINT) $(VERIBLE_FORMAT) $(GATESYN) $(YOSYS)
 
 # PDK
 PDK_ROOT   ?= /opt/pdk
