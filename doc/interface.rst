@@ -1066,9 +1066,9 @@ rst_ni             whole clk_i domain: core state, queues, buffers, controllers,
                    counters. Memories keep their contents. The cache invalidates every
                    tag in a sweep after reset before its first fetch. While rst_ni is
                    low or its synchronized release is pending, the AXI slave holds its
-                   ready signals low, the master drives no valid, and a debug command
-                   completes with status "core in reset". The debug registers at
-                   indices 0x39 to 0x3F are kept.
+                   ready signals, BVALID and RVALID low, the master drives no valid,
+                   and a debug command completes with status "core in reset". The
+                   debug registers at indices 0x39 to 0x3F are kept.
 rst_ni during a    the command completes with status "core in reset" unless the clk_i
 debug command      side had already sent its result back. A write that a memory had
                    accepted is kept, and nothing else is done. Commands answer
@@ -1083,9 +1083,15 @@ debug command      the clk_i side runs to its end and its result is dropped, and
                    whose request has not is never run, so no access is half done.
 ================== =====================================================================
 
-Both resets are asserted asynchronously. rst_ni is released through a synchronizer on clk_i. A
-memory write that is presented when rst_ni falls is made with its own address and data or is
-lost, and no other word of the ITCM, the DTCM or the cache changes. A write that the reset cuts
+Both resets are asserted asynchronously. When rst_ni falls, the memory enables, the AXI signals
+named above, reset_req_o and the reset report to the debug crossing drop at once. The rest of the
+clk_i domain takes the reset at the next rising edge of clk_i, so clk_i must run while rst_ni is
+low, and a pulse shorter than a clk_i period is held until that edge. core_idle_o, halted_o,
+err_nmi_o and trace_o follow the domain, so they can still change at that edge, and trace_o can
+report a packet that retires there. rst_ni is released through a synchronizer on clk_i, and
+every part leaves reset at the second rising edge after rst_ni rises. A memory write that is
+presented when rst_ni falls is made with its own address and data or is lost, and no other word
+of the ITCM, the DTCM or the cache changes. A write that the reset cuts
 at the edge can leave its own word with a bad code, which a read or the scrubber reports. The
 TAP and the TCK side of the crossing take trst_ni directly, as described under JTAG. The debug
 registers take both its assertion and its release through a synchronizer on clk_i. They clear at

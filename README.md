@@ -95,8 +95,9 @@ run under the top-level bench and started from unknown values (see `syn/README.r
   register window.
 - In the cluster build a semaphore or doorbell store waits for the write response of an
   external store of its own packet, and 32-bit core accesses to the unit registers work.
-- The RAM wrappers close the macro enables with the reset, so an asynchronous rst_ni writes no
-  word that no request named. The debug registers enter and leave reset in step with clk_i, and
+- The RAM wrappers close the macro enables with an early copy of the reset, and the rest of the
+  clk_i domain takes rst_ni at the next clock edge, so an asynchronous rst_ni writes no word that
+  no request named. A structural check of the RTL and the netlist keeps that order. The debug registers enter and leave reset in step with clk_i, and
   a debug register write lands whole or not at all. The JTAG port constraints time TMS and TDI
   from the falling edge of TCK and TDO from the rising edge.
 - Fetch cancels cache words that nothing uses, so a redirect to the ITCM never waits for a
