@@ -47,6 +47,15 @@ TCM writes cut by rst_ni             test-dmem-reset,      rst_ni falls between 
                                                            values an edge before the valid bit
                                                            drops, and no word but the named one
                                                            changes
+TCM and cache writes cut by rst_ni,  test-reset-race       rst_ni falls 0.1 to 2.9 ns before      known
+macro build                                                200 clk_i edges while the core
+                                                           stores, DMA writes both TCMs and the
+                                                           cache refills, on macro models whose
+                                                           enables arrive 3 ns late. No word of
+                                                           any macro changes but the one written
+                                                           at the edge, and the slave's ready
+                                                           and the master's valid signals are
+                                                           low from the fall of rst_ni
 front end                            test-fe               queue, BTB, alternate buffers, loops   runs
 decoder                              test-decode           every opcode, illegal pairs            runs
 address generation                   test-agu              every mode, circular, bit-reversed     runs
@@ -265,6 +274,28 @@ disabled, so the first fetch after reset is a refill during the sweep, followed 
 load and an external store, and repeats R2-5 with a second boot from external memory. The
 first packet after reset as an external load behind posted stores cut off by rst_ni is
 ``xmem_reset_drain``.
+
+``make test-reset-race`` builds the top with the RAM wrappers on the PDK's macro cells and
+replaces those cells with behavioural models of their own (``dv/tb/sram_macro_model.sv``). A model
+takes address, data and mask at the rising edge of A_CLK but its enables through a transport delay
+(``RESET_RACE_DELAY_PS``, 3000 by default), as if the enable path were the slowest path to the
+macro. Beside the array it keeps a shadow that takes each write with all of its pins as they stood
+one enable delay before the edge, which is the write that was presented before rst_ni fell. The
+program ``dv/tests/cases/reset_race/reset_race.s`` stores into the DTCM in every packet and runs
+from three external blocks on the same cache sets, so that the cache refills all the time, and
+two DMA workers write random bursts into the ITCM and the DTCM. The bench asserts rst_ni 200 times,
+300 to 1000 cycles after the last release and every fourth time 10 to 310 cycles after it, so
+that some resets fall in the cache sweep. Each time rst_ni falls before a rising edge of clk_i by
+a random lead from 0.1 ns to 0.1 ns less than the enable delay. The bench holds rst_ni for 1 to 5
+cycles, compares every row of every macro with its shadow and releases it. A row that differs
+fails the reset and is printed with the cycle of its write, the macro and the row, then given back
+its expected value. A presented write at the reset edge may be made or lost as a whole. The run
+also fails unless each of the DTCM, the ITCM and the cache had at least 8 writes presented at a
+reset edge. Between the fall of rst_ni and the next edge, and at every edge while rst_ni is low,
+the slave's ready signals and the master's valid signals must be low. Two runs of the same bench
+check the bench itself: with ``+reset_lead_ps=4000`` rst_ni falls before the enable delay, and
+with ``+reset_at_edge`` the design sees rst_ni only at the next rising edge, and in both no row
+may change (the second fails only its port checks, as it should).
 
 The external random programs keep the handlers in the ITCM, so every entry and return crosses
 the boundary. A stub at address 0 enables the cache (about half of the seeds), enables it with
