@@ -829,8 +829,14 @@ Fetch cancels every word the cache has granted and not yet answered when none of
 needed, or at a redirect while the cache waits for a refill, so that a redirect to the ITCM never
 waits for a line that nothing uses. A cancelled word is not answered, and one that misses starts no
 refill unless its lookup found a code error, which refetches the line without an answer. A refill
-that has begun runs to its end and installs its line as described above, and the cache grants no
-fetch until then.
+that has begun runs to its end and installs its line as described above. While its missed word is
+still owed, the cache grants no fetch until the line is written. Once fetch cancels during the
+refill, or when the refill was started by a cancelled lookup, the refill goes on in the background
+and fetch is granted again from the next cycle, except in the cycles that write the line (four
+words, then the tag). A lookup made beside such a refill is answered when it hits and no older word
+waits. Any other lookup, among them those of the line being refilled, waits until the line is
+written and is then made again, and only that second lookup reports a code error or starts a
+refill, so one refill runs at a time.
 
 AXI4 slave
 ----------

@@ -70,6 +70,8 @@ module hii_icache
     StRefill  // a missed word on the bus, then the line written in
   } state_e;
 
+  localparam int unsigned ReplayDepth = 2;
+
   // ---------------------------------------------------------------------------
   // ICCTRL
   // ---------------------------------------------------------------------------
@@ -133,12 +135,13 @@ module hii_icache
   logic inval_pending_q, inval_pending_d;
 
   // lookup pipeline
+  logic lookup_open_q, lookup_open_d;  // lookups may be granted
   logic s1_valid_q;
   word_addr_t s1_addr_q;
   logic s1_user_q;
-  logic replay_valid_q, replay_valid_d;
-  word_addr_t replay_addr_q, replay_addr_d;
-  logic replay_user_q, replay_user_d;
+  logic [ReplayDepth-1:0] replay_valid_q, replay_valid_d;  // entry 0 oldest
+  word_addr_t [ReplayDepth-1:0] replay_addr_q, replay_addr_d;
+  logic [ReplayDepth-1:0] replay_user_q, replay_user_d;
   ifetch_rsp_t rsp_q, rsp_d;
   err_event_t event_q, event_d;
 
@@ -147,6 +150,7 @@ module hii_icache
   logic miss_user_q, miss_user_d;
   logic victim_q, victim_d;
   logic owed_q, owed_d;  // the missed word is still to be answered
+  logic background_q, background_d;  // the missed word was cancelled, lookups go on
   entry_code_t [Ways-1:0] clean_code_q, clean_code_d;  // entries as read, broken ones invalid
   logic install_q, install_d;
   logic req_pending_q, req_pending_d;
@@ -159,24 +163,27 @@ module hii_icache
   // ---------------------------------------------------------------------------
   // LOOKUP ISSUE
   // ---------------------------------------------------------------------------
-  // The word behind a miss is replayed before fetch is granted again, so that
-  // answers keep the order of the grants. A cancel drops the replay and every answer
-  // still due, and a cancelled word that misses starts no refill.
+  // Words that wait behind a refill are replayed in grant order before fetch is granted
+  // again. A cancel drops the replays and every answer still due, and a cancelled word that
+  // misses starts no refill. Once the missed word is cancelled the refill goes on in the
+  // background and lookups are granted until its line is written.
   logic issue_fetch;
   logic issue_replay;
   logic lookup;
   word_addr_t lookup_addr;
   logic lookup_user;
   logic sweep_start;
+  logic line_write;
 
-  assign fetch_gnt_o = state_q == StRun && !replay_valid_q && !inval_pending_q && !inval_i;
+  assign fetch_gnt_o = lookup_open_q && !replay_valid_q[0] && !inval_pending_q && !inval_i;
   assign issue_fetch = fetch_gnt_o && fetch_req_i.valid;
-  assign issue_replay = state_q == StRun && replay_valid_q && !fetch_cancel_i;
+  assign issue_replay = state_q == StRun && replay_valid_q[0] && !s1_valid_q && !fetch_cancel_i;
   assign lookup = issue_fetch || issue_replay;
-  assign lookup_addr = issue_replay ? replay_addr_q : fetch_req_i.addr[PcWidth-1:2];
-  assign lookup_user = issue_replay ? replay_user_q : fetch_user_i;
-  assign sweep_start = state_q == StRun && inval_pending_q && !s1_valid_q && !replay_valid_q;
-  assign fetch_wait_o = state_q == StRefill && owed_q;
+  assign lookup_addr = issue_replay ? replay_addr_q[0] : fetch_req_i.addr[PcWidth-1:2];
+  assign lookup_user = issue_replay ? replay_user_q[0] : fetch_user_i;
+  assign sweep_start = state_q == StRun && inval_pending_q && !s1_valid_q && !replay_valid_q[0];
+  assign fetch_wait_o = state_q == StRefill && (owed_q || background_q && replay_valid_q[0]);
+  assign line_write = state_q == StRefill && beats_q == 2'd2;
 
   index_t lookup_index;
   index_t s1_index;
@@ -264,6 +271,7 @@ module hii_icache
   logic lookup_hit;
   logic code_error;
   logic evaluate;
+  logic background_evaluate;
   logic victim;
   logic [SyndromeWidth-1:0] tag_syndrome;
   logic [SyndromeWidth-1:0] data_syndrome;
@@ -293,6 +301,7 @@ module hii_icache
   end
 
   assign evaluate = s1_valid_q && state_q == StRun;
+  assign background_evaluate = s1_valid_q && state_q == StRefill && background_q;
   assign hit_way = match[1];
   assign data_fault = |(match & data_bad);
   assign lookup_hit = enable && |match && !(|tag_bad) && !data_fault;
@@ -400,7 +409,7 @@ module hii_icache
     data_addr = {lookup_index, lookup_addr[OffsetWidth-1:0]};
     if (state_q == StSweep) begin
       tag_addr = sweep_index_q;
-    end else if (state_q == StRefill) begin
+    end else if (line_write) begin
       tag_addr  = miss_index;
       data_addr = {miss_index, write_word};
     end
@@ -417,7 +426,7 @@ module hii_icache
     state_d         = state_q;
     sweep_index_d   = sweep_index_q;
     inval_pending_d = state_q != StSweep && !sweep_start && (inval_pending_q || inval_i);
-    replay_valid_d  = replay_valid_q && !issue_replay && !fetch_cancel_i;
+    replay_valid_d  = fetch_cancel_i ? '0 : replay_valid_q;
     replay_addr_d   = replay_addr_q;
     replay_user_d   = replay_user_q;
     rsp_d           = '0;
@@ -426,6 +435,7 @@ module hii_icache
     miss_user_d     = miss_user_q;
     victim_d        = victim_q;
     owed_d          = owed_q && !fetch_cancel_i;
+    background_d    = background_q;
     clean_code_d    = clean_code_q;
     install_d       = install_q;
     req_pending_d   = req_pending_q;
@@ -444,6 +454,11 @@ module hii_icache
       end
 
       StRun: begin
+        if (issue_replay) begin
+          replay_valid_d   = {1'b0, replay_valid_q[ReplayDepth-1:1]};
+          replay_addr_d[0] = replay_addr_q[1];
+          replay_user_d[0] = replay_user_q[1];
+        end
         if (sweep_start) begin
           state_d = StSweep;
           sweep_index_d = '0;
@@ -460,6 +475,7 @@ module hii_icache
             clean_code_d[way] = tag_bad[way] ? '0 : tag_rdata[way];
           end
           owed_d         = !fetch_cancel_i;
+          background_d   = fetch_cancel_i;
           install_d      = enable;
           req_pending_d  = 1'b1;
           beats_d        = '0;
@@ -488,11 +504,19 @@ module hii_icache
       end
 
       StRefill: begin
-        // the lookup granted with the missed one waits for the line
-        if (s1_valid_q && !fetch_cancel_i) begin
-          replay_valid_d = 1'b1;
-          replay_addr_d  = s1_addr_q;
-          replay_user_d  = s1_user_q;
+        // A lookup beside a background refill is answered only when it hits with no older
+        // word waiting. Any other lookup waits for the line and is made again, so that only
+        // a lookup in the run state reports a code error or starts a refill.
+        if (background_evaluate && lookup_hit && !replay_valid_q[0]) begin
+          rsp_d = '{valid: !fetch_cancel_i, data: data_rdata[hit_way][31:0], err: FetchOk};
+          lru_d[s1_index] = !hit_way;
+        end else if (s1_valid_q && !fetch_cancel_i) begin
+          replay_valid_d[replay_valid_q[0]] = 1'b1;
+          replay_addr_d[replay_valid_q[0]]  = s1_addr_q;
+          replay_user_d[replay_valid_q[0]]  = s1_user_q;
+        end
+        if (fetch_cancel_i) begin
+          background_d = 1'b1;
         end
         if (refill_req_o.valid && refill_ready_i) begin
           req_pending_d = 1'b0;
@@ -511,6 +535,8 @@ module hii_icache
         end
         if (beat && first_beat) begin
           owed_d = 1'b0;
+        end
+        if (beat && first_beat && owed_q) begin
           rsp_d = '{
               valid: owed_q && !fetch_cancel_i,
               data: miss_addr_q[0] ? refill_rsp_i.data[63:32] : refill_rsp_i.data[31:0],
@@ -519,6 +545,7 @@ module hii_icache
         end
         if (line_done) begin
           state_d = StRun;
+          background_d = 1'b0;
           if (install_q && !line_err_q) begin
             lru_d[miss_index] = !victim_q;
           end
@@ -527,6 +554,9 @@ module hii_icache
 
       default: state_d = StSweep;
     endcase
+
+    // no lookup may meet the line write, which holds both arrays
+    lookup_open_d = state_d == StRun || (state_d == StRefill && background_d && beats_d != 2'd2);
   end
 
   // ---------------------------------------------------------------------------
@@ -537,10 +567,12 @@ module hii_icache
       state_q         <= StSweep;
       sweep_index_q   <= '0;
       inval_pending_q <= 1'b0;
-      replay_valid_q  <= 1'b0;
+      lookup_open_q   <= 1'b0;
+      replay_valid_q  <= '0;
       rsp_q           <= '0;
       event_q         <= '0;
       owed_q          <= 1'b0;
+      background_q    <= 1'b0;
       install_q       <= 1'b0;
       req_pending_q   <= 1'b0;
       beats_q         <= '0;
@@ -551,10 +583,12 @@ module hii_icache
       state_q         <= state_d;
       sweep_index_q   <= sweep_index_d;
       inval_pending_q <= inval_pending_d;
+      lookup_open_q   <= lookup_open_d;
       replay_valid_q  <= replay_valid_d;
       rsp_q           <= rsp_d;
       event_q         <= event_d;
       owed_q          <= owed_d;
+      background_q    <= background_d;
       install_q       <= install_d;
       req_pending_q   <= req_pending_d;
       beats_q         <= beats_d;
@@ -587,15 +621,23 @@ module hii_icache
   `HII_ASSERT_INIT(SizeSupported_A,
                    ICACHE_KB >= 4 && ICACHE_KB <= 16 && (ICACHE_KB & (ICACHE_KB - 1)) == 0)
   `HII_ASSERT(FetchInRange_A, issue_fetch |-> fetch_req_i.addr >= ExtProgBase, clk_i, rst_ni)
-  `HII_ASSERT(OneMatch_A, evaluate |-> $onehot0(match), clk_i, rst_ni)
-  `HII_ASSERT(NoLookupOutsideRun_A, lookup |-> state_q == StRun, clk_i, rst_ni)
+  `HII_ASSERT(OneMatch_A, evaluate || background_evaluate |-> $onehot0(match), clk_i, rst_ni)
+  `HII_ASSERT(NoLookupOutsideRun_A,
+              lookup |-> state_q == StRun || state_q == StRefill && background_q && !line_write,
+              clk_i, rst_ni)
+  `HII_ASSERT(NoLookupInWrite_A, line_write && s1_valid_q |-> $past(!line_write), clk_i, rst_ni)
+  `HII_ASSERT(ReplayOrder_A, replay_valid_q[1] |-> replay_valid_q[0], clk_i, rst_ni)
+  `HII_ASSERT(BackgroundNotOwed_A, background_q |-> !owed_q && state_q == StRefill, clk_i, rst_ni)
   `HII_ASSERT(NoLookupBehindReplay_A, issue_replay |-> !s1_valid_q, clk_i, rst_ni)
   `HII_ASSERT(BeatExpected_A, beat |-> state_q == StRefill && !req_pending_q && beats_q < 2'd2,
               clk_i, rst_ni)
   `HII_ASSERT(BeatLast_A, beat |-> refill_rsp_i.last == (beats_q == 2'd1), clk_i, rst_ni)
   `HII_ASSERT(RefillHold_A, refill_req_o.valid && !refill_ready_i |=> refill_req_o.valid && $stable
                             (refill_req_o), clk_i, rst_ni)
-  `HII_ASSERT(OneReplay_A, state_q == StRefill && s1_valid_q |-> !replay_valid_q, clk_i, rst_ni)
+  `HII_ASSERT(OneReplay_A,
+              state_q == StRefill && !background_q && s1_valid_q |-> !replay_valid_q[0], clk_i,
+              rst_ni)
+  `HII_ASSERT(ReplayRoom_A, s1_valid_q && state_q == StRefill |-> !replay_valid_q[1], clk_i, rst_ni)
   `HII_ASSERT(NoGrantWhileSweeping_A, state_q == StSweep |-> !fetch_gnt_o, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(GrantKnown_A, {fetch_gnt_o, fetch_rsp_o.valid, refill_req_o.valid}, clk_i,
                     rst_ni)
@@ -605,5 +647,9 @@ module hii_icache
   `HII_COVER(RefillError_C, line_done && line_err_q, clk_i, rst_ni)
   `HII_COVER(InvalDuringRefill_C, inval_i && state_q == StRefill, clk_i, rst_ni)
   `HII_COVER(CancelOwed_C, fetch_cancel_i && fetch_wait_o, clk_i, rst_ni)
+  `HII_COVER(BackgroundHit_C, background_evaluate && rsp_d.valid, clk_i, rst_ni)
+  `HII_COVER(BackgroundWait_C, background_evaluate && !rsp_d.valid && !fetch_cancel_i, clk_i,
+             rst_ni)
+  `HII_COVER(TwoReplays_C, replay_valid_q[1], clk_i, rst_ni)
 
 endmodule

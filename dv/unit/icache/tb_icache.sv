@@ -28,6 +28,8 @@ module tb_icache #(
   logic fetch_user = 1'b0;
   logic fetch_gnt;
   ifetch_rsp_t fetch_rsp;
+  logic fetch_cancel = 1'b0;
+  logic fetch_wait;
   logic inval = 1'b0;
   mmr_req_t mmr_req = '0;
   mmr_rsp_t mmr_rsp;
@@ -62,8 +64,8 @@ module tb_icache #(
       .fetch_user_i  (fetch_user),
       .fetch_gnt_o   (fetch_gnt),
       .fetch_rsp_o   (fetch_rsp),
-      .fetch_cancel_i(1'b0),
-      .fetch_wait_o  (),
+      .fetch_cancel_i(fetch_cancel),
+      .fetch_wait_o  (fetch_wait),
       .inval_i       (inval),
       .mmr_req_i     (mmr_req),
       .mmr_rsp_o     (mmr_rsp),
@@ -414,8 +416,12 @@ module tb_icache #(
       ifetch_req_t next;
       bit isync_now;
 
-      // grant and answer of this cycle
+      // grant and answer of this cycle, a cancel dropping every word granted before it
       if (reset_release < 0) reset_release = cycle;
+      if (fetch_cancel) begin
+        exp_q = exp_q.find with (item.marker);
+        outstanding = 0;
+      end
       if (inval) begin
         exp_q.push_back('{marker: 1, addr: '0, user: 0, granted: cycle});
       end
@@ -431,7 +437,7 @@ module tb_icache #(
           if (run_left != 0) run_left--;
         end
       end
-      if (fetch_rsp.valid) begin
+      if (fetch_rsp.valid && !fetch_cancel) begin
         check(outstanding != 0, "answer without a granted request");
         if (outstanding != 0) outstanding--;
         if (measuring) answer_log.push_back(cycle);
@@ -459,7 +465,7 @@ module tb_icache #(
   // ANSWER CHECK
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
-    if (rst_n && fetch_rsp.valid) begin
+    if (rst_n && fetch_rsp.valid && !fetch_cancel) begin
       fetch_exp_t entry;
       logic [31:0] data;
       fetch_err_e err;
@@ -952,6 +958,84 @@ module tb_icache #(
     p_isync = 0;
   endtask
 
+  // The missed word is cancelled while its refill waits on the bus. Resident words are then
+  // answered at full rate before the refill data arrives, and a word of the refilled line
+  // waits for the line and hits.
+  task automatic test_cancel_background();
+    pc_t resident[$];
+    pc_t refilled[$];
+    pc_t missed;
+    int unsigned count, beats, waited;
+    longint cancelled;
+    begin_test("hits beside a cancelled refill");
+    write_ctrl(2'b10);
+    isync();
+    for (int unsigned line = 0; line < 4; line++)
+      add_line(resident, CodeBase + 24'hE_0000 + 16 * line);
+    fetch_words(resident);
+    missed = CodeBase + 24'hE_0100 + 24'h4;
+    u_mem.latency_min = 40;
+    u_mem.latency_max = 40;
+    count = refill_count();
+    beats = u_mem.beat_log.size();
+
+    script.push_back(missed);
+    waited = 0;
+    while (!fetch_wait && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(fetch_wait, "the missed word waits for its refill");
+    @(negedge clk);
+    fetch_cancel = 1'b1;
+    cancelled = cycle;
+    @(negedge clk);
+    fetch_cancel = 1'b0;
+
+    measuring = 1;
+    grant_log.delete();
+    answer_log.delete();
+    foreach (resident[index]) script.push_back(resident[index]);
+    waited = 0;
+    while ((script.size() != 0 || outstanding != 0) && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    measuring = 0;
+    check(grant_log.size() == 16 && answer_log.size() == 16, $sformatf(
+          "%0d of 16 resident words answered", answer_log.size()));
+    if (grant_log.size() == 16 && answer_log.size() == 16) begin
+      check(grant_log[0] - cancelled <= 2, $sformatf(
+            "first resident word granted %0d cycles after the cancel", grant_log[0] - cancelled));
+      check(answer_log[$] - grant_log[0] == 17, $sformatf(
+            "16 resident words answered %0d cycles after the first grant",
+            answer_log[$] - grant_log[0]));
+      $display("first resident word granted %0d cycles after the cancel",
+               grant_log[0] - cancelled);
+    end
+    check(u_mem.beat_log.size() == beats, "resident words answered before the refill data");
+    check(refill_count() == count + 1, "the cancelled miss refills its line");
+
+    // the cancelled refill installs its line, and a word of it waits for the line
+    ref_install = '{
+        pending: 1,
+        index: index_of(missed),
+        victim: 0,
+        tag: tag_of(missed),
+        line: {missed[PcWidth-1:4], 4'h0},
+        critical: {missed[PcWidth-1:3], 3'b000},
+        enable: 1
+    };
+    exp_refills.push_back('{addr: bus_addr({missed[PcWidth-1:3], 3'b000}), user: 0});
+    refilled.push_back(missed + 4);
+    refilled.push_back(missed - 4);
+    refilled.push_back(resident[0]);
+    fetch_words(refilled);
+    check(refill_count() == count + 1, "the words of the cancelled refill hit");
+    u_mem.latency_min = 1;
+    u_mem.latency_max = 12;
+  endtask
+
   task automatic test_bus_errors(int unsigned cycles);
     pc_t words[$];
     pc_t line;
@@ -1103,6 +1187,7 @@ module tb_icache #(
     test_icctrl_parity();
     test_stale_code();
     test_isync_in_flight(3000);
+    test_cancel_background();
 
     begin_test("background loads on ID 1 and heavy backpressure");
     p_load = 40;
