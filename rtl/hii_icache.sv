@@ -173,7 +173,7 @@ module hii_icache
   word_addr_t lookup_addr;
   logic lookup_user;
   logic sweep_start;
-  logic line_write;
+  logic line_write_q, line_write_d;  // the line is written, both arrays held
 
   assign fetch_gnt_o = lookup_open_q && !replay_valid_q[0] && !inval_pending_q && !inval_i;
   assign issue_fetch = fetch_gnt_o && fetch_req_i.valid;
@@ -183,7 +183,6 @@ module hii_icache
   assign lookup_user = issue_replay ? replay_user_q[0] : fetch_user_i;
   assign sweep_start = state_q == StRun && inval_pending_q && !s1_valid_q && !replay_valid_q[0];
   assign fetch_wait_o = state_q == StRefill && (owed_q || background_q && replay_valid_q[0]);
-  assign line_write = state_q == StRefill && beats_q == 2'd2;
 
   index_t lookup_index;
   index_t s1_index;
@@ -409,7 +408,7 @@ module hii_icache
     data_addr = {lookup_index, lookup_addr[OffsetWidth-1:0]};
     if (state_q == StSweep) begin
       tag_addr = sweep_index_q;
-    end else if (line_write) begin
+    end else if (line_write_q) begin
       tag_addr  = miss_index;
       data_addr = {miss_index, write_word};
     end
@@ -555,8 +554,9 @@ module hii_icache
       default: state_d = StSweep;
     endcase
 
-    // no lookup may meet the line write, which holds both arrays
-    lookup_open_d = state_d == StRun || (state_d == StRefill && background_d && beats_d != 2'd2);
+    // no lookup may meet the line write
+    line_write_d  = state_d == StRefill && beats_d == 2'd2;
+    lookup_open_d = state_d == StRun || (state_d == StRefill && background_d && !line_write_d);
   end
 
   // ---------------------------------------------------------------------------
@@ -568,6 +568,7 @@ module hii_icache
       sweep_index_q   <= '0;
       inval_pending_q <= 1'b0;
       lookup_open_q   <= 1'b0;
+      line_write_q    <= 1'b0;
       replay_valid_q  <= '0;
       rsp_q           <= '0;
       event_q         <= '0;
@@ -584,6 +585,7 @@ module hii_icache
       sweep_index_q   <= sweep_index_d;
       inval_pending_q <= inval_pending_d;
       lookup_open_q   <= lookup_open_d;
+      line_write_q    <= line_write_d;
       replay_valid_q  <= replay_valid_d;
       rsp_q           <= rsp_d;
       event_q         <= event_d;
@@ -623,9 +625,10 @@ module hii_icache
   `HII_ASSERT(FetchInRange_A, issue_fetch |-> fetch_req_i.addr >= ExtProgBase, clk_i, rst_ni)
   `HII_ASSERT(OneMatch_A, evaluate || background_evaluate |-> $onehot0(match), clk_i, rst_ni)
   `HII_ASSERT(NoLookupOutsideRun_A,
-              lookup |-> state_q == StRun || state_q == StRefill && background_q && !line_write,
+              lookup |-> state_q == StRun || state_q == StRefill && background_q && !line_write_q,
               clk_i, rst_ni)
-  `HII_ASSERT(NoLookupInWrite_A, line_write && s1_valid_q |-> $past(!line_write), clk_i, rst_ni)
+  `HII_ASSERT(NoLookupInWrite_A, line_write_q && s1_valid_q |-> $past(!line_write_q), clk_i, rst_ni)
+  `HII_ASSERT(LineWrite_A, line_write_q == (state_q == StRefill && beats_q == 2'd2), clk_i, rst_ni)
   `HII_ASSERT(ReplayOrder_A, replay_valid_q[1] |-> replay_valid_q[0], clk_i, rst_ni)
   `HII_ASSERT(BackgroundNotOwed_A, background_q |-> !owed_q && state_q == StRefill, clk_i, rst_ni)
   `HII_ASSERT(NoLookupBehindReplay_A, issue_replay |-> !s1_valid_q, clk_i, rst_ni)
