@@ -174,7 +174,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines, this RTL and release RTL, except, in this RTL, 9 cycles from resident lines while the cache refills a line that neither path needs (`cache_penalty_refill`, a known issue, because fetch cancels that refill late); a mispredict into a missing cache line costs 5 to 29 cycles and is printed, not bounded | `make test-penalty` |
+| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines, this RTL and release RTL, except, in this RTL, 9 cycles from resident lines while the cache refills a line that neither path needs (`cache_penalty_refill`, a known issue, because the branch's alternate fill waits behind the miss of that line until the branch resolves); a mispredict into a missing cache line costs 5 to 29 cycles and is printed, not bounded | `make test-penalty` |
 | mispredict with a delayed alternate fill (branches back to back, DMA on the ITCM port) | at most 5 cycles | 5 cycles | `make test-cycles` |
 | 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles), this RTL and release RTL | `make test-kernels` |
 | FIR, radix-2 FFT and correlation against NumPy integer models | bit-exact | bit-exact, release RTL | `make test-kernels` |
