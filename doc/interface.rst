@@ -760,25 +760,30 @@ supervisor access and bit 2 for an instruction fetch.
   for the load in flight and never answers the wrong load. A packet flushed before its read was
   issued keeps nothing and issues it when replayed.
 - The entry depth counts committed entries less committed ``reti`` packets, modulo 16 and
-  from 0 at reset, and a kept entry records the depth of its packet. A ``reti`` that returns to that depth arms the entry, and
-  the next packet of that depth to issue an external load or to commit ends it. When that is a
-  load with the packet address, word address and width of the kept one, under the same XPAGE
-  with good parity, the load is answered from the entry one cycle after it is accepted, with no
-  bus access. Otherwise the entry is dropped and the load goes to the bus. Entry pseudo-packets
-  and the packets of their handlers run deeper, so an interrupt taken after the ``reti`` and
-  before the replay leaves the entry for the replay after its own ``reti``.
+  from 0 at reset, and a kept entry records the depth of its packet. A ``reti`` that returns to
+  that depth arms the entry, and it stays armed until the next packet of that depth commits.
+  While it is armed, a load with the packet address, word address and width of the kept one,
+  under the same XPAGE with good parity, is answered from the entry one cycle after it is
+  accepted, with no bus access, whichever of its packet's external reads it is. The entry is
+  then empty. Every other load goes to the bus, and the commit drops the entries of its depth
+  that were not taken. Entry pseudo-packets and the packets of their handlers run deeper, so
+  an interrupt or fault taken after the ``reti`` and before that commit, also at the replay
+  itself, leaves the entry for the replay after its own ``reti``.
 - A handler that returns past the load or to other code therefore drops the answer, and the
   device has been read once for nothing. A handler that switches to another task resumed at
   the address of the flushed packet gives that task the answer, so a task switch returns
   through a packet at another address, such as a branch to the task's address.
-- A new keep replaces the entry of its level and drops every other entry of its depth. Only
-  the read in flight is kept, so a packet with two external reads that is flushed after its
-  first answer reads that word again when it is replayed.
+- A new keep replaces the entry of its level and leaves the other entries alone. Only the read
+  in flight is kept, so a packet with two external reads that is flushed after its first
+  answer reads that word again when it is replayed. A replay flushed again while it reads the
+  other word keeps that read too, at the level of the new entry, and takes both when it is
+  replayed. When that level is the level of its first kept answer, the new keep replaces it,
+  and its word is read again.
 - A load that would go to the bus while XPAGE has bad parity (Configuration parity) makes no
   bus access and is answered as refused, one cycle after it is accepted. Its packet faults with
   slot 10 in R, as for a load error but without a kind 4 event, and the answer is never kept,
   so a replay checks XPAGE again. While XPAGE has bad parity no load is answered from a kept
-  entry, so the replay is refused and its entry dropped.
+  entry, so the replay's load is refused.
 - A packet that would post a store while XPAGE has bad parity faults with slot 10 at W and
   posts nothing. It ranks below every other fault of the packet.
 - An error response on a load faults the packet (slot 8). An error response on a refill leaves

@@ -165,9 +165,9 @@ module hii_xmem
   // KEPT RESPONSES
   // ---------------------------------------------------------------------------
   // A kept answer records the entry depth of its packet. The reti that returns to that depth
-  // arms it, and the next packet of that depth to issue a load or to commit ends it: a
-  // matching load takes the answer, anything else drops it. Entries and their handlers run
-  // deeper, so they leave the armed answer alone.
+  // arms it, a matching load of the replay takes it wherever it stands among the packet's
+  // reads, and the next commit at that depth drops what was not taken. Entries and their
+  // handlers run deeper, so they leave the armed answer alone.
   typedef struct packed {
     logic                      valid;
     depth_t                    depth;
@@ -185,6 +185,7 @@ module hii_xmem
   logic   [              31:0] kept_data;
   logic                        kept_err;
   logic   [    KeptLevels-1:0] kept_match;
+  logic   [    KeptLevels-1:0] kept_of_depth;
   logic                        kept_hit;
   logic                        keep_write;
   logic   [    LevelWidth-1:0] keep_level;
@@ -198,7 +199,7 @@ module hii_xmem
   logic                        kept_take;
 
   assign replay = arm_q && arm_depth_q == depth_q;
-  assign replay_end = replay && (ld_accept || ld_commit_i.packet);
+  assign replay_end = replay && ld_commit_i.packet;
   assign kept_take = ld_accept && kept_hit;
 
   always_comb begin
@@ -207,6 +208,7 @@ module hii_xmem
     kept_data = '0;
     kept_err = 1'b0;
     for (int unsigned level = 0; level < KeptLevels; level++) begin
+      kept_of_depth[level] = kept_q[level].valid && kept_q[level].depth == depth_q;
       kept_match[level] = replay && kept_q[level].valid && kept_q[level].depth == depth_q &&
           kept_q[level].pc == ld_req_i.pc && kept_q[level].page == page_q && !page_bad &&
           kept_q[level].offset == offset_t'(ld_req_i.addr) && kept_q[level].wide == ld_req_i.wide;
@@ -239,16 +241,14 @@ module hii_xmem
     end
   end
 
-  // A keep also drops the other entries of its depth, which no replay can reach any more
+  // A replay flushed again keeps its read in flight next to the entry it has not reached yet,
+  // so a keep leaves the other entries of its depth alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kept_q <= '0;
     end else begin
       for (int unsigned level = 0; level < KeptLevels; level++) begin
-        if (replay_end && kept_q[level].depth == depth_q) begin
-          kept_q[level].valid <= 1'b0;
-        end
-        if (keep_write && kept_q[level].depth == keep_entry.depth) begin
+        if (replay_end && kept_of_depth[level] || kept_take && kept_match[level]) begin
           kept_q[level].valid <= 1'b0;
         end
         if (keep_write && keep_level == LevelWidth'(level)) begin
@@ -469,7 +469,8 @@ module hii_xmem
   `HII_COVER(TwoPosts_C, push == 2'b11, clk_i, rst_ni)
   `HII_COVER(BufferFull_C, free_q == '0, clk_i, rst_ni)
   `HII_COVER(KeptAnswer_C, kept_take, clk_i, rst_ni)
-  `HII_COVER(KeptDropped_C, replay_end && !kept_take, clk_i, rst_ni)
+  `HII_COVER(KeptDropped_C, replay_end && kept_of_depth != '0, clk_i, rst_ni)
+  `HII_COVER(KeptTwoOfDepth_C, !$onehot0(kept_of_depth), clk_i, rst_ni)
   `HII_ASSERT(OneKeptMatch_A, $onehot0(kept_match), clk_i, rst_ni)
   `HII_COVER(OrphanKept_C, answer_keep && ld_orphan_q, clk_i, rst_ni)
   `HII_COVER(EventsMeet_C, store_err_i.valid && load_error, clk_i, rst_ni)

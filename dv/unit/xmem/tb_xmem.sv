@@ -437,7 +437,7 @@ module tb_xmem;
     return level;
   endfunction
 
-  // The first packet of the armed depth ends every entry of that depth
+  // The first packet of the armed depth to commit ends every entry of that depth
   function automatic void replay_end();
     if (!arm_ref || arm_depth_ref != depth_ref) return;
     foreach (kept_ref[index]) begin
@@ -684,7 +684,6 @@ module tb_xmem;
         ar_wide = req.wide;
         ar_user = req.user;
       end
-      replay_end();
     end
 
     if (ld_keep) begin
@@ -701,9 +700,6 @@ module tb_xmem;
         entry.data = lp_data;
         entry.err = lp_err;
         entry.event_addr = lp_event_addr;
-        foreach (kept_ref[index]) begin
-          if (kept_ref[index].depth == depth_ref) kept_ref[index].valid = 1'b0;
-        end
         kept_ref[ld_keep_level] = entry;
         keeps++;
         if (!lp_expect_hit) handler_region = 1'b1;
@@ -753,7 +749,7 @@ module tb_xmem;
       end
     end
 
-    // commits of packets that make no load, entries and retis
+    // commits, entries and retis
     if (ld_commit.packet) replay_end();
     if (ld_commit.entry) depth_ref++;
     if (ld_commit.reti) begin
