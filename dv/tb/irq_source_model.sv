@@ -1,11 +1,16 @@
 // Interrupt sources, changing the lines at random points of the clock period.
 module irq_source_model #(
     parameter int unsigned LINES = 32,
-    parameter int unsigned DTCM_WORDS = 32768
+    parameter int unsigned DTCM_WORDS = 32768,
+    parameter logic [3:0] LOAD_ID = 4'd1  // ARID of this core's external loads
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  hii_pkg::trace_t             trace_i,
+    input  logic            [      3:0] arid_i,
+    input  logic            [     31:0] araddr_i,
+    input  logic                        arvalid_i,
+    input  logic                        arready_i,
     output logic            [LINES-1:0] irq_o
 );
 
@@ -29,6 +34,13 @@ module irq_source_model #(
   } action_e;
 
   typedef struct {
+    logic [31:0] addr;
+    int unsigned line;
+    int unsigned nth;   // appearance of the address on AR that raises the line
+    int unsigned seen;
+  } read_trigger_t;
+
+  typedef struct {
     longint unsigned at;          // cycle count at which the change is made
     int unsigned     line;
     action_e         action;
@@ -48,6 +60,8 @@ module irq_source_model #(
   int unsigned                 rises                      [LINES];
   int unsigned                 generation                 [LINES];
   bit                          options_read = 0;
+  read_trigger_t               read_triggers              [    $];
+  bit                          load_ar_held = 0;  // a load address waits for ARREADY
 
   assign irq_o = lines;
 
@@ -63,9 +77,41 @@ module irq_source_model #(
   // an event on one of the lowest irq_random_lines lines with probability RATE/1000 a cycle from
   // cycle irq_random_start on. irq_offset=N puts every change N time units after the clock edge
   // instead of a random point, and +irq_trace prints each change with the cycle that samples it.
+  // irq_on_read=ADDR:LINE[:N],... (hexadecimal address) raises and holds LINE in the cycle in
+  // which this core's Nth external load read of AXI address ADDR (the first by default) appears
+  // on AR. An item that does not parse stops the run.
   function automatic void read_options();
     string value;
+    int start;
     options_read = 1;
+    if (tb_top.bench_option("irq_on_read", value)) begin
+      start = 0;
+      for (int i = 0; i <= value.len(); i++) begin
+        if (i == value.len() || value[i] == ",") begin
+          read_trigger_t trigger;
+          string item;
+          logic [31:0] addr;
+          int unsigned line;
+          int unsigned nth;
+          int count;
+          item  = value.substr(start, i - 1);
+          // the simulator's $sscanf gives -1, not 2, when the item ends before the third number
+          count = $sscanf(item, "%h:%d:%d", addr, line, nth);
+          if (count != 3) begin
+            nth   = 1;
+            count = $sscanf(item, "%h:%d", addr, line) == 2 ? 3 : 0;
+          end
+          trigger.addr = addr;
+          trigger.line = line;
+          trigger.nth  = nth;
+          trigger.seen = 0;
+          if (count != 3 || line >= LINES || nth == 0)
+            $fatal(1, "irq_on_read: item %s does not parse", item);
+          read_triggers.push_back(trigger);
+          start = i + 1;
+        end
+      end
+    end
     if (tb_top.bench_option("irq_random", value)) void'($sscanf(value, "%d", random_rate));
     if (tb_top.bench_option("irq_random_lines", value)) void'($sscanf(value, "%d", random_lines));
     if (tb_top.bench_option("irq_random_start", value)) void'($sscanf(value, "%d", random_start));
@@ -81,9 +127,7 @@ module irq_source_model #(
     return $urandom_range(1, ClockPeriod - 1);
   endfunction
 
-  task automatic change_line(int unsigned line, bit value);
-    int unsigned delay;
-    delay = offset();
+  task automatic change_line(int unsigned line, bit value, int unsigned delay);
     fork
       begin
         longint unsigned sampled;
@@ -176,12 +220,30 @@ module irq_source_model #(
       for (int i = 0; i < planned.size(); i++) begin
         if (planned[i].at <= now) begin
           if (planned[i].generation == 0 || planned[i].generation == generation[planned[i].line])
-            change_line(planned[i].line, planned[i].action == ActRaise);
+            change_line(planned[i].line, planned[i].action == ActRaise, offset());
           planned.delete(i);
           i--;
         end
       end
     end
+  end
+
+  // READ TRIGGER
+  // AR is stable at the falling edge, and the line changes before the next rising edge samples it
+  always @(negedge clk_i) begin
+    if (rst_ni && arvalid_i && arid_i == LOAD_ID && !load_ar_held) begin
+      foreach (read_triggers[i]) begin
+        if (araddr_i != read_triggers[i].addr) continue;
+        read_triggers[i].seen++;
+        if (read_triggers[i].seen == read_triggers[i].nth) begin
+          generation[read_triggers[i].line]++;
+          plan(now + longint'(MaxHold), read_triggers[i].line, ActDrop,
+               generation[read_triggers[i].line]);
+          change_line(read_triggers[i].line, 1, 1);
+        end
+      end
+    end
+    load_ar_held = rst_ni && arvalid_i && arid_i == LOAD_ID && !arready_i;
   end
 
   // Cycle whose clock edge first sampled the last rise of a line, 0 if it never rose

@@ -446,10 +446,14 @@ module tb_top #(
       .LINES     (IrqLines),
       .DTCM_WORDS(DtcmWords)
   ) u_irq_source (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .trace_i(trace),
-      .irq_o  (irq_source)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .trace_i  (trace),
+      .arid_i   (m_axi_arid),
+      .araddr_i (m_axi_araddr),
+      .arvalid_i(m_axi_arvalid),
+      .arready_i(m_axi_arready),
+      .irq_o    (irq_source)
   );
 
   // Programs of the other cores raise lines through the same bench word
@@ -460,12 +464,17 @@ module tb_top #(
     for (genvar k = 1; k < CORES; k++) begin : gen_core
       irq_source_model #(
           .LINES     (IrqLines),
-          .DTCM_WORDS(DtcmWords)
+          .DTCM_WORDS(DtcmWords),
+          .LOAD_ID   (4'd5)
       ) u_irq_source (
-          .clk_i  (clk),
-          .rst_ni (rst_n),
-          .trace_i(core_trace[k]),
-          .irq_o  (sources[k-1])
+          .clk_i    (clk),
+          .rst_ni   (rst_n),
+          .trace_i  (core_trace[k]),
+          .arid_i   (m_axi_arid),
+          .araddr_i (m_axi_araddr),
+          .arvalid_i(m_axi_arvalid),
+          .arready_i(m_axi_arready),
+          .irq_o    (sources[k-1])
       );
     end
     always_comb begin

@@ -96,6 +96,10 @@ module xmem_monitor
   string first_error = "";
 
   int unsigned kept_min = 0;
+  bit count_reads = 0;
+  logic [31:0] counted_addr;
+  int unsigned counted_expected;
+  int unsigned counted_reads = 0;
 
   // CLUSTER BUILD: the traffic of core 1 is set apart from core 0's
   xmem_peer_dev peer_dev;
@@ -139,6 +143,7 @@ module xmem_monitor
   //   xmem_reset=PC:CYCLES     rst_ni this many cycles after the packet at PC retires
   //   xmem_kept_min=N          at least N loads must be flushed by entries with their response
   //                            kept, so that a program meant to cover it fails when it does not
+  //   xmem_reads=ADDR:N        exactly N load reads of AXI address ADDR reach the bus
   function automatic bit options();
     string value;
     logic [31:0] first;
@@ -160,6 +165,10 @@ module xmem_monitor
     end
     if (tb_top.bench_option("xmem_kept_min", value)) begin
       if ($sscanf(value, "%d", kept_min) != 1) return 0;
+    end
+    if (tb_top.bench_option("xmem_reads", value)) begin
+      if ($sscanf(value, "%h:%d", counted_addr, counted_expected) != 2) return 0;
+      count_reads = 1;
     end
     if (tb_top.bench_option("xmem_reset", value)) begin
       if ($sscanf(value, "%h:%h", first, last) != 2) return 0;
@@ -294,6 +303,12 @@ module xmem_monitor
         access.kept = 0;
         access.level = 0;
         ar_waiting = 0;
+        if (count_reads && araddr_i == counted_addr) begin
+          counted_reads++;
+          if (counted_reads > counted_expected)
+            error($sformatf("load read %0d of %08h, the program makes %0d", counted_reads, araddr_i,
+                            counted_expected));
+        end
         if (arlen_i != 8'd0) error($sformatf("load at %08h: ARLEN %0d", araddr_i, arlen_i));
         if (!load_answered)
           error($sformatf("load at %08h issued while another load waits for data", araddr_i));
@@ -543,6 +558,9 @@ module xmem_monitor
               )
           )
       );
+    if (count_reads && counted_reads < counted_expected)
+      error($sformatf("%0d load reads of %08h, the program makes %0d", counted_reads, counted_addr,
+                      counted_expected));
     if (log.kept_count < kept_min)
       error($sformatf(
             "%0d loads were flushed by an entry after their read, the program needs %0d",
