@@ -2158,7 +2158,7 @@ module tb_top #(
     // The design starts from random state, so its assertions wait for the reset
     $assertoff;
     fetch_en = 1'b0;
-    // rst_ni falls after time zero, so that every asynchronous reset sees its edge before the
+    // rst_ni falls after time zero, so that the early resets close the SRAM enables before the
     // first clock edge and no flop of random state drives an SRAM write
     rst_n = 1'b1;
     #1 rst_n = 1'b0;

@@ -1096,6 +1096,9 @@ module tb_dbg;
   // SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
+    // The flops start from random state and take rst_ni at the first clock edge, so the
+    // assertions wait for the reset
+    $assertoff;
     rst_n_in  = 1'b1;
     trst_n_in = 1'b1;
     #1;
@@ -1112,6 +1115,7 @@ module tb_dbg;
       u_dtcm.mem[word] = $urandom();
     end
     repeat (4) @(posedge clk);
+    $asserton;
     rst_n_in  = 1'b1;
     trst_n_in = 1'b1;
     tck_step(1'b1);

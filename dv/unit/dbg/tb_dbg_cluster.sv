@@ -602,12 +602,16 @@ module tb_dbg_cluster;
       halted[core]        = 1'b0;
       run_rsp[core]       = '0;
     end
+    // The flops start from random state and take rst_ni at the first clock edge, so the
+    // assertions wait for the reset
+    $assertoff;
     rst_n_in  = 1'b1;
     trst_n_in = 1'b1;
     #1;
     rst_n_in  = 1'b0;
     trst_n_in = 1'b0;
     repeat (4) @(posedge clk);
+    $asserton;
     rst_n_in  = 1'b1;
     trst_n_in = 1'b1;
     fork
