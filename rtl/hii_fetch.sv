@@ -291,10 +291,33 @@ module hii_fetch
 
   assign quiet = 32'(quiet_q) == WriteSettle && !itcm_ext_i;
 
+  // BTB LEARNING IN KEPT WORDS
+  // Kept words carry the marks of the look-ups made when they were fetched. A taken update of
+  // the BTB whose branch ends inside a buffer's words drops its keep, so that the next fill
+  // fetches them again with the new mark. The update is registered first and compared with
+  // the buffers one cycle later, off the look-up path. The BTB holds it from that cycle too, so
+  // a fill of that cycle is not reused.
+  localparam int unsigned AltBytes = AltWords * 4;
+
+  logic learn_q;
+  pc_t  learn_byte_q;
+  pc_t  learn_byte;
+  pc_t  [1:0] learn_offset;
+  logic [1:0] learn_stale;  // a branch learned since this buffer was fetched ends in its words
+
+  assign learn_byte = btb_update_i.pc + pc_t'(btb_update_i.len) - pc_t'(1);
+
   always_comb begin
     for (int g = 0; g < 2; g++) begin
-      alt_keep[g] = kept_q[g] && alt_q[g].words == 2'(AltWords) && alt_q[g].done != 2'd0 &&
-          (alt_mark_q[g] & ~(AltWords'('1) << alt_q[g].done)) == '0;
+      learn_offset[g] = learn_byte_q - alt_q[g].target;
+      learn_stale[g] = learn_q && learn_offset[g] < pc_t'(AltBytes) - pc_t'(alt_q[g].target[1:0]);
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      alt_keep[g] = kept_q[g] && !learn_stale[g] && alt_q[g].words == 2'(AltWords) &&
+          alt_q[g].done != 2'd0 && (alt_mark_q[g] & ~(AltWords'('1) << alt_q[g].done)) == '0;
       alt_match[g] = alt_keep[g] && alt_q[g].target == alt_fill_i.target &&
           alt_q[g].user == alt_fill_i.user;
     end
@@ -670,7 +693,7 @@ module hii_fetch
 
     quiet_d = itcm_ext_i ? '0 : quiet_q + (32'(quiet_q) != WriteSettle);
     for (int g = 0; g < 2; g++) begin
-      kept_d[g] = kept_q[g] && quiet && !btb_flush;
+      kept_d[g] = kept_q[g] && !learn_stale[g] && quiet && !btb_flush;
       if (alt_fill_i.valid && alt_fill_i.tag == 1'(g)) begin
         kept_d[g] = (reuse ? kept_q[reuse_from] : 1'b1) && quiet && !btb_flush;
       end
@@ -703,6 +726,8 @@ module hii_fetch
       older_q       <= 1'b0;
       quiet_q       <= '0;
       kept_q        <= '0;
+      learn_q       <= 1'b0;
+      learn_byte_q  <= '0;
     end else begin
       pc_q          <= pc_d;
       passed_last_q <= passed_last_d;
@@ -717,6 +742,8 @@ module hii_fetch
       older_q       <= older_d;
       quiet_q       <= quiet_d;
       kept_q        <= kept_d;
+      learn_q       <= btb_update_i.valid && btb_update_i.taken;
+      learn_byte_q  <= learn_byte;
     end
   end
 

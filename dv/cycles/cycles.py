@@ -36,6 +36,9 @@ FALL_PASSES = 3
 # bcc_slow_loops.s: passes of each loop, and the first pass from which the queue is full
 SLOW_PASSES = 24
 SLOW_STEADY = 6
+# bcc_nested.s: outer passes of each variant, and the number of variants
+NESTED_PASSES = 24
+NESTED_VARIANTS = 4
 # Cases that check another case's program
 PROGRAM = {"bcc_next_taken": "bcc_next"}
 
@@ -229,6 +232,22 @@ def bcc_slow_loops(run):
     return ok, text
 
 
+def bcc_nested(run):
+    # The BTB learns each outer branch on its first taken pass, and every taken pass after that
+    # reaches the outer loop's start with no cycle lost, also when the branch lies in the
+    # inner branch's alternate fill
+    ok = True
+    texts = []
+    for k in range(NESTED_VARIANTS):
+        outer = run.labels[f"outer{k}"]
+        passes = run.indices(f"branch{k}")
+        taken = [i for i in passes if run.retired[i + 1][1] == outer]
+        costs = [run.retired[i + 1][0] - run.retired[i][0] - 1 for i in taken[1:]]
+        ok = ok and len(passes) == NESTED_PASSES and bool(costs) and not any(costs)
+        texts.append(f"{k} nops: {len(taken)} taken, later passes lose {sorted(set(costs))}")
+    return ok, "; ".join(texts) + ", expected 0"
+
+
 def branch_pair(run, first_label, second_label):
     """Cycles the second branch waits after the first, and the cost of its mispredict."""
     first, second = run.indices(first_label)[0], run.indices(second_label)[0]
@@ -279,6 +298,7 @@ CASES = [
     ("bcc_pair", bcc_pair),
     ("bcc_dma", bcc_dma, "+itcm_dma"),
     ("bcc_fall_queued", bcc_fall_queued),
+    ("bcc_nested", bcc_nested),
     # seed 3 answers refills 10 to 40 cycles late
     ("bcc_slow_loops", bcc_slow_loops, "+bus_log", "+seed=3"),
 ]
