@@ -748,7 +748,9 @@ the queue from that buffer, unless the queue holds the three words at the target
 A buffer keeps the words that have arrived after its branch has left, and a later fill of the
 same path, such as the exit of a loop, takes them, makes its first request and requests only
 the words it lacks.
-``isync`` and any slave or debug access to the ITCM drop the kept words.
+``isync`` and any slave or debug access to the ITCM drop the kept words, and so does a taken
+branch that the BTB learns with its last byte among them, so that the next fill fetches them with
+the branch's BTB mark.
 
 D holds a conditional branch while more than four words of its own fill and of an older fill are
 still to be read, so that the last word arrives by the time the branch resolves in R. The limit
