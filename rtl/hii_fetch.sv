@@ -300,9 +300,9 @@ module hii_fetch
   localparam int unsigned AltBytes = AltWords * 4;
 
   logic learn_q;
-  pc_t  learn_byte_q;
-  pc_t  learn_byte;
-  pc_t  [1:0] learn_offset;
+  pc_t learn_byte_q;
+  pc_t learn_byte;
+  pc_t [1:0] learn_offset;
   logic [1:0] learn_stale;  // a branch learned since this buffer was fetched ends in its words
 
   assign learn_byte = btb_update_i.pc + pc_t'(btb_update_i.len) - pc_t'(1);
@@ -310,7 +310,7 @@ module hii_fetch
   always_comb begin
     for (int g = 0; g < 2; g++) begin
       learn_offset[g] = learn_byte_q - alt_q[g].target;
-      learn_stale[g] = learn_q && learn_offset[g] < pc_t'(AltBytes) - pc_t'(alt_q[g].target[1:0]);
+      learn_stale[g]  = learn_q && learn_offset[g] < pc_t'(AltBytes) - pc_t'(alt_q[g].target[1:0]);
     end
   end
 
@@ -328,11 +328,16 @@ module hii_fetch
   // CACHE CANCEL
   // Cache words are dropped all at once, so that a redirect never waits for a refill
   // that nothing uses: when every word in flight is dead, when the cache waits on a dead
-  // head word with only alternate fills behind it, and at a restart that the cache holds
-  // up or that leaves no alternate fill in flight, unless the head word belongs to the
-  // buffer it continues. Dropped alternate fill words are fetched again from the buffer's
-  // first missing word. The condition leaves out the restart itself, which is late.
+  // head word with only alternate fills behind it, and at a restart that leaves a word in
+  // flight without a use or that the cache holds up. A restart does not cancel while the
+  // buffer it continues waits for its head word. The word answered in the cancel cycle is
+  // still taken, and dropped alternate fill words are fetched again from the buffer's first
+  // missing word. The condition leaves out the restart itself, which is late.
+  logic answer;
   logic [1:0] head_alt;
+  logic [1:0] restart_kill;  // a restart leaves this buffer's words without a use
+  logic [FlightDepth-1:0] restart_dead;
+  logic restart_drop;
   logic [1:0] alt_drop;  // a restart continuing this buffer cancels
   logic cancel_dead;
   logic cancel_stuck;
@@ -340,15 +345,29 @@ module hii_fetch
   logic cancel;
   logic rewind;
 
+  assign answer = itcm_rsp_i.valid || icache_rsp_i.valid || hole_q[1];
+
   always_comb begin
     for (int g = 0; g < 2; g++) begin
       head_alt[g] = head_entry.live && head_entry.to_alt && head_entry.tag == 1'(g);
-      alt_drop[g] = cache_busy && (icache_wait_i || !live_alt) && !head_alt[g];
+      if (alt_taken && alt_tag == 1'(g)) begin
+        restart_kill[g] = !alt_q[g].busy;
+      end else begin
+        restart_kill[g] = alt_fill_i.valid && alt_fill_i.tag == 1'(g);
+      end
+    end
+    for (int e = 0; e < FlightDepth; e++) begin
+      restart_dead[e] = in_flight[e] && flight_q[e].source == SrcCache &&
+          !(flight_index_t'(e) == flight_index_t'(head_q) && answer) &&
+          !(flight_q[e].live && flight_q[e].to_alt && !restart_kill[flight_q[e].tag]);
+    end
+    restart_drop = |restart_dead || (cache_busy && (icache_wait_i || !live_alt));
+    for (int g = 0; g < 2; g++) begin
+      alt_drop[g] = restart_drop && !(head_alt[g] && !answer);
     end
     cancel_dead = cache_busy && !live_any;
     cancel_stuck = cache_busy && icache_wait_i && !head_entry.live && !live_path && live_any;
-    cancel_restart = restart && cache_busy && (icache_wait_i || !live_alt) &&
-        !(use_alt && head_alt[alt_tag]);
+    cancel_restart = restart && (use_alt ? alt_drop[alt_tag] : restart_drop);
     cancel = cancel_dead || cancel_stuck || cancel_restart;
     rewind = cancel_stuck || cancel_restart;
   end
@@ -360,7 +379,11 @@ module hii_fetch
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
-      alt_resume[g] = alt_drop[g] ? alt_q[g].done : alt_q[g].issued;
+      if (alt_drop[g]) begin
+        alt_resume[g] = alt_q[g].done + 2'(answer && head_alt[g]);
+      end else begin
+        alt_resume[g] = alt_q[g].issued;
+      end
     end
   end
 
@@ -580,7 +603,7 @@ module hii_fetch
   logic pop;
 
   always_comb begin
-    pop = itcm_rsp_i.valid || icache_rsp_i.valid || hole_q[1];
+    pop = answer;
     mpu_addr_o = {head_entry.word, 2'b00};
     mpu_user_o = head_entry.user;
 
@@ -615,7 +638,7 @@ module hii_fetch
       for (int k = 0; k < AltWords; k++) begin
         restart_valid[k] = 2'(k) < alt_q[alt_tag].done;
       end
-      if (pop && !cancel && head_alt[alt_tag]) begin
+      if (pop && head_alt[alt_tag]) begin
         restart_valid[head_entry.slot] = 1'b1;
         restart_data[head_entry.slot] = rsp_data;
         restart_err[head_entry.slot] = rsp_err;
@@ -636,8 +659,7 @@ module hii_fetch
     redirect_alt_busy = alt_q[redirect_i.alt_tag].busy;
     redirect_alt_done = alt_q[redirect_i.alt_tag].done;
     redirect_alt_words = alt_q[redirect_i.alt_tag].words;
-    redirect_alt_word = (itcm_rsp_i.valid || icache_rsp_i.valid || hole_q[1]) &&
-        head_alt[redirect_i.alt_tag];
+    redirect_alt_word = answer && head_alt[redirect_i.alt_tag];
     alt_ready = redirect_alt_busy && (redirect_alt_done == redirect_alt_words ||
         (redirect_alt_done + 2'd1 == redirect_alt_words && redirect_alt_word));
   end
@@ -677,12 +699,12 @@ module hii_fetch
         alt_d[fill_tag].after = btb_target;
       end
     end
-    if (pop && !cancel && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
+    if (pop && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
       alt_d[head_entry.tag].done = alt_now[head_entry.tag].done + 2'd1;
     end
     if (rewind) begin
       for (int g = 0; g < 2; g++) begin
-        alt_d[g].issued = alt_now[g].done;
+        alt_d[g].issued = alt_d[g].done;
       end
     end
     if (reuse) begin
@@ -754,7 +776,7 @@ module hii_fetch
       alt_mark_q[alt_fill_i.tag] <= alt_mark_q[reuse_from];
       alt_mark_offset_q[alt_fill_i.tag] <= alt_mark_offset_q[reuse_from];
     end
-    if (pop && !cancel && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
+    if (pop && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
       alt_data_q[head_entry.tag][head_entry.slot] <= rsp_data;
       alt_err_q[head_entry.tag][head_entry.slot] <= rsp_err;
       alt_mark_q[head_entry.tag][head_entry.slot] <= head_entry.taken;
