@@ -291,10 +291,33 @@ module hii_fetch
 
   assign quiet = 32'(quiet_q) == WriteSettle && !itcm_ext_i;
 
+  // BTB LEARNING IN KEPT WORDS
+  // Kept words carry the marks of the look-ups made when they were fetched. A taken update of
+  // the BTB whose branch ends inside a buffer's words drops its keep, so that the next fill
+  // fetches them again with the new mark. The update is registered first and compared with
+  // the buffers one cycle later, off the look-up path. The BTB holds it from that cycle too, so
+  // a fill of that cycle is not reused.
+  localparam int unsigned AltBytes = AltWords * 4;
+
+  logic learn_q;
+  pc_t learn_byte_q;
+  pc_t learn_byte;
+  pc_t [1:0] learn_offset;
+  logic [1:0] learn_stale;  // a branch learned since this buffer was fetched ends in its words
+
+  assign learn_byte = btb_update_i.pc + pc_t'(btb_update_i.len) - pc_t'(1);
+
   always_comb begin
     for (int g = 0; g < 2; g++) begin
-      alt_keep[g] = kept_q[g] && alt_q[g].words == 2'(AltWords) && alt_q[g].done != 2'd0 &&
-          (alt_mark_q[g] & ~(AltWords'('1) << alt_q[g].done)) == '0;
+      learn_offset[g] = learn_byte_q - alt_q[g].target;
+      learn_stale[g]  = learn_q && learn_offset[g] < pc_t'(AltBytes) - pc_t'(alt_q[g].target[1:0]);
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      alt_keep[g] = kept_q[g] && !learn_stale[g] && alt_q[g].words == 2'(AltWords) &&
+          alt_q[g].done != 2'd0 && (alt_mark_q[g] & ~(AltWords'('1) << alt_q[g].done)) == '0;
       alt_match[g] = alt_keep[g] && alt_q[g].target == alt_fill_i.target &&
           alt_q[g].user == alt_fill_i.user;
     end
@@ -305,11 +328,16 @@ module hii_fetch
   // CACHE CANCEL
   // Cache words are dropped all at once, so that a redirect never waits for a refill
   // that nothing uses: when every word in flight is dead, when the cache waits on a dead
-  // head word with only alternate fills behind it, and at a restart that the cache holds
-  // up or that leaves no alternate fill in flight, unless the head word belongs to the
-  // buffer it continues. Dropped alternate fill words are fetched again from the buffer's
-  // first missing word. The condition leaves out the restart itself, which is late.
+  // head word with only alternate fills behind it, and at a restart that leaves a word in
+  // flight without a use or that the cache holds up. A restart does not cancel while the
+  // buffer it continues waits for its head word. The word answered in the cancel cycle is
+  // still taken, and dropped alternate fill words are fetched again from the buffer's first
+  // missing word. The condition leaves out the restart itself, which is late.
+  logic answer;
   logic [1:0] head_alt;
+  logic [1:0] restart_kill;  // a restart leaves this buffer's words without a use
+  logic [FlightDepth-1:0] restart_dead;
+  logic restart_drop;
   logic [1:0] alt_drop;  // a restart continuing this buffer cancels
   logic cancel_dead;
   logic cancel_stuck;
@@ -317,15 +345,29 @@ module hii_fetch
   logic cancel;
   logic rewind;
 
+  assign answer = itcm_rsp_i.valid || icache_rsp_i.valid || hole_q[1];
+
   always_comb begin
     for (int g = 0; g < 2; g++) begin
       head_alt[g] = head_entry.live && head_entry.to_alt && head_entry.tag == 1'(g);
-      alt_drop[g] = cache_busy && (icache_wait_i || !live_alt) && !head_alt[g];
+      if (alt_taken && alt_tag == 1'(g)) begin
+        restart_kill[g] = !alt_q[g].busy;
+      end else begin
+        restart_kill[g] = alt_fill_i.valid && alt_fill_i.tag == 1'(g);
+      end
+    end
+    for (int e = 0; e < FlightDepth; e++) begin
+      restart_dead[e] = in_flight[e] && flight_q[e].source == SrcCache &&
+          !(flight_index_t'(e) == flight_index_t'(head_q) && answer) &&
+          !(flight_q[e].live && flight_q[e].to_alt && !restart_kill[flight_q[e].tag]);
+    end
+    restart_drop = |restart_dead || (cache_busy && (icache_wait_i || !live_alt));
+    for (int g = 0; g < 2; g++) begin
+      alt_drop[g] = restart_drop && !(head_alt[g] && !answer);
     end
     cancel_dead = cache_busy && !live_any;
     cancel_stuck = cache_busy && icache_wait_i && !head_entry.live && !live_path && live_any;
-    cancel_restart = restart && cache_busy && (icache_wait_i || !live_alt) &&
-        !(use_alt && head_alt[alt_tag]);
+    cancel_restart = restart && (use_alt ? alt_drop[alt_tag] : restart_drop);
     cancel = cancel_dead || cancel_stuck || cancel_restart;
     rewind = cancel_stuck || cancel_restart;
   end
@@ -337,7 +379,11 @@ module hii_fetch
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
-      alt_resume[g] = alt_drop[g] ? alt_q[g].done : alt_q[g].issued;
+      if (alt_drop[g]) begin
+        alt_resume[g] = alt_q[g].done + 2'(answer && head_alt[g]);
+      end else begin
+        alt_resume[g] = alt_q[g].issued;
+      end
     end
   end
 
@@ -557,7 +603,7 @@ module hii_fetch
   logic pop;
 
   always_comb begin
-    pop = itcm_rsp_i.valid || icache_rsp_i.valid || hole_q[1];
+    pop = answer;
     mpu_addr_o = {head_entry.word, 2'b00};
     mpu_user_o = head_entry.user;
 
@@ -592,7 +638,7 @@ module hii_fetch
       for (int k = 0; k < AltWords; k++) begin
         restart_valid[k] = 2'(k) < alt_q[alt_tag].done;
       end
-      if (pop && !cancel && head_alt[alt_tag]) begin
+      if (pop && head_alt[alt_tag]) begin
         restart_valid[head_entry.slot] = 1'b1;
         restart_data[head_entry.slot] = rsp_data;
         restart_err[head_entry.slot] = rsp_err;
@@ -613,8 +659,7 @@ module hii_fetch
     redirect_alt_busy = alt_q[redirect_i.alt_tag].busy;
     redirect_alt_done = alt_q[redirect_i.alt_tag].done;
     redirect_alt_words = alt_q[redirect_i.alt_tag].words;
-    redirect_alt_word = (itcm_rsp_i.valid || icache_rsp_i.valid || hole_q[1]) &&
-        head_alt[redirect_i.alt_tag];
+    redirect_alt_word = answer && head_alt[redirect_i.alt_tag];
     alt_ready = redirect_alt_busy && (redirect_alt_done == redirect_alt_words ||
         (redirect_alt_done + 2'd1 == redirect_alt_words && redirect_alt_word));
   end
@@ -654,12 +699,12 @@ module hii_fetch
         alt_d[fill_tag].after = btb_target;
       end
     end
-    if (pop && !cancel && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
+    if (pop && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
       alt_d[head_entry.tag].done = alt_now[head_entry.tag].done + 2'd1;
     end
     if (rewind) begin
       for (int g = 0; g < 2; g++) begin
-        alt_d[g].issued = alt_now[g].done;
+        alt_d[g].issued = alt_d[g].done;
       end
     end
     if (reuse) begin
@@ -670,7 +715,7 @@ module hii_fetch
 
     quiet_d = itcm_ext_i ? '0 : quiet_q + (32'(quiet_q) != WriteSettle);
     for (int g = 0; g < 2; g++) begin
-      kept_d[g] = kept_q[g] && quiet && !btb_flush;
+      kept_d[g] = kept_q[g] && !learn_stale[g] && quiet && !btb_flush;
       if (alt_fill_i.valid && alt_fill_i.tag == 1'(g)) begin
         kept_d[g] = (reuse ? kept_q[reuse_from] : 1'b1) && quiet && !btb_flush;
       end
@@ -703,6 +748,8 @@ module hii_fetch
       older_q       <= 1'b0;
       quiet_q       <= '0;
       kept_q        <= '0;
+      learn_q       <= 1'b0;
+      learn_byte_q  <= '0;
     end else begin
       pc_q          <= pc_d;
       passed_last_q <= passed_last_d;
@@ -717,6 +764,8 @@ module hii_fetch
       older_q       <= older_d;
       quiet_q       <= quiet_d;
       kept_q        <= kept_d;
+      learn_q       <= btb_update_i.valid && btb_update_i.taken;
+      learn_byte_q  <= learn_byte;
     end
   end
 
@@ -727,7 +776,7 @@ module hii_fetch
       alt_mark_q[alt_fill_i.tag] <= alt_mark_q[reuse_from];
       alt_mark_offset_q[alt_fill_i.tag] <= alt_mark_offset_q[reuse_from];
     end
-    if (pop && !cancel && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
+    if (pop && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
       alt_data_q[head_entry.tag][head_entry.slot] <= rsp_data;
       alt_err_q[head_entry.tag][head_entry.slot] <= rsp_err;
       alt_mark_q[head_entry.tag][head_entry.slot] <= head_entry.taken;
