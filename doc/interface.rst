@@ -828,8 +828,7 @@ ITCM goes on. A refill in flight at ``isync`` finishes first, then its line is s
 Fetch cancels every word the cache has granted and not yet answered when none of them is still
 needed, and at a restart of fetch when one of them is left without a use or the cache waits for a
 refill. Fetch takes the word answered in the cancel cycle and requests the alternate fill words
-that the cancel dropped again, so that a redirect to the ITCM or to resident lines never
-waits for a line that nothing uses. A cancelled word is not answered, and one that misses starts no
+that the cancel dropped again. A cancelled word is not answered, and one that misses starts no
 refill unless its lookup found a code error, which refetches the line without an answer. A refill
 that has begun runs to its end and installs its line as described above, and the cache grants no
 fetch until then.

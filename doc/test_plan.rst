@@ -343,6 +343,10 @@ that has no BTB entry on its first pass. The short loop finds its start in the q
 cost 6 cycles, because its first packet and the byte after it reach into a second word.
 ``bcc_fall_queued`` is a loop whose backward ``bcc`` the BTB predicts taken while the predicted path
 has already queued the fall-through, and its mispredicts may cost at most 5 cycles.
+``bcc_nested`` runs an outer ``bcc.nz`` loop around a three-pass inner loop, with the outer branch
+0 to 3 ``nop`` packets behind the counter's ``sub``, so that with up to 2 it lies in the words that
+the inner branch's alternate fill keeps. Every taken pass of the outer branch after its first must
+lose no cycle.
 ``bcc_slow_loops`` (written by ``dv/cycles/slow_loops.py``) runs ``bcc`` loops closed 28 to 46 bytes
 after their start at four alignments from external memory with the cache disabled and late refills,
 and counts the refills from the sixth pass on, at most one a pass.
@@ -402,7 +406,9 @@ on either above five cycles. It prints without bounding them the penalty of a mi
 that misses the cache, and that of ``cache_penalty_wrong_path``, whose correct path is resident
 while fetch runs ahead past the end of the routine into lines that miss. ``cache_penalty_refill``
 mispredicts between two resident paths while the cache refills a line that neither needs, and is
-bounded like the others. ``make test-kernels`` runs the FIR, FFT and correlation kernels of
+bounded like the others. The ``cache_penalty_dead_*`` programs do the same with the evicted line on
+the predicted path at three offsets of the branch, so that its refill starts before or at the
+restart. ``make test-kernels`` runs the FIR, FFT and correlation kernels of
 ``dv/tests/cases/kernels`` on the design, compares their outputs bit-exact with NumPy integer models
 and measures the FIR's MACs per cycle.
 

@@ -120,11 +120,56 @@ def cache_program(offset, length):
     ) % (plural(length), offset, 0x10002C + offset, packet, 0x100098 + offset, packet)
 
 
+# Mispredicts whose predicted path runs into a line that the program takes out of the cache:
+# the branch's offset in its routine and the line that is evicted
+DEAD_CASES = [(6, 0x1002A0), (9, 0x1002B0), (12, 0x1002A0)]
+DEAD_BODY = 32
+
+
+def dead_program(nops, line):
+    return (
+        "; Mispredict from resident lines while the predicted path misses the line at 0x%06x,\n"
+        "; which two calls into the same set take out of the cache between the passes. The branch\n"
+        "; lies %d bytes into its routine, and both of its paths are resident on the last pass.\n"
+        "        .equ ICCTRL, 0x8310\n"
+        "        .equ WAY_BYTES, ICACHE_KB * 512\n"
+        "        .org 0\n"
+        "        ld #DTCM_WORDS - 0x100, sp\n"
+        "        ld #2, t0\n"
+        "        st t0, *(ICCTRL)                ; cache enable\n"
+        "        ld #1, r6\n"
+        "        call.l ext                      ; loads the lines\n"
+        "        call.l evict_a                  ; the line leaves the cache\n"
+        "        call.l evict_b\n"
+        "        ld #0, r6\n"
+        "        call.l ext                      ; from resident lines, the line refilled\n"
+        "halt:   b halt\n"
+        "\n"
+        "        .org 0x100280\n"
+        "ext:    nop\n"
+        "%s"
+        "        bcc.z r6, fwd                   ; mispredicted on the last pass\n"
+        "%s"
+        "fwd:    add #1, r3\n"
+        "        ret\n"
+        "\n"
+        "        .org 0x%06x + WAY_BYTES\n"
+        "evict_a:\n"
+        "        ret\n"
+        "\n"
+        "        .org 0x%06x + 2 * WAY_BYTES\n"
+        "evict_b:\n"
+        "        ret\n"
+    ) % (line, nops + 1, "        nop\n" * nops, "        add #1, r2\n" * DEAD_BODY, line, line)
+
+
 def programs():
     for offset in OFFSETS:
         for length in PACKETS:
             yield "penalty_%d_%d.s" % (offset, length), itcm_program(offset, length)
             yield "cache_penalty_%d_%d.s" % (offset, length), cache_program(offset, length)
+    for nops, line in DEAD_CASES:
+        yield "cache_penalty_dead_%d_%x.s" % (nops, line), dead_program(nops, line)
 
 
 def main():
