@@ -53,9 +53,11 @@ EOF
 
 {
   read_side gold "$out/gold" "" "${gold_files[@]}"
-  # The registered bank vectors of the cluster build are unused with one core, and core 0's
-  # event queue now sits in hii_dmem_events: its flops take their old names
+  # The registered bank vectors of the cluster build are unused with one core, the RAM gate
+  # reset reaches only the RAM wrappers, and core 0's event queue now sits in hii_dmem_events:
+  # its flops take their old names
   read_side gate "$rtl" "delete -port w:banks_i
+delete -port w:ram_rst_ni
 cd hii_dmem
 rename u_events.u_queue.count_q u_events.count_q
 rename u_events.u_queue.entry_q u_events.entry_q
