@@ -13,6 +13,7 @@
 ../tb/tb_share_pkg.sv
 ../tb/axi_checker.sv
 ../tb/axi_mem_model.sv
+../tb/xmem_fifo_pkg.sv
 ../tb/xmem_dev_pkg.sv
 ../tb/xmem_monitor.sv
 ../tb/axi_dma_host.sv

@@ -9,6 +9,7 @@ tb_upset.sv
 tb_cover.sv
 axi_checker.sv
 axi_mem_model.sv
+xmem_fifo_pkg.sv
 xmem_dev_pkg.sv
 xmem_monitor.sv
 axi_dma_host.sv

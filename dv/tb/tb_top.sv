@@ -446,11 +446,17 @@ module tb_top #(
       .LINES     (IrqLines),
       .DTCM_WORDS(DtcmWords)
   ) u_irq_source (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .trace_i(trace),
-      .irq_o  (irq_source)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .trace_i  (trace),
+      .arvalid_i(m_axi_arvalid),
+      .arready_i(m_axi_arready),
+      .arid_i   (m_axi_arid),
+      .araddr_i (m_axi_araddr),
+      .irq_o    (irq_source)
   );
+
+  string trigger_verdicts[CORES];  // bus triggers of each core's source model not yet met
 
   // Programs of the other cores raise lines through the same bench word
   logic [IrqLines-1:0] peer_irq_source;
@@ -460,12 +466,17 @@ module tb_top #(
     for (genvar k = 1; k < CORES; k++) begin : gen_core
       irq_source_model #(
           .LINES     (IrqLines),
-          .DTCM_WORDS(DtcmWords)
+          .DTCM_WORDS(DtcmWords),
+          .CORE      (k)
       ) u_irq_source (
-          .clk_i  (clk),
-          .rst_ni (rst_n),
-          .trace_i(core_trace[k]),
-          .irq_o  (sources[k-1])
+          .clk_i    (clk),
+          .rst_ni   (rst_n),
+          .trace_i  (core_trace[k]),
+          .arvalid_i(m_axi_arvalid),
+          .arready_i(m_axi_arready),
+          .arid_i   (m_axi_arid),
+          .araddr_i (m_axi_araddr),
+          .irq_o    (sources[k-1])
       );
     end
     always_comb begin
@@ -1073,6 +1084,7 @@ module tb_top #(
     string window;
     window = u_xmem.verdict();
     if (window != "") return window;
+    foreach (trigger_verdicts[k]) if (trigger_verdicts[k] != "") return trigger_verdicts[k];
     if (u_axi_mem.protocol_errors != 0)
       return $sformatf(
           "%0d AXI protocol errors seen by the memory model", u_axi_mem.protocol_errors

@@ -213,7 +213,8 @@ test-top-share: tb-build
 CLUSTER_DRY_DIR := $(BUILD)/cluster-dry
 CLUSTER_DRY_SEEDS ?= 1 2 3 4 5 6 7 8
 CLUSTER_DRY_FILES := dv/tb/lint.vlt rtl/hii_pkg.sv dv/model/hii_iss.sv dv/tb/tb_image_pkg.sv \
-  dv/tb/tb_share_pkg.sv dv/tb/axi_mem_model.sv dv/tb/xmem_dev_pkg.sv dv/model/cluster_dry_run.sv
+  dv/tb/tb_share_pkg.sv dv/tb/axi_mem_model.sv dv/tb/xmem_fifo_pkg.sv dv/tb/xmem_dev_pkg.sv \
+  dv/model/cluster_dry_run.sv
 TESTS += cluster-dry
 
 .PHONY: test-cluster-dry

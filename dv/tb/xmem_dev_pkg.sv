@@ -4,6 +4,7 @@ package xmem_dev_pkg;
   import hii_iss_pkg::*;
   import axi_mem_hook_pkg::*;
   import tb_share_pkg::*;
+  import xmem_fifo_pkg::*;
 
   // ---------------------------------------------------------------------------
   // ADDRESSES (AXI byte addresses)
@@ -33,6 +34,7 @@ package xmem_dev_pkg;
     int unsigned pops[2];
     int unsigned result_reads;
     int unsigned start_writes;
+    xmem_fifo fifo_dev;  // FIFO words of a program's own, if it names any
 
     logic [31:0] saved_start;
     int unsigned saved_pops[2];
@@ -71,6 +73,7 @@ package xmem_dev_pkg;
     virtual function logic [31:0] load(logic [31:0] addr, bit wide);
       logic [31:0] value;
       int unsigned index;
+      if (fifo_dev != null && fifo_dev.claims(addr)) return fifo_dev.load(addr, wide);
       if (!is_device(addr)) return super.load(addr, wide);
       index = int'((addr - DevBase) >> 3);
       if (addr[2]) return 32'h0000_0000;
@@ -90,6 +93,7 @@ package xmem_dev_pkg;
     endfunction
 
     virtual function void store(logic [31:0] addr, bit wide, logic [31:0] data);
+      if (fifo_dev != null && fifo_dev.claims(addr)) return;
       if (!is_device(addr)) begin
         super.store(addr, wide, data);
         return;
@@ -106,6 +110,7 @@ package xmem_dev_pkg;
       saved_pops = pops;
       saved_result_reads = result_reads;
       saved_start_writes = start_writes;
+      if (fifo_dev != null) fifo_dev.checkpoint();
     endfunction
 
     virtual function void rollback();
@@ -113,6 +118,7 @@ package xmem_dev_pkg;
       pops = saved_pops;
       result_reads = saved_result_reads;
       start_writes = saved_start_writes;
+      if (fifo_dev != null) fifo_dev.rollback();
     endfunction
 
     // The state of another instance, after a reset cut off accesses in flight
@@ -366,13 +372,16 @@ package xmem_dev_pkg;
       shared.store(addr, wide, data);
     endfunction
 
+    // A program's FIFO words are served by core 0's model instance to whichever core loads them
     virtual function void checkpoint();
       taken_fifo.delete();
       taken_element.delete();
       taken_slot.delete();
+      if (shared.fifo_dev != null) shared.fifo_dev.checkpoint();
     endfunction
 
     virtual function void rollback();
+      if (shared.fifo_dev != null) shared.fifo_dev.rollback();
       while (taken_fifo.size() != 0) begin
         int unsigned fifo;
         fifo = taken_fifo.pop_back();

@@ -3,6 +3,7 @@ module xmem_monitor
   import hii_pkg::*;
   import hii_iss_pkg::*;
   import xmem_dev_pkg::*;
+  import xmem_fifo_pkg::*;
 #(
     parameter int unsigned CORES = 1
 ) (
@@ -114,6 +115,11 @@ module xmem_monitor
   logic [23:0] reset_pc;
   int unsigned reset_delay;
 
+  // FIFO words of the program are counted by their own device, not paired with loads
+  function automatic bit fifo_word(logic [31:0] addr);
+    return model_dev != null && model_dev.fifo_dev != null && model_dev.fifo_dev.claims(addr);
+  endfunction
+
   function automatic void error(string text);
     if (errors == 0) first_error = text;
     errors++;
@@ -139,6 +145,8 @@ module xmem_monitor
   //   xmem_reset=PC:CYCLES     rst_ni this many cycles after the packet at PC retires
   //   xmem_kept_min=N          at least N loads must be flushed by entries with their response
   //                            kept, so that a program meant to cover it fails when it does not
+  //   xfifo=ADDR:READS:LOST,...  a FIFO word at AXI byte address ADDR, which the bus must read
+  //                            READS times; bit i of LOST marks element i as read for nothing
   function automatic bit options();
     string value;
     logic [31:0] first;
@@ -160,6 +168,11 @@ module xmem_monitor
     end
     if (tb_top.bench_option("xmem_kept_min", value)) begin
       if ($sscanf(value, "%d", kept_min) != 1) return 0;
+    end
+    if (tb_top.bench_option("xfifo", value)) begin
+      bus_dev.dev.fifo_dev = new(0);
+      model_dev.fifo_dev   = new(1);
+      if (!bus_dev.dev.fifo_dev.configure(value) || !model_dev.fifo_dev.configure(value)) return 0;
     end
     if (tb_top.bench_option("xmem_reset", value)) begin
       if ($sscanf(value, "%h:%h", first, last) != 2) return 0;
@@ -281,7 +294,11 @@ module xmem_monitor
       if (CORES > 1 && arvalid_i && arready_i && (arid_i & ~PeerIdBit) == LoadId &&
           xmem_dev::is_device(araddr_i))
         read_peer.push_back(is_peer(arid_i));
-      if (arvalid_i && arready_i && arid_i == (LoadId | PeerIdBit) && is_peer(arid_i)) peer_loads++;
+      if (arvalid_i && arready_i && arid_i == (LoadId | PeerIdBit) && is_peer(arid_i)) begin
+        peer_loads++;
+        if (fifo_word(araddr_i))
+          $display("xmem FIFO %08h: read by core 1 in cycle %0d", araddr_i, cycle);
+      end
       if (arvalid_i && arready_i && arid_i == LoadId) begin
         bus_load_t access;
         access.addr = araddr_i;
@@ -297,7 +314,8 @@ module xmem_monitor
         if (arlen_i != 8'd0) error($sformatf("load at %08h: ARLEN %0d", araddr_i, arlen_i));
         if (!load_answered)
           error($sformatf("load at %08h issued while another load waits for data", araddr_i));
-        log.loads.push_back(access);
+        if (fifo_word(araddr_i)) $display("xmem FIFO %08h: read in cycle %0d", araddr_i, cycle);
+        else log.loads.push_back(access);
         load_answered = 0;
       end
       if (rvalid_i && rready_i && rid_i == LoadId) load_answered = 1;
@@ -434,6 +452,10 @@ module xmem_monitor
     int index;
     bus_load_t seen;
     string where;
+    if (fifo_word(expected.addr)) begin
+      loads_checked++;
+      return "";
+    end
     index = -1;
     foreach (log.claimed[i]) begin
       if (log.claimed[i].addr == expected.addr) begin
@@ -543,6 +565,11 @@ module xmem_monitor
               )
           )
       );
+    if (model_dev.fifo_dev != null) begin
+      string why;
+      why = bus_dev.dev.fifo_dev.verdict(model_dev.fifo_dev);
+      if (why != "") error(why);
+    end
     if (log.kept_count < kept_min)
       error($sformatf(
             "%0d loads were flushed by an entry after their read, the program needs %0d",
