@@ -473,6 +473,8 @@ sem_release_pair        an external record store and the SEM[0] release in one p
 doorbell_pair           an external record store and the ring of core 1 in one packet, write
                         responses as above: core 1's handler always loads the new record
 unit_pairs              32-bit loads and stores of both cores to MPU_LO[0], WDT_CTRL and XPAGE
+xmem_kept_pair_core1    core 1 alone runs a pair of FIFO loads flushed by a line raised with its
+                        second read: the replay takes the kept answer, that FIFO is read once
 ======================= ===========================================================================
 
 ``make test-cluster-dry`` (in ``make test``) checks the programs themselves without the design:
@@ -487,8 +489,10 @@ reference in the path of every core-0 read (``+share_check``), which tests the r
 against a design with one core. ``+rtl_asserts_off`` keeps the design's assertions off, only to
 see what the bench's own checks say after one has failed.
 
-On this RTL every one of the 40 program runs passes with the design's assertions on, and so do
-the 28 top-level programs and 4 random programs with core 1 held.
+On this RTL every one of the 40 runs of the other programs passes with the design's assertions
+on, and so do the 28 other top-level programs and 4 random programs with core 1 held. The four
+runs of ``xmem_kept_pair_core1`` and seven of the eleven held ``xmem_kept_*`` programs fail,
+because the replay reads the kept word again, and are listed as known issues.
 
 Formal proofs
 -------------

@@ -161,7 +161,7 @@ CLUSTER_BENCH := $(CLUSTER_DIR)/obj/Vtb_top
 CLUSTER_SEEDS ?= 1 2 3 4
 CLUSTER_HELD_CASES := alu_* load_store bank_* mac_* addr_* irq_edge_single irq_nest_priority \
   irq_entry_flushed idle_wake xmem_load_store xmem_fifo_irq xmem_wbuf_full kernel_fir64 \
-  kernel_fft16 dma_race dma_read cache_hit_rate trap_reti
+  kernel_fft16 dma_race dma_read cache_hit_rate trap_reti xmem_kept_*
 CLUSTER_HELD_SEEDS ?= 4
 
 .PHONY: tb-cluster tb-cluster-build test-top-cluster test-top-share
