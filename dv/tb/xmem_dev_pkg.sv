@@ -145,11 +145,11 @@ package xmem_dev_pkg;
     int unsigned     level;        // entries in progress when it was kept
   } bus_load_t;
 
-  // Read addresses of loads that no retired packet has taken yet. A load whose packet an entry
-  // flushed is kept for the replay of that packet after the matching reti, so the replay is
-  // paired with the read the device saw first, and the handler's loads with later reads. The
-  // first packet of the entry's depth to retire after that reti ends the kept read: it is the
-  // replay's, or the device read it for nothing.
+  // Read addresses of loads that no retired packet has taken yet. The read in flight of a
+  // packet that an entry flushed is kept for the replay of that packet after the matching reti,
+  // so the replay is paired with the read the device saw first, and the handler's loads with
+  // later reads. The first packet of the entry's depth to retire after that reti ends the kept
+  // reads: they are the replay's, or the device read them for nothing.
   class xmem_load_log;
     bus_load_t loads[$];
     bus_load_t claimed[$];  // taken by the model in the packet it steps
@@ -190,12 +190,21 @@ package xmem_dev_pkg;
       return 0;
     endfunction
 
+    // Only the read in flight is kept. An older read of the flushed packet was answered, and
+    // its replay reads that word again.
     function void entry();
-      foreach (loads[i]) begin
-        if (!loads[i].kept) begin
+      int newest;
+      newest = -1;
+      foreach (loads[i]) if (!loads[i].kept) newest = i;
+      for (int i = loads.size() - 1; i >= 0; i--) begin
+        if (loads[i].kept) continue;
+        if (i == newest) begin
           loads[i].kept  = 1;
           loads[i].level = depth;
           kept_count++;
+        end else begin
+          drop(loads[i].addr);
+          loads.delete(i);
         end
       end
       depth++;

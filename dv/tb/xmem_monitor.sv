@@ -115,7 +115,7 @@ module xmem_monitor
   logic [23:0] reset_pc;
   int unsigned reset_delay;
 
-  // FIFO words of the program are counted by their own device, not paired with loads
+  // FIFO words of the program, whose reads their own device counts
   function automatic bit fifo_word(logic [31:0] addr);
     return model_dev != null && model_dev.fifo_dev != null && model_dev.fifo_dev.claims(addr);
   endfunction
@@ -315,7 +315,7 @@ module xmem_monitor
         if (!load_answered)
           error($sformatf("load at %08h issued while another load waits for data", araddr_i));
         if (fifo_word(araddr_i)) $display("xmem FIFO %08h: read in cycle %0d", araddr_i, cycle);
-        else log.loads.push_back(access);
+        log.loads.push_back(access);
         load_answered = 0;
       end
       if (rvalid_i && rready_i && rid_i == LoadId) load_answered = 1;
@@ -452,10 +452,6 @@ module xmem_monitor
     int index;
     bus_load_t seen;
     string where;
-    if (fifo_word(expected.addr)) begin
-      loads_checked++;
-      return "";
-    end
     index = -1;
     foreach (log.claimed[i]) begin
       if (log.claimed[i].addr == expected.addr) begin
