@@ -2,15 +2,15 @@
 module irq_source_model #(
     parameter int unsigned LINES = 32,
     parameter int unsigned DTCM_WORDS = 32768,
-    parameter logic [3:0] LOAD_ID = 4'd1  // ARID of this core's external loads
+    parameter int unsigned CORE = 0
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  hii_pkg::trace_t             trace_i,
-    input  logic            [      3:0] arid_i,
-    input  logic            [     31:0] araddr_i,
     input  logic                        arvalid_i,
     input  logic                        arready_i,
+    input  logic            [      3:0] arid_i,
+    input  logic            [     31:0] araddr_i,
     output logic            [LINES-1:0] irq_o
 );
 
@@ -27,6 +27,8 @@ module irq_source_model #(
   localparam int unsigned ClockPeriod = 10;
   localparam int unsigned DefaultWidth = 3;
   localparam int unsigned MaxHold = 2000;  // a held line that nobody acknowledges drops
+  localparam logic [3:0] LoadId = 4'd1 | 4'(CORE << 2);  // the core's external loads
+  localparam logic [DmemCheckWidth+15:0] TwoBits = 'h3;  // an uncorrectable DTCM word
 
   typedef enum logic [1:0] {
     ActRaise,
@@ -34,11 +36,14 @@ module irq_source_model #(
   } action_e;
 
   typedef struct {
-    logic [31:0] addr;
-    int unsigned line;
-    int unsigned nth;   // appearance of the address on AR that raises the line
+    bit          nmi;    // the error NMI through a DMA read of an uncorrectable DTCM word
+    int unsigned line;   // the line, or that DTCM word address for the error NMI
+    logic [31:0] addr;   // AXI byte address of the load's read
+    int unsigned nth;    // the read of that address that raises the line
+    int unsigned width;  // cycles until the line drops, 0 for a line held until acknowledged
     int unsigned seen;
-  } read_trigger_t;
+    bit          fired;
+  } bus_trigger_t;
 
   typedef struct {
     longint unsigned at;          // cycle count at which the change is made
@@ -60,8 +65,8 @@ module irq_source_model #(
   int unsigned                 rises                      [LINES];
   int unsigned                 generation                 [LINES];
   bit                          options_read = 0;
-  read_trigger_t               read_triggers              [    $];
-  bit                          load_ar_held = 0;  // a load address waits for ARREADY
+  bus_trigger_t                triggers                   [    $];
+  string                       option_error = "";
 
   assign irq_o = lines;
 
@@ -77,46 +82,52 @@ module irq_source_model #(
   // an event on one of the lowest irq_random_lines lines with probability RATE/1000 a cycle from
   // cycle irq_random_start on. irq_offset=N puts every change N time units after the clock edge
   // instead of a random point, and +irq_trace prints each change with the cycle that samples it.
-  // irq_on_read=ADDR:LINE[:N],... (hexadecimal address) raises and holds LINE in the cycle in
-  // which this core's Nth external load read of AXI address ADDR (the first by default) appears
-  // on AR. An item that does not parse stops the run.
   function automatic void read_options();
     string value;
-    int start;
     options_read = 1;
-    if (tb_top.bench_option("irq_on_read", value)) begin
-      start = 0;
-      for (int i = 0; i <= value.len(); i++) begin
-        if (i == value.len() || value[i] == ",") begin
-          read_trigger_t trigger;
-          string item;
-          logic [31:0] addr;
-          int unsigned line;
-          int unsigned nth;
-          int count;
-          item  = value.substr(start, i - 1);
-          // the simulator's $sscanf gives -1, not 2, when the item ends before the third number
-          count = $sscanf(item, "%h:%d:%d", addr, line, nth);
-          if (count != 3) begin
-            nth   = 1;
-            count = $sscanf(item, "%h:%d", addr, line) == 2 ? 3 : 0;
-          end
-          trigger.addr = addr;
-          trigger.line = line;
-          trigger.nth  = nth;
-          trigger.seen = 0;
-          if (count != 3 || line >= LINES || nth == 0)
-            $fatal(1, "irq_on_read: item %s does not parse", item);
-          read_triggers.push_back(trigger);
-          start = i + 1;
-        end
-      end
-    end
     if (tb_top.bench_option("irq_random", value)) void'($sscanf(value, "%d", random_rate));
     if (tb_top.bench_option("irq_random_lines", value)) void'($sscanf(value, "%d", random_lines));
     if (tb_top.bench_option("irq_random_start", value)) void'($sscanf(value, "%d", random_start));
     if (tb_top.bench_option("irq_offset", value)) void'($sscanf(value, "%d", fixed_offset));
     if (random_lines == 0 || random_lines > LINES) random_lines = LINES;
+    if (tb_top.bench_option(CORE == 0 ? "irq_on_ar" : $sformatf("irq_on_ar_core%0d", CORE), value))
+      read_triggers(value);
+    tb_top.trigger_verdicts[CORE] = verdict();
+  endfunction
+
+  // irq_on_ar=LINE:ADDR:NTH:WIDTH,... (irq_on_ar_coreK for core K) raises LINE in the cycle of the AR handshake of this
+  // core's NTH external load at AXI byte address ADDR (hexadecimal), for WIDTH cycles or, with
+  // a WIDTH of 0, until the program acknowledges it. An item nmi:ADDR:NTH:WORD flips two data
+  // bits of DTCM word WORD (hexadecimal) at that handshake and reads the word by DMA, which
+  // requests the error NMI, then flips the bits back.
+  function automatic void read_triggers(string value);
+    int start;
+    int fields;
+    bus_trigger_t trigger;
+    string item;
+    start = 0;
+    for (int i = 0; i <= value.len(); i++) begin
+      if (i == value.len() || value[i] == ",") begin
+        item = value.substr(start, i - 1);
+        trigger.nmi = item.len() > 4 && item.substr(0, 3) == "nmi:";
+        trigger.width = 0;
+        if (trigger.nmi) begin
+          item   = item.substr(4, item.len() - 1);
+          fields = $sscanf(item, "%h:%d:%h", trigger.addr, trigger.nth, trigger.line);
+          if (fields != 3 || trigger.line >= DTCM_WORDS || trigger.nth == 0)
+            option_error = $sformatf("irq_on_ar: item nmi:%s does not parse", item);
+        end else begin
+          fields =
+              $sscanf(item, "%d:%h:%d:%d", trigger.line, trigger.addr, trigger.nth, trigger.width);
+          if (fields != 4 || trigger.line >= LINES || trigger.nth == 0)
+            option_error = $sformatf("irq_on_ar: item %s does not parse", item);
+        end
+        trigger.seen  = 0;
+        trigger.fired = 0;
+        triggers.push_back(trigger);
+        start = i + 1;
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -127,7 +138,9 @@ module irq_source_model #(
     return $urandom_range(1, ClockPeriod - 1);
   endfunction
 
-  task automatic change_line(int unsigned line, bit value, int unsigned delay);
+  task automatic change_line(int unsigned line, bit value);
+    int unsigned delay;
+    delay = offset();
     fork
       begin
         longint unsigned sampled;
@@ -200,6 +213,72 @@ module irq_source_model #(
   endfunction
 
   // ---------------------------------------------------------------------------
+  // BUS EVENTS
+  // ---------------------------------------------------------------------------
+  // Sampled after the falling edge, where the handshake is stable, so the next rising edge
+  // samples the line
+  always @(negedge clk_i) begin
+    #1;
+    if (rst_ni && arvalid_i && arready_i && arid_i == LoadId) begin
+      foreach (triggers[t]) begin
+        if (triggers[t].fired || triggers[t].addr != araddr_i) continue;
+        triggers[t].seen++;
+        if (triggers[t].seen == triggers[t].nth) begin
+          triggers[t].fired = 1;
+          tb_top.trigger_verdicts[CORE] = verdict();
+          if (triggers[t].nmi) read_bad_word(triggers[t].line);
+          else raise_on_bus(triggers[t].line, triggers[t].width);
+        end
+      end
+    end
+  end
+
+  function automatic void raise_on_bus(int unsigned line, int unsigned width);
+    generation[line]++;
+    if (!lines[line]) begin
+      lines[line] = 1'b1;
+      raised_at[line] = tb_top.cycle + 1;
+      rises[line]++;
+    end
+    if (show) $display("irq %0d: line %0d rise on the read of the bus", tb_top.cycle + 1, line);
+    if (width != 0) plan(now + longint'(width), line, ActDrop, 0);
+    else plan(now + longint'(MaxHold), line, ActDrop, generation[line]);
+  endfunction
+
+  task automatic read_bad_word(int unsigned word);
+    fork
+      begin
+        logic [31:0] data;
+        logic [ 1:0] resp;
+        tb_top.flip_dtcm_bits(word, TwoBits);
+        tb_top.dtcm_poisoned[word] = 1;
+        tb_top.u_dma.read32(SlvDtcmBase + 32'(2 * (word & ~32'd1)), data, resp);
+        if (show)
+          $display("irq %0d: DMA read of DTCM word %04h answered %0d", tb_top.cycle, word, resp);
+        tb_top.dtcm_poisoned.delete(word);
+        tb_top.flip_dtcm_bits(word, TwoBits);
+      end
+    join_none
+  endtask
+
+  // Empty when every bus trigger met its read
+  function automatic string verdict();
+    if (option_error != "") return option_error;
+    foreach (triggers[t]) begin
+      if (!triggers[t].fired)
+        return $sformatf(
+            "irq_on_ar: %s %0h waited for read %0d of %08h, the bus made %0d",
+            triggers[t].nmi ? "the NMI of DTCM word" : "line",
+            triggers[t].line,
+            triggers[t].nth,
+            triggers[t].addr,
+            triggers[t].seen
+        );
+    end
+    return "";
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // CYCLE
   // ---------------------------------------------------------------------------
   always @(posedge clk_i) begin
@@ -220,30 +299,12 @@ module irq_source_model #(
       for (int i = 0; i < planned.size(); i++) begin
         if (planned[i].at <= now) begin
           if (planned[i].generation == 0 || planned[i].generation == generation[planned[i].line])
-            change_line(planned[i].line, planned[i].action == ActRaise, offset());
+            change_line(planned[i].line, planned[i].action == ActRaise);
           planned.delete(i);
           i--;
         end
       end
     end
-  end
-
-  // READ TRIGGER
-  // AR is stable at the falling edge, and the line changes before the next rising edge samples it
-  always @(negedge clk_i) begin
-    if (rst_ni && arvalid_i && arid_i == LOAD_ID && !load_ar_held) begin
-      foreach (read_triggers[i]) begin
-        if (araddr_i != read_triggers[i].addr) continue;
-        read_triggers[i].seen++;
-        if (read_triggers[i].seen == read_triggers[i].nth) begin
-          generation[read_triggers[i].line]++;
-          plan(now + longint'(MaxHold), read_triggers[i].line, ActDrop,
-               generation[read_triggers[i].line]);
-          change_line(read_triggers[i].line, 1, 1);
-        end
-      end
-    end
-    load_ar_held = rst_ni && arvalid_i && arid_i == LOAD_ID && !arready_i;
   end
 
   // Cycle whose clock edge first sampled the last rise of a line, 0 if it never rose

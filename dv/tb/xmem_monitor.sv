@@ -3,6 +3,7 @@ module xmem_monitor
   import hii_pkg::*;
   import hii_iss_pkg::*;
   import xmem_dev_pkg::*;
+  import xmem_fifo_pkg::*;
 #(
     parameter int unsigned CORES = 1
 ) (
@@ -96,10 +97,6 @@ module xmem_monitor
   string first_error = "";
 
   int unsigned kept_min = 0;
-  bit count_reads = 0;
-  logic [31:0] counted_addr;
-  int unsigned counted_expected;
-  int unsigned counted_reads = 0;
 
   // CLUSTER BUILD: the traffic of core 1 is set apart from core 0's
   xmem_peer_dev peer_dev;
@@ -117,6 +114,11 @@ module xmem_monitor
   bit reset_armed = 0;
   logic [23:0] reset_pc;
   int unsigned reset_delay;
+
+  // FIFO words of the program, whose reads their own device counts
+  function automatic bit fifo_word(logic [31:0] addr);
+    return model_dev != null && model_dev.fifo_dev != null && model_dev.fifo_dev.claims(addr);
+  endfunction
 
   function automatic void error(string text);
     if (errors == 0) first_error = text;
@@ -143,7 +145,8 @@ module xmem_monitor
   //   xmem_reset=PC:CYCLES     rst_ni this many cycles after the packet at PC retires
   //   xmem_kept_min=N          at least N loads must be flushed by entries with their response
   //                            kept, so that a program meant to cover it fails when it does not
-  //   xmem_reads=ADDR:N        exactly N load reads of AXI address ADDR reach the bus
+  //   xfifo=ADDR:READS:LOST,...  a FIFO word at AXI byte address ADDR, which the bus must read
+  //                            READS times; bit i of LOST marks element i as read for nothing
   function automatic bit options();
     string value;
     logic [31:0] first;
@@ -166,9 +169,10 @@ module xmem_monitor
     if (tb_top.bench_option("xmem_kept_min", value)) begin
       if ($sscanf(value, "%d", kept_min) != 1) return 0;
     end
-    if (tb_top.bench_option("xmem_reads", value)) begin
-      if ($sscanf(value, "%h:%d", counted_addr, counted_expected) != 2) return 0;
-      count_reads = 1;
+    if (tb_top.bench_option("xfifo", value)) begin
+      bus_dev.dev.fifo_dev = new(0);
+      model_dev.fifo_dev   = new(1);
+      if (!bus_dev.dev.fifo_dev.configure(value) || !model_dev.fifo_dev.configure(value)) return 0;
     end
     if (tb_top.bench_option("xmem_reset", value)) begin
       if ($sscanf(value, "%h:%h", first, last) != 2) return 0;
@@ -290,7 +294,11 @@ module xmem_monitor
       if (CORES > 1 && arvalid_i && arready_i && (arid_i & ~PeerIdBit) == LoadId &&
           xmem_dev::is_device(araddr_i))
         read_peer.push_back(is_peer(arid_i));
-      if (arvalid_i && arready_i && arid_i == (LoadId | PeerIdBit) && is_peer(arid_i)) peer_loads++;
+      if (arvalid_i && arready_i && arid_i == (LoadId | PeerIdBit) && is_peer(arid_i)) begin
+        peer_loads++;
+        if (fifo_word(araddr_i))
+          $display("xmem FIFO %08h: read by core 1 in cycle %0d", araddr_i, cycle);
+      end
       if (arvalid_i && arready_i && arid_i == LoadId) begin
         bus_load_t access;
         access.addr = araddr_i;
@@ -303,15 +311,10 @@ module xmem_monitor
         access.kept = 0;
         access.level = 0;
         ar_waiting = 0;
-        if (count_reads && araddr_i == counted_addr) begin
-          counted_reads++;
-          if (counted_reads > counted_expected)
-            error($sformatf("load read %0d of %08h, the program makes %0d", counted_reads, araddr_i,
-                            counted_expected));
-        end
         if (arlen_i != 8'd0) error($sformatf("load at %08h: ARLEN %0d", araddr_i, arlen_i));
         if (!load_answered)
           error($sformatf("load at %08h issued while another load waits for data", araddr_i));
+        if (fifo_word(araddr_i)) $display("xmem FIFO %08h: read in cycle %0d", araddr_i, cycle);
         log.loads.push_back(access);
         load_answered = 0;
       end
@@ -558,9 +561,11 @@ module xmem_monitor
               )
           )
       );
-    if (count_reads && counted_reads < counted_expected)
-      error($sformatf("%0d load reads of %08h, the program makes %0d", counted_reads, counted_addr,
-                      counted_expected));
+    if (model_dev.fifo_dev != null) begin
+      string why;
+      why = bus_dev.dev.fifo_dev.verdict(model_dev.fifo_dev);
+      if (why != "") error(why);
+    end
     if (log.kept_count < kept_min)
       error($sformatf(
             "%0d loads were flushed by an entry after their read, the program needs %0d",

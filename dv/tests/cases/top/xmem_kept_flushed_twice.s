@@ -1,12 +1,13 @@
-; A packet reads window words 0xC010 and 0xC020 on XPAGE 0, one read at a time. Line 3 rises
-; in the cycle the read of 0xC020 appears on AR, so its entry keeps that answer at level 3. The
-; replay reads 0xC010 again, and line 4 rises in the cycle that read appears on AR, so the
-; replay is flushed again and keeps the answer of 0xC010 at level 4. The second replay must
-; take both words from the kept entries, so the device sees exactly one read of AXI 0x4000_0040.
+; A packet reads FIFO words 0xC010 and 0xC020 on XPAGE 0, one read at a time. Line 3 rises
+; with the AR handshake of the read of 0xC020, so its entry keeps that answer at level 3. The
+; replay reads 0xC010 again, and line 4 rises with the handshake of that read, so the replay is
+; flushed again and keeps the answer of 0xC010 at level 4. The second replay must take both
+; words from the kept entries, so the FIFO at AXI 0x4000_0020 is read twice, losing its first
+; element, and the FIFO at AXI 0x4000_0040 once.
 ; bench: +xmem_latency=3c:3c
 ; bench: +xmem_kept_min=2
-; bench: +xmem_reads=40000040:1
-; bench: +irq_on_read=40000040:3,40000020:4:2
+; bench: +xfifo=40000020:2:1,40000040:1:0
+; bench: +irq_on_ar=3:40000040:1:0,4:40000020:2:0
 ; bench: +irq_expect=3:1,4:1
         .equ VECTORS, 0x4000
         .equ ICFG, 0x8100
@@ -19,9 +20,6 @@
         lda r1, #FIRST
         lda r2, #SECOND
         lda r3, #LOG
-        st #0x1111, *r1
-        st #0x2222, *r2
-        ld *(#FIRST + 2), t0            ; waits for the stores' write responses
         st #0x0031, *(#ICFG + 3)        ; enable, level, priority 3
         st #0x0041, *(#ICFG + 4)        ; enable, level, priority 4
         ei
