@@ -449,12 +449,14 @@ module tb_top #(
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .trace_i  (trace),
-      .arid_i   (m_axi_arid),
-      .araddr_i (m_axi_araddr),
       .arvalid_i(m_axi_arvalid),
       .arready_i(m_axi_arready),
+      .arid_i   (m_axi_arid),
+      .araddr_i (m_axi_araddr),
       .irq_o    (irq_source)
   );
+
+  string trigger_verdicts[CORES];  // bus triggers of each core's source model not yet met
 
   // Programs of the other cores raise lines through the same bench word
   logic [IrqLines-1:0] peer_irq_source;
@@ -465,15 +467,15 @@ module tb_top #(
       irq_source_model #(
           .LINES     (IrqLines),
           .DTCM_WORDS(DtcmWords),
-          .LOAD_ID   (4'd5)
+          .CORE      (k)
       ) u_irq_source (
           .clk_i    (clk),
           .rst_ni   (rst_n),
           .trace_i  (core_trace[k]),
-          .arid_i   (m_axi_arid),
-          .araddr_i (m_axi_araddr),
           .arvalid_i(m_axi_arvalid),
           .arready_i(m_axi_arready),
+          .arid_i   (m_axi_arid),
+          .araddr_i (m_axi_araddr),
           .irq_o    (sources[k-1])
       );
     end
@@ -1082,6 +1084,7 @@ module tb_top #(
     string window;
     window = u_xmem.verdict();
     if (window != "") return window;
+    foreach (trigger_verdicts[k]) if (trigger_verdicts[k] != "") return trigger_verdicts[k];
     if (u_axi_mem.protocol_errors != 0)
       return $sformatf(
           "%0d AXI protocol errors seen by the memory model", u_axi_mem.protocol_errors
@@ -2167,7 +2170,7 @@ module tb_top #(
     // The design starts from random state, so its assertions wait for the reset
     $assertoff;
     fetch_en = 1'b0;
-    // rst_ni falls after time zero, so that the early resets close the SRAM enables before the
+    // rst_ni falls after time zero, so that every asynchronous reset sees its edge before the
     // first clock edge and no flop of random state drives an SRAM write
     rst_n = 1'b1;
     #1 rst_n = 1'b0;

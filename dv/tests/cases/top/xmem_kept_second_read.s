@@ -1,12 +1,12 @@
-; A packet reads window words 0xC010 and 0xC020 on XPAGE 0, one read at a time. A level line
-; rises in the cycle the second read appears on AR, so the entry flushes the packet after its
-; first answer and keeps the answer of the second read. The handler returns to the packet once
-; that answer has arrived. The replay reads 0xC010 again and must take 0xC020 from the kept
-; entry, so the device sees exactly one read of AXI 0x4000_0040.
+; A packet reads memory word 0xC010 and FIFO word 0xC020 on XPAGE 0, one read at a time. A
+; level line rises with the AR handshake of the second read, so the entry flushes the packet after
+; its first answer and keeps the answer of the second read. The handler drops the line and
+; returns to the packet once that answer has arrived. The replay reads 0xC010 again and must take
+; 0xC020 from the kept entry, so the FIFO at AXI 0x4000_0040 is read once.
 ; bench: +xmem_latency=3c:3c
 ; bench: +xmem_kept_min=1
-; bench: +xmem_reads=40000040:1
-; bench: +irq_on_read=40000040:3
+; bench: +xfifo=40000040:1:0
+; bench: +irq_on_ar=3:40000040:1:0
 ; bench: +irq_expect=3:1
         .equ VECTORS, 0x4000
         .equ ICFG, 0x8100
@@ -20,8 +20,7 @@
         lda r2, #SECOND
         lda r3, #LOG
         st #0x1111, *r1
-        st #0x2222, *r2
-        ld *(#FIRST + 2), t0            ; waits for the stores' write responses
+        ld *(#FIRST + 2), t0            ; waits for the store's write response
         st #0x0031, *(#ICFG + 3)        ; enable, level, priority 3
         ei
         ld *r1, t1 || ld *r2, t2
