@@ -346,6 +346,13 @@ has already queued the fall-through, and its mispredicts may cost at most 5 cycl
 ``bcc_slow_loops`` (written by ``dv/cycles/slow_loops.py``) runs ``bcc`` loops closed 28 to 46 bytes
 after their start at four alignments from external memory with the cache disabled and late refills,
 and counts the refills from the sixth pass on, at most one a pass.
+``bcc_nests`` and ``bcc_nests_ext`` (written by ``dv/cycles/nested_loops.py``) nest ``bcc.nz``
+loops two and three deep, in the ITCM and in external memory with the cache enabled, with 0 to 5
+``nop`` packets between the outer ``sub`` and its branch and inner loops of 1, 2 and 3 passes, and
+call each nest twice. Once the BTB has seen a branch taken, a taken pass may lose no cycle up to
+the second packet at its target. Inner branches are measured on passes whose last resolution was
+taken, and in external memory only the second call is measured. ``bcc_exit_ret`` falls out of a
+trained loop straight into a ``ret`` and checks that mispredict against the limit.
 
 ``make test-adc`` streams echo blocks from an ADC model through the slave into a DTCM ring with
 a flag and an acknowledge per block. The firmware runs the correlation kernel on each block,

@@ -265,6 +265,89 @@ def bcc_dma(run):
                 f"ended meanwhile")
 
 
+def nested_branches(labels):
+    """Routines of bcc_nests.s, each with its branches from the outermost in."""
+    routines = []
+    for label in sorted(labels):
+        if label.startswith("nest_"):
+            name = label[len("nest_"):]
+            routines.append((label, [("obranch_" + name, "outer_" + name),
+                                     ("ibranch_" + name, "inner_" + name)]))
+        elif label.startswith("deep_"):
+            name = label[len("deep_"):]
+            routines.append((label, [(f"b{level}_{name}", f"l{level}_{name}")
+                                     for level in (1, 2, 3)]))
+    return routines
+
+
+def nested(run, external):
+    # A taken pass loses no cycle up to the second packet at its target once the BTB has seen
+    # the branch taken. Every taken pass of an outer branch after its first is measured, and of
+    # an inner branch those whose last resolution was taken, because how soon the BTB forgets a
+    # branch that fell through is not specified. In external memory only the second call of each
+    # routine is measured, once the first call has made its lines resident. A fall-through pass
+    # costs at most a mispredict.
+    failures, falls, unmeasured, measured = [], [], [], 0
+    routines = nested_branches(run.labels)
+    if not routines:
+        return False, "no routine labels"
+    for routine, branches in routines:
+        entries = run.indices(routine)
+        if len(entries) != 2:
+            return False, f"{routine} entered {len(entries)} times, expected 2"
+        for level, (branch, target) in enumerate(branches):
+            target_pc = run.labels[target]
+            resolved = run.indices(branch)
+            taken = [run.retired[i + 1][1] == target_pc for i in resolved]
+            for n, i in enumerate(resolved):
+                if external and i < entries[1]:
+                    continue
+                if not taken[n]:
+                    cost = run.retired[i + 1][0] - run.retired[i][0] - 1
+                    if cost > MISPREDICT_LIMIT:
+                        falls.append(f"{branch} at cycle {run.retired[i][0]}: {cost} cycles")
+                    continue
+                if True not in taken[:n]:
+                    continue
+                lost = run.retired[i + 2][0] - run.retired[i][0] - 2
+                if level > 0 and not taken[n - 1]:
+                    unmeasured.append(lost)
+                    continue
+                measured += 1
+                if lost:
+                    failures.append(
+                        f"{branch} (call {2 if i > entries[1] else 1}): branch retired at "
+                        f"cycle {run.retired[i][0]}, second packet at its target "
+                        f"{run.retired[i + 2][0]}, expected {run.retired[i][0] + 2}")
+    broken = sorted({text.split(" ", 1)[0] for text in failures})
+    text = (f"{len(routines)} routines, {measured} trained taken passes, "
+            f"{len(failures)} lose cycles, expected none")
+    if failures:
+        text += f" (in {', '.join(broken)}; first: {failures[0]})"
+    if falls:
+        text += (f"; {len(falls)} fall-through passes above {MISPREDICT_LIMIT} cycles "
+                 f"(first: {falls[0]})")
+    if unmeasured:
+        text += (f"; inner taken passes after a fall-through, not measured, lose "
+                 f"{sorted(set(unmeasured))}")
+    return measured > 0 and not failures and not falls, text
+
+
+def bcc_exit_ret(run):
+    last = run.indices("branch")[-1]
+    cost = run.retired[last + 1][0] - run.retired[last][0] - 1
+    ok = run.retired[last + 2][1] == run.labels["after"] and cost <= MISPREDICT_LIMIT
+    return ok, f"fall-through into the ret mispredicted: {cost} cycles, limit {MISPREDICT_LIMIT}"
+
+
+def bcc_nests(run):
+    return nested(run, False)
+
+
+def bcc_nests_ext(run):
+    return nested(run, True)
+
+
 CASES = [
     ("rpt_nested", rpt_nested),
     ("rptb_lda", rptb_lda),
@@ -281,6 +364,9 @@ CASES = [
     ("bcc_fall_queued", bcc_fall_queued),
     # seed 3 answers refills 10 to 40 cycles late
     ("bcc_slow_loops", bcc_slow_loops, "+bus_log", "+seed=3"),
+    ("bcc_exit_ret", bcc_exit_ret),
+    ("bcc_nests", bcc_nests),
+    ("bcc_nests_ext", bcc_nests_ext),
 ]
 
 
