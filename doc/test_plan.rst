@@ -409,7 +409,14 @@ on either above five cycles. It prints without bounding them the penalty of a mi
 that misses the cache, and that of ``cache_penalty_wrong_path``, whose correct path is resident
 while fetch runs ahead past the end of the routine into lines that miss. ``cache_penalty_refill``
 mispredicts between two resident paths while the cache refills a line that neither needs, and is
-bounded like the others. ``make test-kernels`` runs the FIR, FFT and correlation kernels of
+bounded like the others. The generated ``cache_penalty_dead_*`` programs do the same with the
+unused line one, two and three lines after the branch's own, with a second branch on the wrong
+path whose alternate fill is read from resident lines between the unused words (0 to 3 packets
+behind the first, at two alignments), and with a return into the ITCM followed by a mispredict
+there. ``cache_penalty_into_refill`` mispredicts into the line being refilled and
+``cache_penalty_into_miss`` into a missing line while another refill runs. Their figures are
+printed and not bounded, and the runs are compared with the model. Each of these programs runs
+at the default memory traffic and at the slow one (seeds 1 and 3). ``make test-kernels`` runs the FIR, FFT and correlation kernels of
 ``dv/tests/cases/kernels`` on the design, compares their outputs bit-exact with NumPy integer models
 and measures the FIR's MACs per cycle.
 

@@ -6,7 +6,8 @@ LIMIT cycles. The cache_penalty_*.s programs run from external program memory: a
 "on the last pass" is measured at its last retirement, once its lines are resident, and must
 also cost at most LIMIT cycles. One marked "misses the cache" goes to a line that is not resident
 and one marked "wrong path misses the cache" fetches such a line before its redirect. Both are
-only reported. btb_loop.s marks a branch that the BTB learns: once trained it must cost less
+only reported. A program with a "; seeds:" line runs once at each bench seed listed there (as
+NAME_sSEED). btb_loop.s marks a branch that the BTB learns: once trained it must cost less
 than a mispredict.
 """
 import glob
@@ -33,8 +34,19 @@ def known_cases():
     return reasons
 
 
-def run_program(bench, out, source):
+def program_seeds(source):
+    """Bench seeds listed in a "; seeds:" line of the program, or none"""
+    with open(source, encoding="utf-8") as handle:
+        for line in handle:
+            if line.startswith("; seeds:"):
+                return [int(seed) for seed in line.split(":", 1)[1].split()]
+    return []
+
+
+def run_program(bench, out, source, seed=None):
     name = os.path.splitext(os.path.basename(source))[0]
+    if seed is not None:
+        name += "_s%d" % seed
     image = os.path.join(out, name + ".img")
     listing = os.path.join(out, name + ".lst")
     subprocess.run([sys.executable, os.path.join(ROOT, "dv", "asm", "hiias.py"), source,
@@ -51,7 +63,9 @@ def run_program(bench, out, source):
                 if comment.strip().startswith(mark):
                     marks.setdefault(mark, []).append(address)
                     break
-    run = subprocess.run([bench, f"+prog={image}", "+trace"], capture_output=True, text=True)
+    plusargs = [] if seed is None else [f"+seed={seed}"]
+    run = subprocess.run([bench, f"+prog={image}", "+trace"] + plusargs, capture_output=True,
+                         text=True)
     retired = [(int(m.group(1)), int(m.group(2), 16))
                for m in re.finditer(r"^(\d+): pc=([0-9a-f]+) ", run.stdout, re.M)]
     return name, marks, run.returncode == 0, retired
@@ -77,8 +91,9 @@ def main():
     sources = sorted(glob.glob(os.path.join(CASES, "penalty_*.s")))
     sources += sorted(glob.glob(os.path.join(CASES, "cache_penalty_*.s")))
     sources.append(os.path.join(CASES, "btb_loop.s"))
-    for source in sources:
-        name, marks, clean, retired = run_program(bench, out, source)
+    runs = [(source, seed) for source in sources for seed in program_seeds(source) or [None]]
+    for source, seed in runs:
+        name, marks, clean, retired = run_program(bench, out, source, seed)
         if "predicted" in marks:
             # every pass after the first two, which train the BTB, but the last, which falls through
             costs = [cost for cost, _ in costs_at(retired, marks["predicted"][0])][2:-1]
@@ -112,14 +127,16 @@ def main():
                 worst["itcm"] = max(worst["itcm"], max(penalties))
             text = f"penalties {penalties} cycles"
         verdict = "PASS" if ok else "FAIL"
-        if name in reasons:
+        # a seeded run is listed by its own name or by its program's
+        reason = reasons.get(name) or reasons.get(os.path.splitext(os.path.basename(source))[0])
+        if reason:
             if ok:
                 ok = False
                 text += "; passes but is listed in the known issues, remove its line"
             else:
                 verdict = "KNOWN"
-                text += f"; known issue: {reasons[name]}"
-        print(f"{name:26s} {verdict:5s}  {text}")
+                text += f"; known issue: {reason}"
+        print(f"{name:30s} {verdict:5s}  {text}")
         if verdict == "KNOWN":
             known += 1
             continue

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Writes the mispredict penalty programs of dv/tests/cases/top, one per target byte offset and
-packet length, for the ITCM (penalty_O_L.s) and for resident cache lines (cache_penalty_O_L.s).
+packet length, for the ITCM (penalty_O_L.s) and for resident cache lines (cache_penalty_O_L.s),
+and the mispredicts made while the cache refills a line (cache_penalty_dead_*.s,
+cache_penalty_into_*.s).
 With --check it only compares the committed programs with what it would write."""
 
 import argparse
@@ -120,11 +122,176 @@ def cache_program(offset, length):
     ) % (plural(length), offset, 0x10002C + offset, packet, 0x100098 + offset, packet)
 
 
+# Dead refills: a routine at DEAD_BASE whose forward bcc at DEAD_BRANCH is not taken on the first
+# pass, which loads its lines, and taken on the last. Between the passes two calls into the same
+# set take the lines of evict_lines out of the cache. Each program runs at the default memory
+# traffic and at the slow one (seed 3).
+DEAD_BASE = 0x100280
+DEAD_BRANCH = 0x10028C  # its 4 bytes end the first line
+LINE = 16
+DEAD_SEEDS = "1 3"
+FILL_GAPS = range(4)  # packets between the two branches
+FILL_SHIFTS = (0, 4)  # bytes from the second branch's end to the end of its line
+
+
+def dead_program(comment, evict_lines, caller, body):
+    text = ["; %s\n" % line for line in comment]
+    text += [
+        "; seeds: %s\n" % DEAD_SEEDS,
+        "        .equ ICCTRL, 0x8310\n",
+        "        .equ WAY_BYTES, ICACHE_KB * 512\n",
+        "        .org 0\n",
+        "        ld #DTCM_WORDS - 0x100, sp\n",
+        "        ld #2, t0\n",
+        "        st t0, *(ICCTRL)                ; cache enable\n",
+        "        ld #1, r6\n",
+        "        %s                      ; loads the lines\n" % caller,
+    ]
+    for line in evict_lines:
+        text += ["        call.l 0x%06x + WAY_BYTES\n" % line,
+                 "        call.l 0x%06x + 2 * WAY_BYTES\n" % line]
+    text += [
+        "        ld #0, r6\n",
+        "        %s                      ; from resident lines\n" % caller,
+        "halt:   b halt\n",
+    ]
+    text += body
+    for line in evict_lines:
+        for way in (1, 2):
+            text += ["\n",
+                     "        .org 0x%06x + %sWAY_BYTES\n" % (line, "2 * " if way == 2 else ""),
+                     "        ret\n"]
+    return "".join(text)
+
+
+def nops_to(start, end):
+    return ["        nop\n"] * (end - start)
+
+
+def dead_line_program(distance):
+    dead = DEAD_BASE + distance * LINE
+    target = DEAD_BASE + 3 * LINE + 3 if distance == 1 else DEAD_BASE + LINE + 3
+    comment = [
+        "Mispredict from resident lines while fetch refills a line that neither path needs: the",
+        "forward branch at the end of the line at 0x%06x is taken on the last pass to 0x%06x,"
+        % (DEAD_BASE, target),
+        "and sequential fetch misses the line at 0x%06x, %d line(s) after the branch's own, which"
+        % (dead, distance),
+        "two calls into its set take out of the cache between the passes.",
+    ]
+    body = ["\n", "        .org 0x%06x\n" % DEAD_BASE, "ext:    nop\n"]
+    body += nops_to(DEAD_BASE + 1, DEAD_BRANCH)
+    body.append("        bcc.z r6, fwd                   ; mispredicted on the last pass\n")
+    body += nops_to(DEAD_BRANCH + 4, target)
+    body += ["fwd:    add #1, r3\n", "        ret\n"]
+    return dead_program(comment, [dead], "call.l ext", body)
+
+
+def dead_fill_program(distance, gap, shift):
+    second = DEAD_BASE + LINE - shift - 4
+    first = second - gap - 4
+    dead = DEAD_BASE + distance * LINE
+    target = DEAD_BASE + 4 * LINE + 3
+    other = DEAD_BASE + 5 * LINE + 5
+    comment = [
+        "Mispredict from resident lines while the cache answers words that no path needs: the",
+        "first branch is taken on the last pass, and the second, %d packet(s) behind it on the" % gap,
+        "wrong path, has its alternate fill read from resident lines. Sequential fetch behind it",
+        "%s misses the line at 0x%06x, which two calls into its set" % (
+            "reads the resident line after the branches, then" if distance == 2 else "at once",
+            dead),
+        "take out of the cache between the passes.",
+    ]
+    body = ["\n", "        .org 0x%06x\n" % DEAD_BASE, "ext:    nop\n"]
+    body += nops_to(DEAD_BASE + 1, first)
+    body.append("        bcc.z r6, fwd                   ; mispredicted on the last pass\n")
+    body += nops_to(first + 4, second)
+    body.append("        bcc.z r6, other\n")
+    body += nops_to(second + 4, target)
+    body.append("fwd:    add #1, r3\n")
+    body += nops_to(target + 4, other)
+    body += ["other:  add #1, r4\n", "        ret\n"]
+    return dead_program(comment, [dead], "call.l ext", body)
+
+
+def dead_itcm_program():
+    dead = DEAD_BASE + LINE
+    comment = [
+        "Return into the ITCM while fetch refills a line that nothing needs: the external routine",
+        "ends with a ret at the end of its line, so sequential fetch misses the next line, which",
+        "two calls into its set take out of the cache between the passes. The branch right after",
+        "the return, in the ITCM, is taken on the last pass.",
+    ]
+    body = [
+        "run:    call.l ext\n",
+        "        bcc.z r6, itcm_fwd              ; mispredicted on the last pass\n",
+        "        nop\n",
+        "        nop\n",
+        "        nop\n",
+        "itcm_fwd: add #1, r3\n",
+        "        ret\n",
+        "\n",
+        "        .org 0x%06x\n" % DEAD_BASE,
+        "ext:    nop\n",
+    ]
+    body += nops_to(DEAD_BASE + 1, dead - 1)
+    body.append("        ret\n")
+    return dead_program(comment, [dead], "call run  ", body)
+
+
+def into_refill_program():
+    refilled = DEAD_BASE + LINE
+    target = refilled + 3
+    comment = [
+        "Mispredict into the line that sequential fetch is refilling: the forward branch at the",
+        "end of the line at 0x%06x is taken on the last pass to 0x%06x, in the next line," % (
+            DEAD_BASE, target),
+        "which two calls into its set take out of the cache between the passes. The redirect",
+        "waits for that refill, so its figure is reported and not bounded.",
+    ]
+    body = ["\n", "        .org 0x%06x\n" % DEAD_BASE, "ext:    nop\n"]
+    body += nops_to(DEAD_BASE + 1, DEAD_BRANCH)
+    body.append("        bcc.z r6, fwd                   ; mispredicted, wrong path misses the cache\n")
+    body += nops_to(DEAD_BRANCH + 4, target)
+    body += ["fwd:    add #1, r3\n", "        ret\n"]
+    return dead_program(comment, [refilled], "call.l ext", body)
+
+
+def into_miss_program():
+    dead = DEAD_BASE + LINE
+    missing = DEAD_BASE + 3 * LINE
+    target = missing + 3
+    comment = [
+        "Mispredict into a line that is not resident while fetch refills another that nothing",
+        "needs: the forward branch at the end of the line at 0x%06x is taken on the last pass to"
+        % DEAD_BASE,
+        "0x%06x, and sequential fetch misses the line at 0x%06x. Two calls into each set take"
+        % (target, dead),
+        "both lines out of the cache between the passes. The figure is reported and not bounded.",
+    ]
+    body = ["\n", "        .org 0x%06x\n" % DEAD_BASE, "ext:    nop\n"]
+    body += nops_to(DEAD_BASE + 1, DEAD_BRANCH)
+    body.append("        bcc.z r6, fwd                   ; mispredicted, wrong path misses the cache\n")
+    body += nops_to(DEAD_BRANCH + 4, target)
+    body += ["fwd:    add #1, r3\n", "        ret\n"]
+    return dead_program(comment, [dead, missing], "call.l ext", body)
+
+
 def programs():
     for offset in OFFSETS:
         for length in PACKETS:
             yield "penalty_%d_%d.s" % (offset, length), itcm_program(offset, length)
             yield "cache_penalty_%d_%d.s" % (offset, length), cache_program(offset, length)
+    for distance in (1, 2, 3):
+        yield "cache_penalty_dead_%d.s" % distance, dead_line_program(distance)
+    for distance in (1, 2):
+        for gap in FILL_GAPS:
+            for shift in FILL_SHIFTS:
+                yield ("cache_penalty_dead_fill_%d_%d_%d.s" % (distance, gap, shift),
+                       dead_fill_program(distance, gap, shift))
+    yield "cache_penalty_dead_itcm.s", dead_itcm_program()
+    yield "cache_penalty_into_refill.s", into_refill_program()
+    yield "cache_penalty_into_miss.s", into_miss_program()
 
 
 def main():
