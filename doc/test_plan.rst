@@ -384,6 +384,13 @@ lose no cycle.
 ``bcc_slow_loops`` (written by ``dv/cycles/slow_loops.py``) runs ``bcc`` loops closed 28 to 46 bytes
 after their start at four alignments from external memory with the cache disabled and late refills,
 and counts the refills from the sixth pass on, at most one a pass.
+``bcc_nests`` and ``bcc_nests_ext`` (written by ``dv/cycles/nested_loops.py``) nest ``bcc.nz``
+loops two and three deep, in the ITCM and in external memory with the cache enabled, with 0 to 5
+``nop`` packets between the outer ``sub`` and its branch and inner loops of 1, 2 and 3 passes, and
+call each nest twice. Once the BTB has seen a branch taken, a taken pass may lose no cycle up to
+the second packet at its target. Inner branches are measured on passes whose last resolution was
+taken, and in external memory only the second call is measured. ``bcc_exit_ret`` falls out of a
+trained loop straight into a ``ret`` and checks that mispredict against the limit.
 
 ``make test-adc`` streams echo blocks from an ADC model through the slave into a DTCM ring with
 a flag and an acknowledge per block. The firmware runs the correlation kernel on each block,
@@ -440,9 +447,16 @@ on either above five cycles. It prints without bounding them the penalty of a mi
 that misses the cache, and that of ``cache_penalty_wrong_path``, whose correct path is resident
 while fetch runs ahead past the end of the routine into lines that miss. ``cache_penalty_refill``
 mispredicts between two resident paths while the cache refills a line that neither needs, and is
-bounded like the others. The ``cache_penalty_dead_*`` programs do the same with the evicted line on
-the predicted path at three offsets of the branch, so that its refill starts before or at the
-restart. ``make test-kernels`` runs the FIR, FFT and correlation kernels of
+bounded like the others. The generated ``cache_penalty_dead_*`` programs do the same with the
+unused line on the predicted path at three offsets of the branch (``cache_penalty_dead_N_LINE``),
+one, two and three lines after the branch's own, with a second branch on the wrong
+path whose alternate fill is read from resident lines between the unused words (0 to 3 packets
+behind the first, at two alignments), and with a return into the ITCM followed by a mispredict
+there. ``cache_penalty_into_refill`` mispredicts into the line being refilled and
+``cache_penalty_into_miss`` into a missing line while another refill runs. Their figures are
+printed and not bounded, and the runs are compared with the model. The generated programs without
+a line in their name run at the default memory traffic and at the slow one (seeds 1 and 3).
+``make test-kernels`` runs the FIR, FFT and correlation kernels of
 ``dv/tests/cases/kernels`` on the design, compares their outputs bit-exact with NumPy integer models
 and measures the FIR's MACs per cycle.
 
