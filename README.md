@@ -90,7 +90,8 @@ run under the top-level bench and started from unknown values (see `syn/README.r
   window reads, one a cycle, and W commits both window stores, so call and return frames on the
   register window and MACs on window words work. The trace names each register once.
 - A kept answer of a flushed external load is given only to the replay of its packet after the
-  matching `reti`, at the same entry depth and XPAGE, and any other load goes to the bus. An
+  matching `reti`, at the same entry depth and XPAGE, wherever that read stands among the
+  packet's external reads, and any other load goes to the bus. An
   interrupt is taken at a packet that waits for an external load also after it read the
   register window.
 - In the cluster build a semaphore or doorbell store waits for the write response of an
@@ -101,17 +102,17 @@ run under the top-level bench and started from unknown values (see `syn/README.r
   a debug register write lands whole or not at all. The JTAG port constraints time TMS and TDI
   from the falling edge of TCK and TDO from the rising edge.
 - Fetch cancels cache words that nothing uses, so a redirect to the ITCM never waits for a
-  refill. A mispredict takes a whole alternate buffer before an incomplete queue copy, an
+  refill, and the cache answers lookups beside a refill whose missed word fetch has cancelled. A
+  taken BTB update inside a kept alternate fill ends its keep, so the fill is fetched again with
+  the BTB's mark. A mispredict takes a whole alternate buffer before an incomplete queue copy, an
   incomplete alternate fill is kept for reuse, and a branch loop is kept once its target word
   has arrived.
 - An uncorrectable ITCM word is counted and captured only for the packet that uses it, and that
   packet waits in W until the event is in the error unit.
 
-The layout of this RTL meets 64 MHz at the IHP SG13G2 slow corner with 0.286 ns to spare, with
-no hold violation at either corner and no router DRC violation (`make pnr`). The register files,
-the X-stage bypass and the trace take the W writes from fixed positions rather than from one
-packed bus, and the DTCM grants come from pairwise bank conflicts, which took the layout from
-1.57 ns short to met. The netlist checks on this RTL are given in the table.
+The layout of this RTL meets 64 MHz at the IHP SG13G2 slow corner with 0.284 ns to spare, with
+no hold violation at either corner and no router DRC violation (`make pnr`). The netlist checks
+on this RTL are given in the table.
 
 What is still open is listed in `dv/known_issues.txt`, a line and a reason each. It includes
 an interrupt take that keeps an AC1 packet whose DTCM read has started while an older packet
@@ -175,7 +176,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines, this RTL and release RTL, except, in this RTL, 9 cycles from resident lines while the cache refills a line that neither path needs (`cache_penalty_refill`, a known issue, because the branch's alternate fill waits behind the miss of that line until the branch resolves); a mispredict into a missing cache line costs 5 to 29 cycles and is printed, not bounded | `make test-penalty` |
+| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines while no refill runs; missed while the cache refills a line that neither path needs: 9 cycles in `cache_penalty_refill` (20 before the cache answered lookups beside a cancelled refill) and 8 to 14 cycles in the `cache_penalty_dead_*` programs, because a branch's alternate fill requested behind a miss that fetch still counts as live is granted only after the branch resolves (known issue `weak-alt-hold-cache`; two attempts in earlier work and one here); a mispredict into a missing cache line costs 5 to 77 cycles and is printed, not bounded | `make test-penalty` |
 | mispredict with a delayed alternate fill (branches back to back, DMA on the ITCM port) | at most 5 cycles | 5 cycles | `make test-cycles` |
 | 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles), this RTL and release RTL | `make test-kernels` |
 | FIR, radix-2 FFT and correlation against NumPy integer models | bit-exact | bit-exact, release RTL | `make test-kernels` |
@@ -185,7 +186,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | random programs against the model, 200 from the ITCM and 100 from external memory, 800 packets each, with every directed program | pass | 528 of 528, release RTL (`xmem_call_frame` as its then known issue of the model, since mended) | `make top-long` |
 | random programs with random interrupt lines against the model | pass | 100 of 100, this RTL and release RTL | `make irq-random` |
 | `rpt 63` in two `rptb` levels, `rptb \|\| lda` then an access through the pointer, back-to-back MACs | no lost cycle | none lost | `make test-cycles` |
-| a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost | `make test-cycles` |
+| a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost in a single loop and at the outer branch of a two-level nest (`bcc_nested`, 5 or 6 cycles on every pass before); missed in `bcc_nests`: the outer branch of a three-level nest loses 3 cycles on every pass, and an inner loop of 3 passes whose exit fill holds a trained outer branch loses up to 3 cycles once per outer pass (known issues `cycles/bcc_nests`, `weak-fe-kept-mark`) | `make test-cycles` |
 | a `bcc` to the next packet, taken or not | no lost cycle | none lost | `make test-cycles` |
 | a `ccall` that falls through, in a loop | no lost cycle | none lost (5 cycles on every pass in release 1.0) | `make test-cycles` |
 | a `bcc` without a BTB entry that D predicts taken (backward) | below the mispredict penalty of 5 cycles | 1 cycle when the queue still holds its target (`bcc_back_queued`, first pass of `bcc_loop`, 6 in release 1.0); 3, 6 or 8 cycles when the target is fetched (6 in `bcc_back_fetched`), missed after two attempts and listed as `perf-static-taken` | `make test-cycles` |
@@ -203,10 +204,10 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven, each proof within five minutes | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; in the CI rehearsal (four at a time, load average about 12) the longest took 155 s (`dmem_progress_ecc`) and every restore part at most 86 s; `dmem_progress_ecc` took 324 s at a load average of 8 to 15 elsewhere (known issue `weak-formal-dmem-ecc-time`); `make formal-planted` fails every split proof on a planted fault; on this RTL the proofs that the hold and take change touches (`hazard`, `hazard_covers`, `repeat_pfu`, every restore proof and `restore_covers`) were run again and pass, and `make formal-planted` fails every split proof and `restore_mispredict` (a mispredict that drops the repeat-state changes of a packet that W holds) on its planted faults | `make formal`, `make formal-planted` |
 | deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 130 rows on this RTL: 121 killed; 60, 72 and 91 proven equal (72 run again on this RTL), 50 waived as not visible in simulation, 82, 127 and 143 equal by reading (127 and 143 with one step proven), and 123 and 126 survive as missing tests (listed in `dv/known_issues.txt`), so the target is missed | `make mutants` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | this RTL: passed in 42 minutes on 8 cores with an empty HOME and an empty compiler cache, beside a synthesis and gate-level runs at first: lint and elaboration beside the 72 tests of `make test` and the 57 coverage runs with the report in 19 minutes (128 passed, 2 known), then the mutants in 25 minutes (121 killed, 9 known survivors; row 143 alone 560 s, as it rebuilds the two-core bench); the half-hour aim is missed (known issue `ci-time-cluster`) | `bash .ci/run` |
-| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the default top meets by 0.003 ns (224,861 cells, the netlist that was laid out, latest path from the W-stage packet register into the trace register) and the cluster build by 0.03 ns (445,797 cells, latest path from the synchronized reset into a DTCM macro's write enable); the estimate of one RTL moves by up to 0.7 ns between runs (known issue `timing-top-estimate-margin`); release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`) | `make synth-hii_dsp_top`, `make synth-cluster`, `make synth` |
-| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | this RTL: met, setup 0.286 ns at the slow corner and 1.621 ns at the fast one, hold 0.102 ns at the fast corner and 0.095 ns at the slow one, 0 of 278,978 nets unrouted, 0 DRC and 0 antenna violations, 277,868 cells, shortest period 15.34 ns, the JTAG ports on the TCK edges the host uses with 18.33 ns of slack at `tdo_oe_o`; the RTL before its W register and DTCM grant changes missed by 1.570 ns and, in a second layout, by 2.311 ns; release RTL: setup 0.381 ns, hold 0.159 ns, shortest period 15.24 ns | `make pnr` |
-| synthesized netlist of `hii_dsp_top` against its RTL | proven equal | this RTL: equivalent, exit 0, on the netlist that was laid out (398 seconds on three threads, 6,527 compare points), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof; release RTL: equivalent (30 minutes on two threads) with the same limits | `make equiv` |
-| routed netlist of `hii_dsp_top` against its RTL | proven equal | this RTL: equivalent, in two steps: the routed netlist against the synthesized one, register by register (18 seconds, 20,391 registers paired), then that netlist against the RTL as `make equiv` does, with the same limits; release RTL: the same (38 minutes) | `make equiv-routed`, after `make pnr` |
+| core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the default top meets by 0.01 ns (228,756 cells, the netlist that was laid out, latest path in fetch from the instruction queue's offset into the alternate buffers); the cluster build was not synthesized on this RTL; the estimate of one RTL moves by up to 0.7 ns between runs (known issue `timing-top-estimate-margin`); release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`) | `make synth-hii_dsp_top`, `make synth` |
+| core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | this RTL: met, setup 0.284 ns at the slow corner and 1.795 ns at the fast one, hold 0.121 ns at the fast corner and 0.122 ns at the slow one, 0 of 278,059 nets unrouted, 0 DRC and 0 antenna violations, 276,929 cells, shortest period 15.34 ns, the JTAG ports on the TCK edges the host uses with 18.02 ns of slack at `tdo_oe_o`, 19 minutes on 5 cores; the reset order check passes on the routed netlist (66 SRAM enable pins on the early reset, 14,632 reset pins on the late one); release RTL: setup 0.381 ns, hold 0.159 ns, shortest period 15.24 ns | `make pnr`, `make reset-order-netlist` |
+| synthesized netlist of `hii_dsp_top` against its RTL | proven equal | this RTL: equivalent, exit 0, on the netlist that was laid out (425 seconds on three threads, 6,527 compare points), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof; release RTL: equivalent (30 minutes on two threads) with the same limits | `make equiv` |
+| routed netlist of `hii_dsp_top` against its RTL | proven equal | this RTL: equivalent, in two steps: the routed netlist against the synthesized one, register by register (32 seconds, 20,466 registers paired), then that netlist against the RTL as `make equiv` does, with the same limits; release RTL: the same (38 minutes) | `make equiv-routed`, after `make pnr` |
 | synthesized and routed netlists under the top-level bench | passes as the RTL does | this RTL, synthesized and routed netlists of the layout above: kernels bit-exact (FIR 1.939), `irq_nest_priority`, `irq_idle_enter`, `dma_read`, `dma_itcm`, `load_store`, three random programs from the ITCM and one from external memory, `jtag_reset` and `jtag_dma` pass on both; release RTL: the same (upset injection and coverage left out) | `make gate-sim`, for the routed netlist with `NETLIST_SYNTH=0 GATE_NETLIST=...` |
 | every JTAG program at bench seeds 1 to 10 (TCK period and phase, host timing against reset) | pass | 130 of 130 on the release RTL (45 minutes with 2 jobs on a shared machine) | `make jtag-seeds` |
 | reset from unknown flops and SRAM words, RTL and synthesized netlist | every control output known | both pass on this RTL (the netlist that was laid out) and on the release RTL: ports, SRAM macro pins, clock gate enables and, in the netlist, every reset flop known | `make x-start` |
