@@ -191,7 +191,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | a `ccall` that falls through, in a loop | no lost cycle | none lost (5 cycles on every pass in release 1.0) | `make test-cycles` |
 | a `bcc` without a BTB entry that D predicts taken (backward) | below the mispredict penalty of 5 cycles | 1 cycle when the queue still holds its target (`bcc_back_queued`, first pass of `bcc_loop`, 6 in release 1.0); 3, 6 or 8 cycles when the target is fetched (6 in `bcc_back_fetched`), missed after two attempts and listed as `perf-static-taken` | `make test-cycles` |
 | interrupt line to the dispatch of the handler's first packet from D, handler in the ITCM | at most 14 cycles | this RTL: 10 cycles worst, from straight code in external memory with the cache enabled or disabled; 9 cycles from straight code in the ITCM, inside `rpt` in two `rptb` levels and on its last run, behind a register-window access, from idle, behind an external load and behind a pair that read the register window and waits for an external load; while W holds, 9 cycles with W held in 55 % of the cycles from line to handler (two stores per packet on one bank against DMA writes) and 11 cycles with W held in 85 % (the same with the DTCM's forced-cycle flag raised by the bench three cycles of every four, in place of a second core's stores); RTL before the hold and take change, with the same cases: 9 cycles worst without W holds (10 as the trace measured it then), 11 with W held in 52 % and 20 with W held in 84 % | `make test-latency` |
-| two cores at the top, each against its own instruction-set model over a shared DTCM reference: kernels on separate and on shared banks, message passing, store then load, semaphores, doorbells, DR-11, DR-12 and DR-14 | pass | 40 of 40 program runs (10 programs at seeds 1 to 4), and 28 top-level programs and 4 random programs with core 1 held | `make test-top-cluster` |
+| two cores at the top, each against its own instruction-set model over a shared DTCM reference: kernels on separate and on shared banks, message passing, store then load, semaphores, doorbells, DR-11, DR-12 and DR-14 | pass | 68 of 68 program runs (17 programs at seeds 1 to 4), and 42 top-level programs and 4 random programs with core 1 held | `make test-top-cluster` |
 | wait of a core read or store on the other core, DMA and debug idle | at most 2 cycles, proven | missed: reads wait up to 7 cycles and stores up to 6 (seeds 1 to 7), and the 2-cycle proofs fail; 32-bit accesses never get half of their banks (proven), DMA and debug within 8 cycles (proven to depth 24); a second order measured 3 cycles but its proofs did not finish and it was not taken (known issue `dmem-cluster-wait`) | `make test-dmem-dual-bound`, `make formal` |
 | semaphores | never owned by two cores, a flushed take leaves it free, proven | proven (unbounded), and the same properties pass as concurrent assertions in simulation | `make formal`, `make formal-sva` |
 | both cores running the 64-tap FIR at once on separate banks | at least 1.9 MACs per cycle each | not measured yet (`kernels_separate` runs a 16-tap FIR on both cores and checks its outputs only) | none yet |
@@ -200,7 +200,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset and 100 of 100 never read (found by the scrubber), release RTL | `make upset`, `make test-upset-double` |
 | register and configuration register upsets detected | all | 1,000 of 1,000, release RTL, with the MPU regions, ICFG, XPAGE, ICCTRL, watchdog, scrub and debug setup among the flipped bits (180 of them reported as configuration events) | `make upset`, `make test-upset-reg` |
 | single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 2,000 of 2,000 single-bit and 500 of 500 double-bit, release RTL; 65 data upsets read in programs where the bench cannot tell a hit are not checked for their event | `make upset`, `make test-upset-cache` |
-| RTL line and branch coverage of the CI runs | 90 %, every uncovered item with its reason | this RTL: lines 96.1 % (1,426 of 1,484), branches 96.5 % (2,110 of 2,186), functional bins 89.3 % (293 of 328); every uncovered item has its reason in `dv/coverage/unreached.txt`; the two-core top-level bench is not a coverage run | `make coverage`, `make ci` |
+| RTL line and branch coverage of the CI runs | 90 %, every uncovered item with its reason | this RTL: lines 96.2 % (1,433 of 1,490), branches 96.5 % (2,118 of 2,194), functional bins 89.3 % (293 of 328); every uncovered item has its reason in `dv/coverage/unreached.txt`; the two-core top-level bench is not a coverage run | `make coverage`, `make ci` |
 | interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven, each proof within five minutes | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; in the CI rehearsal (four at a time, load average about 12) the longest took 155 s (`dmem_progress_ecc`) and every restore part at most 86 s; `dmem_progress_ecc` took 324 s at a load average of 8 to 15 elsewhere (known issue `weak-formal-dmem-ecc-time`); `make formal-planted` fails every split proof on a planted fault; on this RTL the proofs that the hold and take change touches (`hazard`, `hazard_covers`, `repeat_pfu`, every restore proof and `restore_covers`) were run again and pass, and `make formal-planted` fails every split proof and `restore_mispredict` (a mispredict that drops the repeat-state changes of a packet that W holds) on its planted faults | `make formal`, `make formal-planted` |
 | deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 130 rows on this RTL: 121 killed; 60, 72 and 91 proven equal (72 run again on this RTL), 50 waived as not visible in simulation, 82, 127 and 143 equal by reading (127 and 143 with one step proven), and 123 and 126 survive as missing tests (listed in `dv/known_issues.txt`), so the target is missed | `make mutants` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | this RTL: passed in 42 minutes on 8 cores with an empty HOME and an empty compiler cache, beside a synthesis and gate-level runs at first: lint and elaboration beside the 72 tests of `make test` and the 57 coverage runs with the report in 19 minutes (128 passed, 2 known), then the mutants in 25 minutes (121 killed, 9 known survivors; row 143 alone 560 s, as it rebuilds the two-core bench); the half-hour aim is missed (known issue `ci-time-cluster`) | `bash .ci/run` |
