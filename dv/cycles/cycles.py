@@ -3,6 +3,7 @@
 
 Usage: cycles.py BENCH OUT_DIR [PLUSARGS...]
 """
+import concurrent.futures
 import os
 import re
 import subprocess
@@ -40,13 +41,14 @@ SLOW_STEADY = 6
 NESTED_PASSES = 24
 NESTED_VARIANTS = 4
 # Cases that check another case's program
-PROGRAM = {"bcc_next_taken": "bcc_next"}
+PROGRAM = {"bcc_next_taken": "bcc_next", "bcc_reentry2": "bcc_sweep2",
+           "bcc_reentry3": "bcc_sweep3", "bcc_reentry2_ext": "bcc_sweep2_ext",
+           "bcc_reentry3_ext": "bcc_sweep3_ext"}
 
 
 class Run:
     def __init__(self, bench, out, name, plusargs):
-        source = os.path.join(HERE, "..", "tests", "cases", "cycles",
-                              PROGRAM.get(name, name) + ".s")
+        source = os.path.join(HERE, "..", "tests", "cases", "cycles", name + ".s")
         with open(source, encoding="utf-8") as handle:
             assembler, text = hiias.assemble(handle.read(), source)
         image = os.path.join(out, name + ".img")
@@ -55,6 +57,7 @@ class Run:
         with open(os.path.join(out, name + ".lst"), "w", encoding="utf-8") as handle:
             handle.write(assembler.listing())
         self.labels = assembler.symbols
+        self.out = out
         run = subprocess.run([bench, f"+prog={image}", "+trace", "+fetch_trace"] + plusargs,
                              capture_output=True, text=True, timeout=300)
         with open(os.path.join(out, name + ".log"), "w", encoding="utf-8") as handle:
@@ -352,6 +355,94 @@ def nested(run, external):
     return measured > 0 and not failures and not falls, text
 
 
+def sweep_routines(labels):
+    """Routines loops_N of the sweep programs, each with its branches from the outermost in."""
+    routines = []
+    for label in sorted(labels):
+        if label.startswith("loops_"):
+            name = label[len("loops_"):]
+            branches = []
+            while f"b{len(branches) + 1}_{name}" in labels:
+                level = len(branches) + 1
+                branches.append((f"b{level}_{name}", f"l{level}_{name}"))
+            routines.append((label, branches))
+    return routines
+
+
+def tally(values):
+    """Counts of each value, as {value: count}."""
+    counts = {}
+    for value in values:
+        counts[value] = counts.get(value, 0) + 1
+    return dict(sorted(counts.items()))
+
+
+def nest_timing(run, name, calls, external, again_counts):
+    # Every taken pass of a branch once the BTB has seen it taken loses no cycle up to the second
+    # packet at its target. The passes behind a taken pass of the same branch are judged by one
+    # case, with each fall-through at most a mispredict at the next packet, and the passes behind
+    # a fall-through (an inner loop entered again, a nest called again) by another of the same
+    # run. In external memory only the second call is measured, once the first has made the
+    # lines resident.
+    routines = sweep_routines(run.labels)
+    if not routines:
+        return False, "no routine labels"
+    failures, falls, rows = [], [], []
+    measured = 0
+    for routine, branches in routines:
+        entries = run.indices(routine)
+        if len(entries) != calls or not branches:
+            return False, f"{routine} entered {len(entries)} times with {len(branches)} levels"
+        start = entries[-1] if external else entries[0]
+        for branch, target in branches:
+            target_pc = run.labels[target]
+            resolved = run.indices(branch)
+            taken = [run.retired[i + 1][1] == target_pc for i in resolved]
+            repeat, again, fall = [], [], []
+            for n, i in enumerate(resolved):
+                if not taken[n]:
+                    cost = run.retired[i + 1][0] - run.retired[i][0] - 1
+                    if i > start:
+                        fall.append(cost)
+                        if cost > MISPREDICT_LIMIT:
+                            falls.append((branch, run.retired[i][0], cost))
+                    continue
+                if True not in taken[:n] or i < start:
+                    continue
+                lost = run.retired[i + 2][0] - run.retired[i][0] - 2
+                (repeat if taken[n - 1] else again).append(lost)
+                if taken[n - 1] == again_counts:
+                    continue
+                measured += 1
+                if lost:
+                    failures.append((branch, run.retired[i][0], run.retired[i + 2][0]))
+            rows.append(f"{branch:10s} trained taken behind taken {tally(repeat)}, behind a "
+                        f"fall-through {tally(again)}; fall-through {tally(fall)}")
+    if again_counts:
+        falls = []
+    with open(os.path.join(run.out, name + ".branches"), "w", encoding="utf-8") as handle:
+        handle.write("branch     lost cycles: {lost: passes}\n" + "\n".join(rows) + "\n")
+    lossy = sorted({branch for branch, _, _ in failures} | {branch for branch, _, _ in falls})
+    kind = "behind a fall-through" if again_counts else "behind a taken pass"
+    text = (f"{len(routines)} nests, {measured} trained taken passes {kind}, {len(failures)} lose "
+            f"cycles up to the second packet at the target, expected none")
+    if failures:
+        branch, cycle, seen = failures[0]
+        text += (f" (first: {branch}, branch retired at cycle {cycle}, second packet at its target "
+                 f"expected at {cycle + 2}, seen at {seen})")
+    if falls:
+        branch, cycle, cost = falls[0]
+        text += (f"; {len(falls)} fall-throughs above {MISPREDICT_LIMIT} cycles (first: {branch} "
+                 f"at cycle {cycle}, {cost} cycles)")
+    if lossy:
+        text += "; branches with losses: " + ", ".join(lossy[:12])
+        if len(lossy) > 12:
+            text += f" and {len(lossy) - 12} more"
+    detail = "".join(f"\n    {row}" for row in rows
+                     if row.split(" ", 1)[0] in lossy or len(routines) == 1)
+    return measured > 0 and not failures and not falls, text + detail
+
+
 def bcc_exit_ret(run):
     last = run.indices("branch")[-1]
     cost = run.retired[last + 1][0] - run.retired[last][0] - 1
@@ -365,6 +456,10 @@ def bcc_nests(run):
 
 def bcc_nests_ext(run):
     return nested(run, True)
+
+
+def sweep_case(name, calls, external, again_counts=False):
+    return name, lambda run: nest_timing(run, name, calls, external, again_counts)
 
 
 CASES = [
@@ -387,6 +482,18 @@ CASES = [
     ("bcc_exit_ret", bcc_exit_ret),
     ("bcc_nests", bcc_nests),
     ("bcc_nests_ext", bcc_nests_ext),
+    sweep_case("bcc_nest2_408", 1, False),
+    sweep_case("bcc_nest3_408_1", 1, False),
+    sweep_case("bcc_nest3_408_2", 1, False),
+    sweep_case("bcc_nest3_408_3", 1, False),
+    sweep_case("bcc_sweep2", 2, False),
+    sweep_case("bcc_sweep3", 2, False),
+    sweep_case("bcc_sweep2_ext", 2, True),
+    sweep_case("bcc_sweep3_ext", 2, True),
+    sweep_case("bcc_reentry2", 2, False, True),
+    sweep_case("bcc_reentry3", 2, False, True),
+    sweep_case("bcc_reentry2_ext", 2, True, True),
+    sweep_case("bcc_reentry3_ext", 2, True, True),
 ]
 
 
@@ -403,18 +510,41 @@ def known_reason(name):
     return ""
 
 
+def measure(bench, out, plusargs, program, extra):
+    try:
+        return Run(bench, out, program, plusargs + extra), None
+    except (hiias.AsmError, subprocess.TimeoutExpired) as exc:
+        return None, f"no measurement: {exc!r}"
+
+
+def judge(result, check):
+    run, error = result
+    if run is None:
+        return False, error
+    try:
+        ok, text = check(run)
+    except (IndexError, KeyError) as exc:
+        return False, f"no measurement: {exc!r}"
+    if not run.passed:
+        return False, "run did not pass against the model; " + text
+    return ok, text
+
+
 def main():
     bench, out, plusargs = sys.argv[1], sys.argv[2], sys.argv[3:]
     os.makedirs(out, exist_ok=True)
+    # RUN_JOBS programs run at a time, and the cases are reported in the order of CASES
+    jobs = int(os.environ.get("RUN_JOBS", "1"))
+    # Each program runs once, also when several cases check it
+    runs = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(jobs, 1)) as pool:
+        for name, _, *extra in CASES:
+            key = (PROGRAM.get(name, name), tuple(extra))
+            if key not in runs:
+                runs[key] = pool.submit(measure, bench, out, plusargs, key[0], list(extra))
     passed = failed = known = 0
     for name, check, *extra in CASES:
-        try:
-            run = Run(bench, out, name, plusargs + extra)
-            ok, text = check(run)
-            if not run.passed:
-                ok, text = False, "run did not pass against the model; " + text
-        except (IndexError, KeyError, hiias.AsmError, subprocess.TimeoutExpired) as exc:
-            ok, text = False, f"no measurement: {exc!r}"
+        ok, text = judge(runs[(PROGRAM.get(name, name), tuple(extra))].result(), check)
         reason = known_reason(name)
         if reason and not ok:
             verdict = "KNOWN"

@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
-"""Writes dv/tests/cases/cycles/bcc_nests.s (ITCM) and bcc_nests_ext.s (external memory with
-the cache enabled), nests of loops closed by bcc.nz, one routine per variant, each called twice.
+"""Writes the nested bcc.nz loop programs of dv/tests/cases/cycles: bcc_nests.s (ITCM) and
+bcc_nests_ext.s (external memory with the cache enabled), one routine per variant, each called
+twice; bcc_sweep2, bcc_sweep3 and their _ext forms, a sweep of two- and three-level nests; and
+bcc_nest2_408 and bcc_nest3_408_N, single nests at 0x408 in the ITCM.
 With --check it only compares the committed programs with what it would write."""
 
 import argparse
 import os
+import random
 import sys
 
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..")
@@ -105,9 +108,127 @@ def program(external):
     return "".join(text)
 
 
+# SWEEP
+# Every routine loops_N nests LEVELS loops, level 1 the outermost, each closed at bN_K by a
+# bcc.nz to lK_N. Level K loads its counter tK before lK_N, the loop starts with a packet of
+# TARGET bytes, and GAP nop packets lie between its sub and its branch.
+SWEEP_SEED = 39
+SWEEP_GAPS = range(4)
+SWEEP_INNER = range(1, 5)
+SWEEP_OUTER = (8, 11, 16, 24)
+SWEEP_MIDDLE = (2, 3, 4)
+SWEEP_ALIGN = 0x80
+SWEEP_REGISTERS = {2: ("t1", "t3"), 3: ("t1", "t2", "t3")}
+# Packets of 1 to 6 bytes that write no register a loop counts with
+TARGET_PACKET = {
+    1: "nop",
+    2: "add a0, a1",
+    3: "lda r4, #3",
+    4: "ld #5, t0",
+    5: "lda r4, #3 || add a0, a1",
+    6: "ld #5, t0 || add a0, a1",
+}
+# Outer levels start with their inner level's counter load, a packet of 4 bytes
+COUNTER_BYTES = 4
+
+
+def sweep_nests(levels):
+    """Nests of the sweep: gaps, passes and target lengths of each level, and the entry offset."""
+    choose = random.Random(SWEEP_SEED * 10 + levels)
+    for inner_gap in SWEEP_GAPS:
+        for outer_gap in SWEEP_GAPS:
+            for inner in SWEEP_INNER:
+                passes = [choose.choice(SWEEP_OUTER)]
+                if levels == 3:
+                    passes.append(choose.choice(SWEEP_MIDDLE))
+                passes.append(inner)
+                gaps = [outer_gap] * (levels - 1) + [inner_gap]
+                targets = [choose.randint(1, 6) for _ in range(levels)]
+                yield passes, gaps, targets, choose.randrange(16)
+
+
+def nest_lines(name, passes, gaps, targets):
+    """A nest of len(passes) loops, from the counter load of level 1 to its branch."""
+    lines = []
+
+    def level(k):
+        register = SWEEP_REGISTERS[len(passes)][k]
+        label = "l%d_%s:" % (k + 1, name)
+        lines.append("        ld #%d, %s" % (passes[k], register))
+        inner = k + 1 < len(passes)
+        if inner and targets[k] == COUNTER_BYTES:
+            lines.append(label)
+        else:
+            lines.append("%s %s" % (label, TARGET_PACKET[targets[k]]))
+        if inner:
+            level(k + 1)
+        lines.append("        sub #1, %s" % register)
+        lines.extend(["        nop"] * gaps[k])
+        lines.append("b%d_%s:  bcc.nz %s, l%d_%s" % (k + 1, name, register, k + 1, name))
+
+    level(0)
+    return lines
+
+
+def sweep_program(levels, external):
+    call = "call.l" if external else "call"
+    place = "external memory with the cache enabled" if external else "the ITCM"
+    text = [
+        "; Nests of %d loops closed by bcc.nz, run from %s. Routine loops_N runs level K\n"
+        % (levels, place),
+        "; (1 the outermost) from lK_N to its branch bK_N. Each routine is called twice.\n",
+        "        .equ ICCTRL, 0x8310\n",
+        "        ld #DTCM_WORDS - 0x100, sp\n",
+    ]
+    if external:
+        text += ["        ld #2, t0\n",
+                 "        st t0, *(ICCTRL)                ; cache enable\n"]
+    nests = list(sweep_nests(levels))
+    for index in range(len(nests)):
+        text += ["        %s loops_%d\n" % (call, index)] * 2
+    text.append("halt:   b halt\n")
+    text.append("\n")
+    if external:
+        text.append("        .org 0x%06x\n" % EXT_BASE)
+    for index, (passes, gaps, targets, offset) in enumerate(nests):
+        text.append("        .align 0x%x\n" % SWEEP_ALIGN)
+        text.append("; passes %s, gaps %s, target bytes %s\n"
+                    % ("/".join(map(str, passes)), "/".join(map(str, gaps)),
+                       "/".join(map(str, targets))))
+        text += ["        nop\n"] * offset
+        text.append("loops_%d:\n" % index)
+        text += [line + "\n" for line in nest_lines(str(index), passes, gaps, targets)]
+        text += ["        nop\n", "        ret\n"]
+    return "".join(text)
+
+
+# NESTS AT 0x408
+NEST_ADDRESS = 0x408
+
+
+def nest_408(passes, gaps, targets):
+    text = [
+        "; A nest of %d loops closed by bcc.nz at 0x%x in the ITCM, reached by straight code\n"
+        % (len(passes), NEST_ADDRESS),
+        "; from the start. Level K (1 the outermost) runs from lK_0 to its branch bK_0.\n",
+        "        ld #DTCM_WORDS - 0x100, sp\n",
+        "        .org 0x%x\n" % NEST_ADDRESS,
+        "loops_0:\n",
+    ]
+    text += [line + "\n" for line in nest_lines("0", passes, gaps, targets)]
+    text.append("halt:   b halt\n")
+    return "".join(text)
+
+
 def programs():
     yield "bcc_nests.s", program(False)
     yield "bcc_nests_ext.s", program(True)
+    for levels in (2, 3):
+        yield "bcc_sweep%d.s" % levels, sweep_program(levels, False)
+        yield "bcc_sweep%d_ext.s" % levels, sweep_program(levels, True)
+    yield "bcc_nest2_408.s", nest_408((24, 3), (0, 1), (4, 1))
+    for middle in (1, 2, 3):
+        yield "bcc_nest3_408_%d.s" % middle, nest_408((8, 3, middle), (0, 0, 1), (4, 4, 1))
 
 
 def main():
