@@ -377,18 +377,60 @@ def tally(values):
     return dict(sorted(counts.items()))
 
 
+def straight_losses(run, branches, start, end):
+    """Cycles lost from start to end in straight code behind a trained taken branch.
+
+    The first two packets behind every branch resolution belong to that branch's rule. Any other
+    packet retires in the cycle after the one before it while the last resolution was a taken
+    branch that the BTB had seen taken, because such a pass meets no hold, except a conditional
+    branch, which D may hold for its own and an older alternate fill. Behind a fall-through the
+    restart refills the queue, so losses from the second packet behind it to the next resolution
+    are summed apart, as are the holds of branches.
+    Returns the losses in straight code as (packet index, cycles), the sum of the losses behind
+    fall-throughs and the sum of the holds of branches behind trained taken branches."""
+    targets = {run.labels[branch]: run.labels[target] for branch, target in branches}
+    seen = {pc for pc, target in targets.items()
+            if any(i < start and run.retired[i + 1][1] == target
+                   for i, (_, retired_pc) in enumerate(run.retired) if retired_pc == pc)}
+    trained = fell = False
+    window = 0
+    straight, restart, held = [], 0, 0
+    for k in range(start, end):
+        pc = run.retired[k][1]
+        if pc in targets:
+            taken = run.retired[k + 1][1] == targets[pc]
+            trained = taken and pc in seen
+            fell = not taken
+            if taken:
+                seen.add(pc)
+            window = 2
+        lost = run.retired[k + 1][0] - run.retired[k][0] - 1
+        if window == 2:
+            window = 1
+        elif window == 1 and not fell:
+            window = 0
+        elif fell:
+            window = 0
+            restart += lost
+        elif lost and trained and run.retired[k + 1][1] in targets:
+            held += lost
+        elif lost and trained:
+            straight.append((k + 1, lost))
+    return straight, restart, held
+
+
 def nest_timing(run, name, calls, external, again_counts):
     # Every taken pass of a branch once the BTB has seen it taken loses no cycle up to the second
     # packet at its target. The passes behind a taken pass of the same branch are judged by one
-    # case, with each fall-through at most a mispredict at the next packet, and the passes behind
-    # a fall-through (an inner loop entered again, a nest called again) by another of the same
-    # run. In external memory only the second call is measured, once the first has made the
-    # lines resident.
+    # case, with each fall-through at most a mispredict at the next packet and no lost cycle in
+    # straight code behind a trained taken branch, and the passes behind a fall-through (an inner
+    # loop entered again, a nest called again) by another case of the same run. In external
+    # memory only the second call is measured, once the first has made the lines resident.
     routines = sweep_routines(run.labels)
     if not routines:
         return False, "no routine labels"
-    failures, falls, rows = [], [], []
-    measured = 0
+    failures, falls, rows, straight = [], [], [], []
+    measured = restart = held = 0
     for routine, branches in routines:
         entries = run.indices(routine)
         if len(entries) != calls or not branches:
@@ -418,11 +460,21 @@ def nest_timing(run, name, calls, external, again_counts):
                     failures.append((branch, run.retired[i][0], run.retired[i + 2][0]))
             rows.append(f"{branch:10s} trained taken behind taken {tally(repeat)}, behind a "
                         f"fall-through {tally(again)}; fall-through {tally(fall)}")
+        end = run.indices(branches[0][0])[-1]
+        lost, behind_fall, branch_holds = straight_losses(run, branches, start, end)
+        restart += behind_fall
+        held += branch_holds
+        straight += [(routine, k, cycles) for k, cycles in lost]
+        if lost:
+            where = tally(f"{run.retired[k][1]:06x}" for k, _ in lost)
+            rows.append(f"{routine:10s} straight code behind a trained taken branch loses "
+                        f"{sum(cycles for _, cycles in lost)} cycles at {where}")
     if again_counts:
-        falls = []
+        falls, straight = [], []
     with open(os.path.join(run.out, name + ".branches"), "w", encoding="utf-8") as handle:
         handle.write("branch     lost cycles: {lost: passes}\n" + "\n".join(rows) + "\n")
-    lossy = sorted({branch for branch, _, _ in failures} | {branch for branch, _, _ in falls})
+    lossy = sorted({branch for branch, _, _ in failures} | {branch for branch, _, _ in falls}
+                   | {routine for routine, _, _ in straight})
     kind = "behind a fall-through" if again_counts else "behind a taken pass"
     text = (f"{len(routines)} nests, {measured} trained taken passes {kind}, {len(failures)} lose "
             f"cycles up to the second packet at the target, expected none")
@@ -434,13 +486,23 @@ def nest_timing(run, name, calls, external, again_counts):
         branch, cycle, cost = falls[0]
         text += (f"; {len(falls)} fall-throughs above {MISPREDICT_LIMIT} cycles (first: {branch} "
                  f"at cycle {cycle}, {cost} cycles)")
+    if not again_counts:
+        text += (f"; straight code behind trained taken branches loses "
+                 f"{sum(cycles for _, _, cycles in straight)} cycles, expected none")
+        if straight:
+            routine, k, cycles = straight[0]
+            text += (f" (first: {routine}, packet {run.retired[k][1]:06x} retired at cycle "
+                     f"{run.retired[k][0]}, expected {run.retired[k - 1][0] + 1})")
+        text += (f"; not judged: {held} cycles of branches held in D behind trained taken branches, "
+                 f"{restart} cycles from the second packet behind a fall-through to the next "
+                 f"branch")
     if lossy:
-        text += "; branches with losses: " + ", ".join(lossy[:12])
+        text += "; losses in: " + ", ".join(lossy[:12])
         if len(lossy) > 12:
             text += f" and {len(lossy) - 12} more"
     detail = "".join(f"\n    {row}" for row in rows
                      if row.split(" ", 1)[0] in lossy or len(routines) == 1)
-    return measured > 0 and not failures and not falls, text + detail
+    return measured > 0 and not failures and not falls and not straight, text + detail
 
 
 def bcc_exit_ret(run):
