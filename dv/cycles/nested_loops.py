@@ -109,9 +109,10 @@ def program(external):
 
 
 # SWEEP
-# Every routine loops_N nests LEVELS loops, level 1 the outermost, each closed at bN_K by a
-# bcc.nz to lK_N. Level K loads its counter tK before lK_N, the loop starts with a packet of
-# TARGET bytes, and GAP nop packets lie between its sub and its branch.
+# Every routine loops_N nests two or three loops, level 1 the outermost, and level K is closed
+# at bK_N by a bcc.nz to lK_N. Each level loads its counter before lK_N, starts with a packet
+# of 1 to 6 bytes, and has 0 to 3 nop packets between its sub and its branch, one count for the
+# innermost level and one for the others.
 SWEEP_SEED = 39
 SWEEP_GAPS = range(4)
 SWEEP_INNER = range(1, 5)
@@ -227,8 +228,8 @@ def programs():
         yield "bcc_sweep%d.s" % levels, sweep_program(levels, False)
         yield "bcc_sweep%d_ext.s" % levels, sweep_program(levels, True)
     yield "bcc_nest2_408.s", nest_408((24, 3), (0, 1), (4, 1))
-    for middle in (1, 2, 3):
-        yield "bcc_nest3_408_%d.s" % middle, nest_408((8, 3, middle), (0, 0, 1), (4, 4, 1))
+    for inner in (1, 2, 3):
+        yield "bcc_nest3_408_%d.s" % inner, nest_408((8, 3, inner), (0, 0, 1), (4, 4, 1))
 
 
 def main():
