@@ -2,6 +2,7 @@
 """Cycle checks of the specification's examples, measured from the retirement trace.
 
 Usage: cycles.py BENCH OUT_DIR [PLUSARGS...]
+RUN_JOBS programs run at a time (1 by default).
 """
 import concurrent.futures
 import os
