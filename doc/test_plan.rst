@@ -456,6 +456,27 @@ there. ``cache_penalty_into_refill`` mispredicts into the line being refilled an
 ``cache_penalty_into_miss`` into a missing line while another refill runs. Their figures are
 printed and not bounded, and the runs are compared with the model. The generated programs without
 a line in their name run at the default memory traffic and at the slow one (seeds 1 and 3).
+
+Further generated programs sweep the phase of such an unused refill against the mispredict, and
+run at seeds 0, 1, 2, 3, 5 and 6, which give every traffic shape of the memory model. In
+``cache_penalty_phase_N`` a branch predicted not taken ends N words before the unused line. In
+``cache_penalty_btb_N`` a forward branch that the BTB predicts taken after two taken passes falls
+through, while fetch follows its target into the unused line N words later. In
+``cache_penalty_after_N`` the unused refill is started by the wrong path of an earlier mispredict,
+and a second branch N packets after that one's target is mispredicted while the refill runs.
+``cache_penalty_refill_1b0280`` places ``cache_penalty_refill`` at 0x1b0280, and
+``cache_penalty_refill_loop`` calls that routine from a loop in external code, taking the branch
+on every other call, and bounds each of its mispredicts from the third pass on. From the bus log
+the runner gives each measured branch the phase of the last refill at its retirement (before its
+first beat, between its beats, writing its line, just after it) and prints the worst penalty of
+each phase.
+
+The ``cache_penalty_miss_*`` programs check that a correctly predicted branch does not make a real
+miss on its own path dearer. Each has a twin with a plain packet or a ``b.l`` in the branch's
+place, and the span from the routine's first packet to the first packet of the missing line may
+be at most three cycles longer than in the twin, the words of the branch's alternate fill that
+fetch reads ahead of sequential fetch. The bound is checked at seed 2, whose memory answers with a
+fixed latency. At seeds 1 and 3 both figures are printed.
 ``make test-kernels`` runs the FIR, FFT and correlation kernels of
 ``dv/tests/cases/kernels`` on the design, compares their outputs bit-exact with NumPy integer models
 and measures the FIR's MACs per cycle.

@@ -2,7 +2,9 @@
 """Writes the mispredict penalty programs of dv/tests/cases/top, one per target byte offset and
 packet length, for the ITCM (penalty_O_L.s) and for resident cache lines (cache_penalty_O_L.s),
 and the mispredicts made while the cache refills a line (cache_penalty_dead_*.s,
-cache_penalty_into_*.s).
+cache_penalty_into_*.s, cache_penalty_phase_*.s, cache_penalty_btb_*.s, cache_penalty_after_*.s,
+cache_penalty_refill_*.s),
+and the misses on a correctly predicted path with their straight twins (cache_penalty_miss_*.s).
 With --check it only compares the committed programs with what it would write."""
 
 import argparse
@@ -177,10 +179,10 @@ FILL_GAPS = range(4)  # packets between the two branches
 FILL_SHIFTS = (0, 4)  # bytes from the second branch's end to the end of its line
 
 
-def dead_program(comment, evict_lines, caller, body):
+def dead_program(comment, evict_lines, caller, body, seeds=DEAD_SEEDS):
     text = ["; %s\n" % line for line in comment]
     text += [
-        "; seeds: %s\n" % DEAD_SEEDS,
+        "; seeds: %s\n" % seeds,
         "        .equ ICCTRL, 0x8310\n",
         "        .equ WAY_BYTES, ICACHE_KB * 512\n",
         "        .org 0\n",
@@ -320,6 +322,287 @@ def into_miss_program():
     return dead_program(comment, [dead, missing], "call.l ext", body)
 
 
+# cache_penalty_refill placed at 0x1b0280, whose lines fall in the same sets as at 0x100280
+def refill_far_program():
+    base = 0x1B0280
+    dead = base + 3 * LINE
+    comment = [
+        "Mispredict from resident lines while fetch refills a line that neither path needs: the",
+        "bcc at 0x%06x, predicted not taken, is taken on the last pass to 0x%06x, while" % (
+            base + 13, base + 19),
+        "sequential fetch refills the line at 0x%06x, which two calls into its set take out" % dead,
+        "of the cache between the passes.",
+    ]
+    body = ["\n", "        .org 0x%06x\n" % base, "ext:    nop\n"]
+    body += nops_to(base + 1, base + 13)
+    body.append("        bcc.z r6, fwd                   ; mispredicted on the last pass\n")
+    body += nops_to(base + 17, base + 19)
+    body += ["fwd:    add #1, r3\n", "        ret\n"]
+    return dead_program(comment, [dead], "call.l ext", body, "1 2 3")
+
+
+# The same input in a loop in external code, which takes the line out of the cache on every
+# pass and takes the branch on every other pass
+LOOP_PASSES = 6
+
+
+def refill_loop_program():
+    base = 0x1B0280
+    dead = base + 3 * LINE
+    text = [
+        "; Mispredicts from resident lines in a loop in external code while fetch refills a line\n",
+        "; that neither path needs: each pass of the loop at 0x1b0400 calls the routine with the\n",
+        "; bcc at 0x%06x not taken and then taken to 0x%06x, and after each call two calls\n"
+        % (base + 13, base + 19),
+        "; into the set of the line at 0x%06x take it out of the cache, so sequential fetch\n" % dead,
+        "; refills it behind the branch on every call.\n",
+        "; seeds: 1 2 3\n",
+        "        .equ ICCTRL, 0x8310\n",
+        "        .equ WAY_BYTES, ICACHE_KB * 512\n",
+        "        .org 0\n",
+        "        ld #DTCM_WORDS - 0x100, sp\n",
+        "        ld #2, t0\n",
+        "        st t0, *(ICCTRL)                ; cache enable\n",
+        "        call.l main\n",
+        "halt:   b halt\n",
+        "\n",
+        "        .org 0x1b0400\n",
+        "main:   ld #%d, t1\n" % LOOP_PASSES,
+        "loop:   ld #1, r6\n",
+        "        call.l ext\n",
+        "        call.l 0x%06x + WAY_BYTES\n" % dead,
+        "        call.l 0x%06x + 2 * WAY_BYTES\n" % dead,
+        "        ld #0, r6\n",
+        "        call.l ext\n",
+        "        call.l 0x%06x + WAY_BYTES\n" % dead,
+        "        call.l 0x%06x + 2 * WAY_BYTES\n" % dead,
+        "        sub #1, t1\n",
+        "        nop\n",
+        "        nop\n",
+        "        bcc.nz t1, loop\n",
+        "        ret\n",
+        "\n",
+        "        .org 0x%06x\n" % base,
+        "ext:    nop\n",
+    ]
+    text += nops_to(base + 1, base + 13)
+    text.append("        bcc.z r6, fwd                   ; mispredicted on every pass from the third\n")
+    text += nops_to(base + 17, base + 19)
+    text += ["fwd:    add #1, r3\n", "        ret\n"]
+    for way in (1, 2):
+        text += ["\n",
+                 "        .org 0x%06x + %sWAY_BYTES\n" % (dead, "2 * " if way == 2 else ""),
+                 "        ret\n"]
+    return "".join(text)
+
+
+# Programs driven by a list of passes through ext: a value of r6 for each call, "evict" for the
+# two calls that take the dead lines out of the cache
+SWEEP_SEEDS = "0 1 2 3 5 6"
+
+
+def pass_program(comment, evict_lines, passes, body, seeds=SWEEP_SEEDS, extra_calls=()):
+    text = ["; %s\n" % line for line in comment]
+    text += [
+        "; seeds: %s\n" % seeds,
+        "        .equ ICCTRL, 0x8310\n",
+        "        .equ WAY_BYTES, ICACHE_KB * 512\n",
+        "        .org 0\n",
+        "        ld #DTCM_WORDS - 0x100, sp\n",
+        "        ld #2, t0\n",
+        "        st t0, *(ICCTRL)                ; cache enable\n",
+    ]
+    for step in passes:
+        if step == "evict":
+            for line in evict_lines:
+                text += ["        call.l 0x%06x + WAY_BYTES\n" % line,
+                         "        call.l 0x%06x + 2 * WAY_BYTES\n" % line]
+        elif step == "extra":
+            text += ["        call.l %s\n" % label for label in extra_calls]
+        else:
+            text += ["        ld #%d, r6\n" % step, "        call.l ext\n"]
+    text.append("halt:   b halt\n")
+    text += body
+    for line in evict_lines:
+        for way in (1, 2):
+            text += ["\n",
+                     "        .org 0x%06x + %sWAY_BYTES\n" % (line, "2 * " if way == 2 else ""),
+                     "        ret\n"]
+    return "".join(text)
+
+
+# Phase of a dead refill against a mispredict predicted not taken: the branch ends WORDS words
+# before the dead line, so sequential fetch reaches that line from long before the branch
+# resolves to after it, and the seeds give every traffic shape of the memory model
+PHASE_DEAD = 0x1002C0
+PHASE_WORDS = (0, 1, 2, 3, 4, 5, 6, 8, 10, 12, 14)
+
+
+def phase_program(words):
+    branch = PHASE_DEAD - 4 * words - 4
+    target = PHASE_DEAD + LINE + 3
+    comment = [
+        "Mispredict from resident lines beside a dead refill: the bcc at 0x%06x, predicted not"
+        % branch,
+        "taken, is taken on the last pass to 0x%06x in the line after the one at 0x%06x, which"
+        % (target, PHASE_DEAD),
+        "sequential fetch reaches %d word(s) after the branch and which two calls into its set"
+        % words,
+        "take out of the cache between the passes.",
+    ]
+    body = ["\n", "        .org 0x%06x\n" % DEAD_BASE, "ext:    nop\n"]
+    body += nops_to(DEAD_BASE + 1, branch)
+    body.append("        bcc.z r6, fwd                   ; mispredicted on the last pass\n")
+    body += nops_to(branch + 4, target)
+    body += ["fwd:    add #1, r3\n", "        ret\n"]
+    return pass_program(comment, [PHASE_DEAD], [1, "evict", 0], body)
+
+
+# A forward bcc that the BTB predicts taken after two taken passes and that falls through on the
+# last one: its predicted path runs from the target into the dead line, WORDS words after the
+# target's word, and its fall-through is the alternate path
+BTB_BRANCH = 0x10028C
+BTB_TARGET_LINE = 0x100300
+BTB_WORDS = (0, 1, 2, 3, 4, 6, 8)
+
+
+def btb_program(words):
+    dead = BTB_TARGET_LINE + 2 * LINE
+    target = dead - 4 * words - 4
+    comment = [
+        "Mispredict of a bcc that the BTB predicts taken, from resident lines beside a dead",
+        "refill: the bcc at 0x%06x is taken to 0x%06x on two passes and falls through on the"
+        % (BTB_BRANCH, target),
+        "last one. Fetch follows the BTB and reaches the line at 0x%06x %d word(s) after the"
+        % (dead, words),
+        "target's word. Two calls into its set take that line out of the cache between the passes.",
+    ]
+    body = ["\n", "        .org 0x%06x\n" % DEAD_BASE, "ext:    nop\n"]
+    body += nops_to(DEAD_BASE + 1, BTB_BRANCH)
+    body.append("        bcc.z r6, fwd                   ; mispredicted on the last pass\n")
+    body += ["        add #1, r2\n", "        ret\n"]
+    body += ["\n", "        .org 0x%06x\n" % target, "fwd:    add #1, r3\n"]
+    body += nops_to(target + 4, dead + LINE - 1)
+    body.append("        ret\n")
+    return pass_program(comment, [dead], [1, 0, 0, "evict", 1], body)
+
+
+# A dead refill started on the wrong path of an earlier mispredict: the first bcc ends the line
+# before the dead one and is taken on the last pass to a resident line, where a second bcc,
+# GAP packets later, is mispredicted while that refill still runs
+AFTER_GAPS = (0, 1, 2, 3, 4, 6)
+
+
+def after_program(gap):
+    dead = DEAD_BASE + LINE
+    first = dead - 4
+    landing = DEAD_BASE + 4 * LINE + 6
+    second = landing + gap
+    target = second + 4 + 7
+    comment = [
+        "Mispredict from resident lines beside a refill that an earlier wrong path started: the",
+        "bcc at 0x%06x, predicted not taken, is taken on the last pass to 0x%06x, after its" % (
+            first, landing),
+        "predicted path has missed the line at 0x%06x. The bcc at 0x%06x, %d packet(s) later, is"
+        % (dead, second, gap),
+        "taken to 0x%06x, mispredicted too. Two calls into the dead line's set take it out of the"
+        % target,
+        "cache between the passes.",
+    ]
+    body = ["\n", "        .org 0x%06x\n" % DEAD_BASE, "ext:    nop\n"]
+    body += nops_to(DEAD_BASE + 1, first)
+    body.append("        bcc.z r6, land                  ; mispredicted on the last pass\n")
+    body += nops_to(first + 4, landing)
+    body.append("land:   nop\n")
+    body += nops_to(landing + 1, second)
+    body.append("        bcc.z r6, fwd                   ; mispredicted on the last pass\n")
+    body += nops_to(second + 4, target)
+    body += ["fwd:    add #1, r3\n", "        ret\n"]
+    return pass_program(comment, [dead], [1, "evict", 0], body)
+
+
+# A correctly predicted branch whose own path misses a line, and its twin with a plain packet of
+# the same length in the branch's place. The branch must add no cycle to the miss. Four-byte
+# packets keep fetch from running far ahead, so that the miss shows in the retirement times.
+MISS_DEAD = 0x1002C0
+MISS_WORDS = (0, 1, 2, 4, 8)
+MISS_SEEDS = "1 2 3"
+MISS_START = "ext:    nop                             ; the miss is measured from here\n"
+
+
+def words_to(start, end):
+    """Nops up to a word boundary, then one four-byte packet per word"""
+    aligned = min(end, (start + 3) // 4 * 4)
+    return nops_to(start, aligned) + ["        ld #0x44, t1\n"] * ((end - aligned) // 4)
+
+
+def miss_nt_program(words, twin):
+    branch = MISS_DEAD - 4 * words - 4
+    target = 0x100380
+    comment = [
+        "Miss on the path of a correctly predicted branch: the bcc at 0x%06x, predicted and" % branch,
+        "never taken, falls through into the line at 0x%06x %d word(s) later, which two calls"
+        % (MISS_DEAD, words),
+        "into its set take out of the cache between the passes. Its target is resident.",
+    ]
+    if twin:
+        comment = [
+            "Twin of cache_penalty_miss_nt_%d: a plain packet of four bytes stands in place of" % words,
+            "the bcc at 0x%06x, so the miss of the line at 0x%06x costs what it costs in straight"
+            % (branch, MISS_DEAD),
+            "code.",
+        ]
+    body = ["\n", "        .org 0x%06x\n" % DEAD_BASE, MISS_START]
+    body += words_to(DEAD_BASE + 1, branch)
+    if twin:
+        body.append("        ld #0x44, t1                    ; plain, its path misses the cache\n")
+    else:
+        body.append("        bcc.z r6, fwd                   ; predicted, its path misses the cache\n")
+    body += words_to(branch + 4, MISS_DEAD)
+    body.append("        add #1, r2                      ; first packet of the missing line\n")
+    body += nops_to(MISS_DEAD + 2, MISS_DEAD + 8)
+    body.append("        ret\n")
+    body += ["\n", "        .org 0x%06x\n" % target, "fwd:    add #1, r3\n", "        ret\n"]
+    return pass_program(comment, [MISS_DEAD], [1, "extra", "evict", 1], body, MISS_SEEDS,
+                        ["fwd"])
+
+
+def miss_btb_program(words, twin):
+    branch = BTB_BRANCH
+    dead = BTB_TARGET_LINE + 2 * LINE
+    target = dead - 4 * words - 4
+    comment = [
+        "Miss on the path of a correctly predicted branch: the bcc at 0x%06x is taken to 0x%06x"
+        % (branch, target),
+        "on every pass, and the BTB predicts it from the third. Its path runs into the line at",
+        "0x%06x %d word(s) after the target's word, which two calls into its set take out of"
+        % (dead, words),
+        "the cache before the last pass. Its fall-through is resident.",
+    ]
+    if twin:
+        comment = [
+            "Twin of cache_penalty_miss_btb_%d: a b.l to 0x%06x stands in place of the bcc at"
+            % (words, target),
+            "0x%06x, so the miss of the line at 0x%06x costs what it costs behind a jump that the"
+            % (branch, dead),
+            "BTB predicts.",
+        ]
+    body = ["\n", "        .org 0x%06x\n" % DEAD_BASE, MISS_START]
+    body += nops_to(DEAD_BASE + 1, branch)
+    if twin:
+        body.append("        b.l fwd                         ; plain, its path misses the cache\n")
+    else:
+        body.append("        bcc.z r6, fwd                   ; predicted, its path misses the cache\n")
+    body += ["        add #1, r2\n", "        ret\n"]
+    body += ["\n", "        .org 0x%06x\n" % target, "fwd:    add #1, r3\n"]
+    body += words_to(target + 4, dead)
+    body.append("        add #1, r4                      ; first packet of the missing line\n")
+    body += nops_to(dead + 2, dead + 8)
+    body.append("        ret\n")
+    passes = [0, 0, 0, "evict", 0] if twin else [1, 0, 0, 0, "evict", 0]
+    return pass_program(comment, [dead], passes, body, MISS_SEEDS)
+
+
 def programs():
     for offset in OFFSETS:
         for length in PACKETS:
@@ -337,6 +620,19 @@ def programs():
     yield "cache_penalty_dead_itcm.s", dead_itcm_program()
     yield "cache_penalty_into_refill.s", into_refill_program()
     yield "cache_penalty_into_miss.s", into_miss_program()
+    yield "cache_penalty_refill_1b0280.s", refill_far_program()
+    yield "cache_penalty_refill_loop.s", refill_loop_program()
+    for words in PHASE_WORDS:
+        yield "cache_penalty_phase_%d.s" % words, phase_program(words)
+    for words in BTB_WORDS:
+        yield "cache_penalty_btb_%d.s" % words, btb_program(words)
+    for gap in AFTER_GAPS:
+        yield "cache_penalty_after_%d.s" % gap, after_program(gap)
+    for words in MISS_WORDS:
+        yield "cache_penalty_miss_nt_%d.s" % words, miss_nt_program(words, False)
+        yield "cache_penalty_miss_nt_%d_twin.s" % words, miss_nt_program(words, True)
+        yield "cache_penalty_miss_btb_%d.s" % words, miss_btb_program(words, False)
+        yield "cache_penalty_miss_btb_%d_twin.s" % words, miss_btb_program(words, True)
 
 
 def main():
