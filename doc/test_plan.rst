@@ -391,6 +391,17 @@ call each nest twice. Once the BTB has seen a branch taken, a taken pass may los
 the second packet at its target. Inner branches are measured on passes whose last resolution was
 taken, and in external memory only the second call is measured. ``bcc_exit_ret`` falls out of a
 trained loop straight into a ``ret`` and checks that mispredict against the limit.
+``bcc_nest_marks`` (also written by ``dv/cycles/nested_loops.py``) runs the two-level nest of
+three inner passes whose inner exit fill holds the trained outer branch, measured as in
+``bcc_nests``, and three nests whose exit fill holds a branch that changes direction between
+calls: an outer branch that falls through after 1 to 3 passes, a forward ``bcc`` taken in some
+calls only, and a forward ``bcc`` that leaves a loop closed by ``b``. There each resolution is
+compared with a two-bit counter trained on the branch's own resolutions, as the BTB is taken to
+forget in ``ccall_loop``. A taken pass that the counter predicts may lose no cycle up to the
+second packet at its target, and a forward branch that the counter does not predict may lose
+none when it falls through. ``bcc_nest_fills`` measures in the same way the taken passes of the
+inner branch of the nest with the forward ``bcc``, where three alternate fills share the two
+buffers on every outer pass.
 
 ``make test-adc`` streams echo blocks from an ADC model through the slave into a DTCM ring with
 a flag and an acknowledge per block. The firmware runs the correlation kernel on each block,

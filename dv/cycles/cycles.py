@@ -40,7 +40,7 @@ SLOW_STEADY = 6
 NESTED_PASSES = 24
 NESTED_VARIANTS = 4
 # Cases that check another case's program
-PROGRAM = {"bcc_next_taken": "bcc_next"}
+PROGRAM = {"bcc_next_taken": "bcc_next", "bcc_nest_fills": "bcc_nest_marks"}
 
 
 class Run:
@@ -352,6 +352,68 @@ def nested(run, external):
     return measured > 0 and not failures and not falls, text
 
 
+def counted(run, branches):
+    """Measures each branch's resolutions against a two-bit counter that starts weakly taken at
+    the first taken one, as the BTB is taken to learn and forget in the other cases (two passes,
+    see ccall_loop). A pass predicted taken, where measured, loses no cycle up to the second
+    packet at its target, a forward branch that falls through while not predicted loses none,
+    and any other fall-through costs at most a mispredict."""
+    failures, mispredicts, measured = [], [], 0
+    for branch, target, measure_taken in branches:
+        target_pc = run.labels[target]
+        forward = target_pc > run.labels[branch]
+        counter = None
+        for i in run.indices(branch):
+            taken = run.retired[i + 1][1] == target_pc
+            predicted = counter is not None and counter >= 2
+            cost = run.retired[i + 1][0] - run.retired[i][0] - 1
+            lost = 0
+            if taken and predicted and measure_taken:
+                measured += 1
+                lost = run.retired[i + 2][0] - run.retired[i][0] - 2
+            elif not taken and not predicted and forward:
+                measured += 1
+                lost = cost
+            elif not taken and cost > MISPREDICT_LIMIT:
+                mispredicts.append(f"{branch} at cycle {run.retired[i][0]}: {cost} cycles")
+            if lost:
+                failures.append(f"{branch} ({'taken' if taken else 'not taken'}) at cycle "
+                                f"{run.retired[i][0]}: {lost} lost")
+            if taken:
+                counter = 2 if counter is None else min(counter + 1, 3)
+            elif counter is not None:
+                counter = max(counter - 1, 0)
+    text = f"{measured} measured passes, {len(failures)} lose cycles"
+    if failures:
+        text += f" (first: {failures[0]})"
+    if mispredicts:
+        text += (f"; {len(mispredicts)} fall-through passes above {MISPREDICT_LIMIT} cycles "
+                 f"(first: {mispredicts[0]})")
+    return measured > 0 and not failures and not mispredicts, text
+
+
+def bcc_nest_marks(run):
+    # Routine nest_0_3 is measured as in bcc_nests. In routines vary, fwd and leave a branch
+    # changes direction across calls. The inner branches of vary and leave and the outer branch
+    # of vary are measured on their taken passes, and the forward branches of fwd and leave on
+    # their fall-throughs. The taken passes of fwd's forward and outer branches come within
+    # three packets of the inner branch's mispredict, with two alternate fills to read, and are
+    # not measured here. Those of fwd's inner branch are measured in bcc_nest_fills.
+    ok, text = nested(run, False)
+    counted_ok, counted_text = counted(run, (
+        ("obranch_vary", "outer_vary", True), ("ibranch_vary", "inner_vary", True),
+        ("obranch_fwd", "outer_fwd", False), ("ibranch_fwd", "inner_fwd", False),
+        ("fbranch_fwd", "over_fwd", False), ("ibranch_leave", "inner_leave", True),
+        ("xbranch_leave", "exit_leave", False)))
+    return ok and counted_ok, f"{text}; vary, fwd and leave: {counted_text}"
+
+
+def bcc_nest_fills(run):
+    # The inner branch of fwd, whose exit path holds two more conditional branches, so that three
+    # alternate fills share the two buffers on every outer pass
+    return counted(run, (("ibranch_fwd", "inner_fwd", True),))
+
+
 def bcc_exit_ret(run):
     last = run.indices("branch")[-1]
     cost = run.retired[last + 1][0] - run.retired[last][0] - 1
@@ -387,6 +449,8 @@ CASES = [
     ("bcc_exit_ret", bcc_exit_ret),
     ("bcc_nests", bcc_nests),
     ("bcc_nests_ext", bcc_nests_ext),
+    ("bcc_nest_marks", bcc_nest_marks),
+    ("bcc_nest_fills", bcc_nest_fills),
 ]
 
 

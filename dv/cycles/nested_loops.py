@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Writes dv/tests/cases/cycles/bcc_nests.s (ITCM) and bcc_nests_ext.s (external memory with
-the cache enabled), nests of loops closed by bcc.nz, one routine per variant, each called twice.
+the cache enabled), nests of loops closed by bcc.nz, one routine per variant, each called twice,
+and bcc_nest_marks.s (ITCM), two-level nests whose inner exit fill holds a branch that the BTB
+learns and forgets.
 With --check it only compares the committed programs with what it would write."""
 
 import argparse
@@ -18,6 +20,14 @@ INNER_PASSES = (1, 2, 3)
 DEEP_OUTER = 8
 DEEP_MIDDLE = 3
 DEEP_GAPS = (0, 2)
+# bcc_nest_marks.s: inner passes, the outer passes of each call of the routine whose outer
+# branch the BTB stops and starts predicting, and the forward branch's condition in each call
+# of the routine whose exit fill holds a forward branch (3 outer passes a call)
+MARK_INNER = 3
+VARY_PASSES = (3, 1, 3, 1, 2, 3)
+FORWARD_TAKEN = (1, 1, 0, 0, 1)
+FORWARD_OUTER = 3
+LEAVE_CALLS = 4
 ROUTINE_ALIGN = 0x40
 ENTRY_OFFSET = 8  # first packet 8 bytes into its line, as at 0x408
 EXT_BASE = 0x100000
@@ -69,6 +79,94 @@ def routine_three(name, gap, inner):
            "        ret"])
 
 
+def routine_vary():
+    return ["vary:   nop",
+            "outer_vary: ld #%d, t3" % MARK_INNER,
+            "inner_vary: nop",
+            "        sub #1, t3",
+            "        nop",
+            "ibranch_vary: bcc.nz t3, inner_vary",
+            "        sub #1, t1",
+            "obranch_vary: bcc.nz t1, outer_vary",
+            "        nop",
+            "        ret"]
+
+
+def routine_forward():
+    return ["fwd:    nop",
+            "outer_fwd: ld #%d, t3" % MARK_INNER,
+            "inner_fwd: nop",
+            "        sub #1, t3",
+            "        nop",
+            "ibranch_fwd: bcc.nz t3, inner_fwd",
+            "        nop",
+            "fbranch_fwd: bcc.nz t2, over_fwd",
+            "        nop",
+            "over_fwd: sub #1, t1",
+            "obranch_fwd: bcc.nz t1, outer_fwd",
+            "        nop",
+            "        ret"]
+
+
+def routine_leave():
+    return ["leave:  nop",
+            "outer_leave: ld #%d, t3" % MARK_INNER,
+            "inner_leave: nop",
+            "        sub #1, t3",
+            "        nop",
+            "ibranch_leave: bcc.nz t3, inner_leave",
+            "        sub #1, t1",
+            "xbranch_leave: bcc.z t1, exit_leave",
+            "        b outer_leave",
+            "exit_leave: nop",
+            "        ret"]
+
+
+def aligned(lines, offset=ENTRY_OFFSET):
+    return (["        .align 0x%x\n" % ROUTINE_ALIGN] + ["        nop\n"] * offset
+            + [line + "\n" for line in lines])
+
+
+def marks_program():
+    name = "0_%d" % MARK_INNER
+    text = [
+        "; Two-level nests of bcc.nz loops in the ITCM whose inner exit fill holds a branch\n",
+        "; that the BTB learns and forgets. Routine nest_%s runs %d outer passes of an inner\n"
+        % (name, OUTER_PASSES),
+        "; loop of %d passes and is called twice. Routine vary runs the same nest, at the same\n"
+        % MARK_INNER,
+        "; offsets, with the outer passes in t1. It is called with %s outer\n"
+        % ", ".join(str(passes) for passes in VARY_PASSES),
+        "; passes, so that the BTB stops and starts predicting its outer branch. Routine fwd\n",
+        "; runs %d outer passes of the same inner loop, whose exit fill ends at a forward bcc on\n"
+        % FORWARD_OUTER,
+        "; t2. It is called with t2 = %s, so that the fill is kept with and\n"
+        % ", ".join(str(taken) for taken in FORWARD_TAKEN),
+        "; without the forward branch's mark. Routine leave closes its outer loop with a b and\n",
+        "; leaves it by a forward bcc in the inner exit fill, taken on the last of %d passes.\n"
+        % FORWARD_OUTER,
+        "; It is called %d times.\n" % LEAVE_CALLS,
+        "        ld #DTCM_WORDS - 0x100, sp\n",
+        "        call nest_%s\n" % name,
+        "        call nest_%s\n" % name,
+    ]
+    for passes in VARY_PASSES:
+        text += ["        ld #%d, t1\n" % passes, "        call vary\n"]
+    for taken in FORWARD_TAKEN:
+        text += ["        ld #%d, t1\n" % FORWARD_OUTER, "        ld #%d, t2\n" % taken,
+                 "        call fwd\n"]
+    for _ in range(LEAVE_CALLS):
+        text += ["        ld #%d, t1\n" % FORWARD_OUTER, "        call leave\n"]
+    text.append("halt:   b halt\n")
+    text.append("\n")
+    text += aligned(routine_two(name, 0, MARK_INNER))
+    # The one-byte nop at vary puts outer_vary where outer_0_3 is
+    text += aligned(routine_vary(), ENTRY_OFFSET + 3)
+    text += aligned(routine_forward(), ENTRY_OFFSET + 3)
+    text += aligned(routine_leave(), ENTRY_OFFSET + 3)
+    return "".join(text)
+
+
 def routines():
     for name, gap, inner in two_level():
         yield "nest_" + name, routine_two(name, gap, inner)
@@ -99,15 +197,14 @@ def program(external):
     if external:
         text.append("        .org 0x%06x\n" % EXT_BASE)
     for _, lines in routines():
-        text.append("        .align 0x%x\n" % ROUTINE_ALIGN)
-        text += ["        nop\n"] * ENTRY_OFFSET
-        text += [line + "\n" for line in lines]
+        text += aligned(lines)
     return "".join(text)
 
 
 def programs():
     yield "bcc_nests.s", program(False)
     yield "bcc_nests_ext.s", program(True)
+    yield "bcc_nest_marks.s", marks_program()
 
 
 def main():
