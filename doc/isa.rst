@@ -745,12 +745,14 @@ When a ``bcc`` to another address or a ``ccall`` reaches the head of the queue, 
 first three words of the path that is not predicted into one of two alternate buffers, one word
 per cycle, ahead of sequential fetch and after the words of an older fill. A mispredict restarts
 the queue from that buffer, unless the queue holds the three words at the target as well.
-A buffer keeps the words that have arrived after its branch has left, and a later fill of the
-same path, such as the exit of a loop, takes them, makes its first request and requests only
-the words it lacks.
-``isync`` and any slave or debug access to the ITCM drop the kept words, and so does a taken
-branch that the BTB learns with its last byte among them, so that the next fill fetches them with
-the branch's BTB mark.
+A buffer keeps the words that have arrived after its branch has left, with their BTB marks,
+and a later fill of the same path, such as the exit of a loop, takes them, makes its first
+request and requests only the words it lacks. A fill that a BTB mark ended early is kept as it
+was, so the later fill also goes on at that mark's target.
+``isync`` and any slave or debug access to the ITCM drop the kept words. So does any change of
+the BTB's prediction for a branch whose last byte lies among them (a new entry, an entry that
+starts or stops predicting taken, a new target or the eviction of an entry that predicts
+taken), so that kept words never carry a prediction the BTB would not give now.
 
 D holds a conditional branch while more than four words of its own fill and of an older fill are
 still to be read, so that the last word arrives by the time the branch resolves in R. The limit

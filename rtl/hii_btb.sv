@@ -18,7 +18,13 @@ module hii_btb
     output pc_t        predict_target_o,
 
     // resolved branch from R
-    input btb_update_t update_i
+    input btb_update_t update_i,
+
+    // look-up answers changed by the update of the cycle before
+    output logic change_o,
+    output pc_t  change_byte_o,  // last byte of the updated branch
+    output logic evict_o,
+    output pc_t  evict_byte_o    // last byte of the evicted taken entry
 );
 
   localparam int unsigned WordAddrWidth = PcWidth - 2;
@@ -171,6 +177,53 @@ module hii_btb
       entry_q[match_index].target <= update_i.target;
     end
   end
+
+  // PREDICTION CHANGES
+  // An update changes a look-up only when it allocates, moves a counter across the taken
+  // threshold, gives a taken entry a new target or evicts a taken entry
+  logic [Entries-1:0] crossing;
+  logic [Entries-1:0] retarget;
+  logic changed;
+  logic evicted;
+  pc_t victim_byte;
+  logic change_q;
+  pc_t change_byte_q;
+  logic evict_q;
+  pc_t evict_byte_q;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      crossing[i] = update_match[i] && counter_q[i] == (update_i.taken ? 2'd1 : 2'd2);
+      retarget[i] = update_match[i] && update_i.taken && counter_q[i][1] &&
+          entry_q[i].target != update_i.target;
+    end
+    changed = allocate || (update_i.valid && |(crossing | retarget));
+    evicted = allocate && !any_free && counter_q[victim_q][1];
+    victim_byte = {entry_q[victim_q].word, entry_q[victim_q].offset};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_q      <= 1'b0;
+      change_byte_q <= '0;
+      evict_q       <= 1'b0;
+      evict_byte_q  <= '0;
+    end else begin
+      change_q <= changed;
+      evict_q  <= evicted;
+      if (changed) begin
+        change_byte_q <= last_byte;
+      end
+      if (evicted) begin
+        evict_byte_q <= victim_byte;
+      end
+    end
+  end
+
+  assign change_o = change_q;
+  assign change_byte_o = change_byte_q;
+  assign evict_o = evict_q;
+  assign evict_byte_o = evict_byte_q;
 
   // ASSERTIONS
   `HII_ASSERT(BtbUpdateLength, update_i.valid |-> update_i.len != 3'd0, clk_i, rst_ni)

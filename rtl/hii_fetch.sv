@@ -157,6 +157,10 @@ module hii_fetch
   logic [1:0] btb_offset;
   pc_t btb_target;
   logic btb_flush;
+  logic btb_change;
+  pc_t btb_change_byte;
+  logic btb_evict;
+  pc_t btb_evict_byte;
 
   assign btb_flush = redirect_i.valid && redirect_i.kind == RedirSync;
 
@@ -170,7 +174,11 @@ module hii_fetch
       .predict_o       (btb_predict),
       .predict_offset_o(btb_offset),
       .predict_target_o(btb_target),
-      .update_i        (btb_update_i)
+      .update_i        (btb_update_i),
+      .change_o        (btb_change),
+      .change_byte_o   (btb_change_byte),
+      .evict_o         (btb_evict),
+      .evict_byte_o    (btb_evict_byte)
   );
 
   hii_iq #(
@@ -274,11 +282,11 @@ module hii_fetch
   // the words that have landed from either buffer and requests only the rest, instead of
   // fetching them again, which is what a loop branch does on every pass. The match stays off
   // the path to the fetch port: the fill's first request is made anyway and dropped. Words
-  // still in flight for the buffer that is reused are dropped and requested again. Only fills
-  // without a BTB mark are kept, and isync drops them. A slave or debug access to the ITCM
-  // drops them too, and no fill is kept that starts before a partial write has had time to
-  // land, so that kept words are never older than the words a redirect outside the queue
-  // fetches.
+  // still in flight for the buffer that is reused are dropped and requested again. A fill is
+  // kept with its BTB marks, and with its length and after address when a mark ended it.
+  // isync drops it. A slave or debug access to the ITCM drops it too, and no fill is kept that
+  // starts before a partial write has had time to land, so that kept words are never older
+  // than the words a redirect outside the queue fetches.
   settle_t          quiet_q;
   settle_t          quiet_d;
   logic       [1:0] kept_q;
@@ -292,32 +300,31 @@ module hii_fetch
   assign quiet = 32'(quiet_q) == WriteSettle && !itcm_ext_i;
 
   // BTB LEARNING IN KEPT WORDS
-  // Kept words carry the marks of the look-ups made when they were fetched. A taken update of
-  // the BTB whose branch ends inside a buffer's words drops its keep, so that the next fill
-  // fetches them again with the new mark. The update is registered first and compared with
-  // the buffers one cycle later, off the look-up path. The BTB holds it from that cycle too, so
-  // a fill of that cycle is not reused.
+  // Kept words carry the marks of the look-ups made when they were fetched. A change of the
+  // BTB's answer for a branch that ends inside a buffer's words drops its keep, so that the
+  // next fill fetches them again with the answer the BTB gives now. The BTB registers the
+  // change, which is compared with the buffers a cycle later, off the look-up path. Look-ups
+  // see the change from that cycle too, so the keep of a fill that starts in the cycle of the
+  // update is dropped as well, and a fill that starts a cycle later looks up the new answer.
   localparam int unsigned AltBytes = AltWords * 4;
 
-  logic learn_q;
-  pc_t learn_byte_q;
-  pc_t learn_byte;
-  pc_t [1:0] learn_offset;
-  logic [1:0] learn_stale;  // a branch learned since this buffer was fetched ends in its words
-
-  assign learn_byte = btb_update_i.pc + pc_t'(btb_update_i.len) - pc_t'(1);
+  pc_t  [1:0] change_offset;
+  pc_t  [1:0] evict_offset;
+  logic [1:0] learn_stale;  // the BTB's answer changed for a branch ending in this buffer
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
-      learn_offset[g] = learn_byte_q - alt_q[g].target;
-      learn_stale[g]  = learn_q && learn_offset[g] < pc_t'(AltBytes) - pc_t'(alt_q[g].target[1:0]);
+      change_offset[g] = btb_change_byte - alt_q[g].target;
+      evict_offset[g] = btb_evict_byte - alt_q[g].target;
+      learn_stale[g] =
+          (btb_change && change_offset[g] < pc_t'(AltBytes) - pc_t'(alt_q[g].target[1:0])) ||
+          (btb_evict && evict_offset[g] < pc_t'(AltBytes) - pc_t'(alt_q[g].target[1:0]));
     end
   end
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
-      alt_keep[g] = kept_q[g] && !learn_stale[g] && alt_q[g].words == 2'(AltWords) &&
-          alt_q[g].done != 2'd0 && (alt_mark_q[g] & ~(AltWords'('1) << alt_q[g].done)) == '0;
+      alt_keep[g] = kept_q[g] && !learn_stale[g] && alt_q[g].done != 2'd0;
       alt_match[g] = alt_keep[g] && alt_q[g].target == alt_fill_i.target &&
           alt_q[g].user == alt_fill_i.user;
     end
@@ -748,8 +755,6 @@ module hii_fetch
       older_q       <= 1'b0;
       quiet_q       <= '0;
       kept_q        <= '0;
-      learn_q       <= 1'b0;
-      learn_byte_q  <= '0;
     end else begin
       pc_q          <= pc_d;
       passed_last_q <= passed_last_d;
@@ -764,8 +769,6 @@ module hii_fetch
       older_q       <= older_d;
       quiet_q       <= quiet_d;
       kept_q        <= kept_d;
-      learn_q       <= btb_update_i.valid && btb_update_i.taken;
-      learn_byte_q  <= learn_byte;
     end
   end
 
