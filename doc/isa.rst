@@ -743,8 +743,12 @@ into the next word and 8 when they reach into the word after that.
 
 When a ``bcc`` to another address or a ``ccall`` reaches the head of the queue, fetch reads the
 first three words of the path that is not predicted into one of two alternate buffers, one word
-per cycle, ahead of sequential fetch and after the words of an older fill. A mispredict restarts
-the queue from that buffer, unless the queue holds the three words at the target as well.
+per cycle, ahead of sequential fetch and after the words of an older fill. Fewer than four words
+after a restart, the queue holds too little of the predicted path, so sequential fetch takes the
+fetch cycle ahead of the fill while the branch is at the queue head and the D hold below leaves
+the fill a cycle to spare. The fill then still has one fetch cycle for each of its words by the
+time the branch resolves. A mispredict restarts the queue from that buffer, unless the queue
+holds the three words at the target as well.
 A buffer keeps the words that have arrived after its branch has left, and a later fill of the
 same path, such as the exit of a loop, takes them, makes its first request and requests only
 the words it lacks.

@@ -248,6 +248,19 @@ module hii_fetch
     head_entry = flight_q[flight_index_t'(head_q)];
   end
 
+  // The head's fill gives its request to the sequential path when it has one to spare and
+  // fewer than PathWords words have been requested since the last restart, because the queue
+  // then holds too little of the predicted path for the packets after the branch.
+  localparam int unsigned PathWords = 4;
+  localparam int unsigned PathCountWidth = $clog2(PathWords + 1);
+
+  logic [PathCountWidth-1:0] path_words_q;
+  logic [PathCountWidth-1:0] path_words_d;
+  logic                      fill_yield;
+
+  assign fill_yield = alt_fill_i.spare && running_q && 32'(path_words_q) < PathWords &&
+      iq_free > queue_in_flight;
+
   // F0 SELECTION
   // A redirect the queue misses restarts fetch first, then alternate fills, then the
   // sequential path. A use_alt redirect continues after the words its buffer fetched.
@@ -443,7 +456,7 @@ module hii_fetch
       end else begin
         f0_pc = redirect_i.target;
       end
-    end else if (|fill_pending) begin
+    end else if (|fill_pending && !fill_yield) begin
       want = 1'b1;
       to_alt = 1'b1;
       f0_user = alt_now[fill_tag].user;
@@ -563,6 +576,11 @@ module hii_fetch
       end
     end
 
+    path_words_d = restart ? '0 : path_words_q;
+    if (issue && !to_alt && 32'(path_words_d) < PathWords) begin
+      path_words_d = path_words_d + PathCountWidth'(1);
+    end
+
     if (issue && !to_alt && !btb_predict) begin
       for (int l = 0; l < 2; l++) begin
         if (loop_jump[l]) begin
@@ -598,6 +616,16 @@ module hii_fetch
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_words_q <= '0;
+    end else begin
+      path_words_q <= path_words_d;
+    end
+  end
+
+  `HII_COVER(FetchFillYield, fill_yield && |fill_pending && !restart && issue, clk_i, rst_ni)
 
   // F2 RESPONSE
   logic pop;

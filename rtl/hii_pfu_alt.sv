@@ -71,6 +71,8 @@ module hii_pfu_alt
   logic       fill_own;
   logic       fill_new;
   logic       fill_taken;  // the buffer leaves with the dispatched branch
+  logic       other_left;  // the other buffer has requests left
+  logic       spare;
 
   always_comb begin
     for (int unsigned tag = 0; tag < 2; tag++) begin
@@ -85,6 +87,7 @@ module hii_pfu_alt
 
   always_comb begin
     alt_fill_o = '0;
+    alt_fill_o.spare = spare;
     if (fill_new) begin
       alt_fill_o.valid = 1'b1;
       alt_fill_o.tag = alt_tag;
@@ -147,6 +150,20 @@ module hii_pfu_alt
     own_redirect = head_backward && !window_i.bytes[3].btb_taken;
     slots = words_t'(IssueSlots) - words_t'(itcm_ext_q) - words_t'(own_redirect);
     late = words_left > slots;
+  end
+
+  // A fill with a request to spare lets the predicted path, which fetch follows sequentially,
+  // take the request of this cycle. This is offered only while the branch is at the head, up
+  // to its dispatch cycle, so the fill still has a request in each later cycle that the hold
+  // counts. A branch that redirects fetch from D needs its spare request for that redirect,
+  // and an older fill with words left keeps its requests.
+  always_comb begin
+    if (fill_own) begin
+      other_left = alt_left_i[!fill_tag_q] != 2'd0;
+    end else begin
+      other_left = alt_left_i[!alt_tag] != 2'd0;
+    end
+    spare = (fill_own || fill_new) && !own_redirect && !other_left && words_left < slots;
   end
 
   // A redirect from D restarts fetch in the next cycle, ahead of the fill of a

@@ -400,6 +400,7 @@ package hii_pkg;
     logic tag;     // buffer 0 or 1
     pc_t  target;  // first byte of the path not predicted
     logic user;
+    logic spare;   // the head's fill can give this cycle's request to the predicted path
   } alt_fill_t;
 
   // BTB update from R (resolved branches)

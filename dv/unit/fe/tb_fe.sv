@@ -824,7 +824,13 @@ module tb_fe;
         b.user = d_user;
         branches.push_back(b);
         owned[tag] = 1'b1;
-        alt_fill   = '{valid: 1'b1, tag: tag, target: b.pred ? next : b.target, user: d_user};
+        alt_fill   = '{
+            valid: 1'b1,
+            tag: tag,
+            target: b.pred ? next : b.target,
+            user: d_user,
+            spare: 1'b0
+        };
         if (b.actual && b.pc > b.target && branch_runs[s] > 3) begin
           btb_taken_runs++;
           if (marked) btb_marked_runs++;
