@@ -299,7 +299,7 @@ def nested_branches(labels):
     return routines
 
 
-def nested(run, external):
+def nested(run, external, outer_only=False):
     # A taken pass loses no cycle up to the second packet at its target once the BTB has seen
     # the branch taken. Every taken pass of an outer branch after its first is measured, and of
     # an inner branch those whose last resolution was taken, because how soon the BTB forgets a
@@ -315,6 +315,8 @@ def nested(run, external):
         if len(entries) != 2:
             return False, f"{routine} entered {len(entries)} times, expected 2"
         for level, (branch, target) in enumerate(branches):
+            if outer_only and level > 0:
+                continue
             target_pc = run.labels[target]
             resolved = run.indices(branch)
             taken = [run.retired[i + 1][1] == target_pc for i in resolved]
@@ -367,6 +369,14 @@ def bcc_nests_ext(run):
     return nested(run, True)
 
 
+def bcc_deep_outer(run):
+    # The outer branch at 0x42a, two packets after the middle branch's mispredict
+    first = run.labels.get("b1_0_1")
+    if first != 0x42A:
+        return False, f"b1_0_1 at {first}, expected 0x42a"
+    return nested(run, False, outer_only=True)
+
+
 CASES = [
     ("rpt_nested", rpt_nested),
     ("rptb_lda", rptb_lda),
@@ -387,6 +397,7 @@ CASES = [
     ("bcc_exit_ret", bcc_exit_ret),
     ("bcc_nests", bcc_nests),
     ("bcc_nests_ext", bcc_nests_ext),
+    ("bcc_deep_outer", bcc_deep_outer),
 ]
 
 

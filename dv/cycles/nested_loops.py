@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Writes dv/tests/cases/cycles/bcc_nests.s (ITCM) and bcc_nests_ext.s (external memory with
-the cache enabled), nests of loops closed by bcc.nz, one routine per variant, each called twice.
+the cache enabled), nests of loops closed by bcc.nz, one routine per variant, each called twice,
+and bcc_deep_outer.s, the three-deep nests without a packet between each sub and its branch,
+the first placed at 0x408.
 With --check it only compares the committed programs with what it would write."""
 
 import argparse
@@ -21,6 +23,7 @@ DEEP_GAPS = (0, 2)
 ROUTINE_ALIGN = 0x40
 ENTRY_OFFSET = 8  # first packet 8 bytes into its line, as at 0x408
 EXT_BASE = 0x100000
+DEEP_OUTER_BASE = 0x400
 
 
 def two_level():
@@ -76,6 +79,29 @@ def routines():
         yield "deep_" + name, routine_three(name, gap, inner)
 
 
+def deep_outer_program():
+    text = [
+        "; Three-deep nests of %d, %d and 1 to 3 passes closed by bcc.nz, with no packet between\n"
+        % (DEEP_OUTER, DEEP_MIDDLE),
+        "; each sub and its branch, run from the ITCM. The outer branch follows a mispredict of\n",
+        "; the middle one two packets before it. Each routine is called twice.\n",
+        "        ld #DTCM_WORDS - 0x100, sp\n",
+    ]
+    names = [name for name, gap, _ in three_level() if gap == 0]
+    for name in names:
+        text += ["        call deep_%s\n" % name] * 2
+    text.append("halt:   b halt\n")
+    text.append("\n")
+    text.append("        .org 0x%x\n" % DEEP_OUTER_BASE)
+    for name, gap, inner in three_level():
+        if gap != 0:
+            continue
+        text.append("        .align 0x%x\n" % ROUTINE_ALIGN)
+        text += ["        nop\n"] * ENTRY_OFFSET
+        text += [line + "\n" for line in routine_three(name, gap, inner)]
+    return "".join(text)
+
+
 def program(external):
     call = "call.l" if external else "call"
     place = "external memory with the cache enabled" if external else "the ITCM"
@@ -108,6 +134,7 @@ def program(external):
 def programs():
     yield "bcc_nests.s", program(False)
     yield "bcc_nests_ext.s", program(True)
+    yield "bcc_deep_outer.s", deep_outer_program()
 
 
 def main():
