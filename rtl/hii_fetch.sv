@@ -87,6 +87,9 @@ module hii_fetch
     logic       taken;
     logic [1:0] taken_offset;
     logic       user;
+    logic [1:0] passed_last;   // loop-end state before the word, restored by a rewind
+    logic [1:0] loop_jumped;   // the word's loop jump decremented this level
+    logic [1:0] loop_ended;    // the word ended this level
   } flight_t;
 
   // A fill ends early at a word with a predicted-taken branch
@@ -259,7 +262,7 @@ module hii_fetch
   logic                      fill_yield;
 
   assign fill_yield = alt_fill_i.spare && running_q && 32'(path_words_q) < PathWords &&
-      iq_free > queue_in_flight;
+      iq_free > queue_in_flight && !cancel_stuck;
 
   // F0 SELECTION
   // A redirect the queue misses restarts fetch first, then alternate fills, then the
@@ -340,12 +343,14 @@ module hii_fetch
 
   // CACHE CANCEL
   // Cache words are dropped all at once, so that a redirect never waits for a refill
-  // that nothing uses: when every word in flight is dead, when the cache waits on a dead
-  // head word with only alternate fills behind it, and at a restart that leaves a word in
-  // flight without a use or that the cache holds up. A restart does not cancel while the
-  // buffer it continues waits for its head word. The word answered in the cancel cycle is
-  // still taken, and dropped alternate fill words are fetched again from the buffer's first
-  // missing word. The condition leaves out the restart itself, which is late.
+  // that nothing uses: when every word in flight is dead, when the cache's oldest word
+  // waits for its refill and is dead or holds up an alternate fill, and at a restart that
+  // leaves a word in flight without a use or that the cache holds up. A restart does not
+  // cancel while the buffer it continues waits for its head word. The word answered in the
+  // cancel cycle is still taken, and dropped alternate fill words are fetched again from the
+  // buffer's first missing word, from the cancel cycle on. Dropped sequential words rewind
+  // the path to the oldest of them, which is fetched again after the fill. The condition
+  // leaves out the restart itself, which is late.
   logic answer;
   logic [1:0] head_alt;
   logic [1:0] restart_kill;  // a restart leaves this buffer's words without a use
@@ -353,7 +358,8 @@ module hii_fetch
   logic restart_drop;
   logic [1:0] alt_drop;  // a restart continuing this buffer cancels
   logic cancel_dead;
-  logic cancel_stuck;
+  logic fill_waiting;  // a fill has words left to request
+  logic cancel_stuck;  // the waiting word holds up a fill or is dead
   logic cancel_restart;
   logic cancel;
   logic rewind;
@@ -378,14 +384,52 @@ module hii_fetch
     for (int g = 0; g < 2; g++) begin
       alt_drop[g] = restart_drop && !(head_alt[g] && !answer);
     end
-    cancel_dead = cache_busy && !live_any;
-    cancel_stuck = cache_busy && icache_wait_i && !head_entry.live && !live_path && live_any;
+    cancel_dead  = cache_busy && !live_any;
+    fill_waiting = 1'b0;
+    for (int g = 0; g < 2; g++) begin
+      fill_waiting |= alt_q[g].busy && alt_q[g].issued != alt_q[g].words;
+    end
+    cancel_stuck = cache_busy && icache_wait_i && !head_alt[0] && !head_alt[1] &&
+        (fill_waiting || live_alt || !head_entry.live && live_any);
     cancel_restart = restart && (use_alt ? alt_drop[alt_tag] : restart_drop);
     cancel = cancel_dead || cancel_stuck || cancel_restart;
     rewind = cancel_stuck || cancel_restart;
   end
 
   assign icache_cancel_o = cancel;
+
+  // Sequential words that a cancel without a restart drops
+  logic [FlightDepth-1:0] path_dropped;
+  logic path_rewind;
+  flight_t path_oldest;
+  flight_ptr_t [1:0] loop_back_jumps;
+  logic [1:0] loop_back_active;
+  logic [1:0][1:0] fill_next;  // next word of each fill to request
+
+  always_comb begin
+    path_oldest = head_entry;
+    path_rewind = 1'b0;
+    loop_back_jumps = '0;
+    loop_back_active = '0;
+    for (int e = 0; e < FlightDepth; e++) begin
+      path_dropped[e] = cancel_stuck && in_flight[e] && flight_q[e].live && !flight_q[e].to_alt &&
+          !(flight_index_t'(e) == flight_index_t'(head_q) && answer);
+      for (int l = 0; l < 2; l++) begin
+        loop_back_jumps[l] += flight_ptr_t'(path_dropped[e] && flight_q[e].loop_jumped[l]);
+        loop_back_active[l] |= path_dropped[e] && flight_q[e].loop_ended[l];
+      end
+    end
+    for (int k = FlightDepth - 1; k >= 0; k--) begin
+      if (path_dropped[flight_index_t'(head_q)+flight_index_t'(k)]) begin
+        path_oldest = flight_q[flight_index_t'(head_q)+flight_index_t'(k)];
+        path_rewind = 1'b1;
+      end
+    end
+  end
+
+  `HII_COVER(FetchRewindPath, path_rewind && !restart, clk_i, rst_ni)
+  `HII_COVER(FetchRewindLoop, path_rewind && !restart && |loop_back_jumps, clk_i, rst_ni)
+  `HII_COVER(FetchCancelFillIssue, cancel_stuck && !restart && to_alt && issue, clk_i, rst_ni)
 
   // A restart that cancels fetches the buffer's dropped words again
   logic [1:0][1:0] alt_resume;
@@ -434,7 +478,8 @@ module hii_fetch
       end
     end
     for (int g = 0; g < 2; g++) begin
-      fill_pending[g] = alt_now[g].busy && alt_now[g].issued != alt_now[g].words;
+      fill_next[g] = cancel_stuck ? alt_now[g].done : alt_now[g].issued;
+      fill_pending[g] = alt_now[g].busy && fill_next[g] != alt_now[g].words;
     end
     if (alt_fill_i.valid) begin
       older_now = fill_pending[!alt_fill_i.tag] ? !alt_fill_i.tag : alt_fill_i.tag;
@@ -460,10 +505,10 @@ module hii_fetch
       want = 1'b1;
       to_alt = 1'b1;
       f0_user = alt_now[fill_tag].user;
-      f0_slot = alt_now[fill_tag].issued;
+      f0_slot = fill_next[fill_tag];
       f0_pc = {
-        alt_now[fill_tag].target[PcWidth-1:2] + word_addr_t'(alt_now[fill_tag].issued),
-        alt_now[fill_tag].issued == 2'd0 ? alt_now[fill_tag].target[1:0] : 2'd0
+        alt_now[fill_tag].target[PcWidth-1:2] + word_addr_t'(fill_next[fill_tag]),
+        fill_next[fill_tag] == 2'd0 ? alt_now[fill_tag].target[1:0] : 2'd0
       };
     end else begin
       want = running_q;
@@ -479,10 +524,13 @@ module hii_fetch
       f0_source = SrcHole;
     end
 
-    // Latency classes never share the flight buffer, so responses stay in order. A
-    // cancel without a restart waits a cycle for its rewind.
-    blocked = flight_full || (f0_source == SrcCache ? fixed_busy : cache_busy) ||
-        (cancel_stuck && !restart) || (!to_alt && !restart && iq_free <= queue_in_flight);
+    // Latency classes never share the flight buffer, so responses stay in order. Every cache
+    // word is dropped in a cancel cycle, so a fill can go to either memory then. The
+    // sequential path waits a cycle for its rewind.
+    blocked = (flight_full && !cancel_stuck) ||
+        (f0_source == SrcCache ? fixed_busy : cache_busy && !cancel_stuck) ||
+        (cancel_stuck && !restart && !to_alt) ||
+        (!to_alt && !restart && iq_free <= queue_in_flight);
 
     unique case (f0_source)
       SrcItcm:  granted = itcm_gnt_i;
@@ -548,7 +596,10 @@ module hii_fetch
         first: f0_pc[1:0],
         taken: 1'b0,
         taken_offset: 2'd0,
-        user: f0_user
+        user: f0_user,
+        passed_last: f0_passed_last,
+        loop_jumped: '0,
+        loop_ended: '0
     };
 
     if (issue && to_alt && btb_predict) begin
@@ -585,8 +636,23 @@ module hii_fetch
       for (int l = 0; l < 2; l++) begin
         if (loop_jump[l]) begin
           loop_d[l].count = loop_q[l].count - word_t'(1);
+          issued_entry.loop_jumped[l] = 1'b1;
         end else if (loop_end_hit[l] && loop_q[l].count == '0) begin
           loop_d[l].active = 1'b0;
+          issued_entry.loop_ended[l] = 1'b1;
+        end
+      end
+    end
+
+    // A rewind takes back what the dropped sequential words changed
+    if (path_rewind && !restart) begin
+      pc_d = {path_oldest.word, path_oldest.first};
+      passed_last_d = path_oldest.passed_last;
+      user_d = path_oldest.user;
+      for (int l = 0; l < 2; l++) begin
+        loop_d[l].count = loop_q[l].count + word_t'(loop_back_jumps[l]);
+        if (loop_back_active[l]) begin
+          loop_d[l].active = 1'b1;
         end
       end
     end
@@ -720,19 +786,19 @@ module hii_fetch
       end
     end
 
-    if (issue && to_alt) begin
-      alt_d[fill_tag].issued = alt_now[fill_tag].issued + 2'd1;
-      if (btb_predict) begin
-        alt_d[fill_tag].words = alt_now[fill_tag].issued + 2'd1;
-        alt_d[fill_tag].after = btb_target;
-      end
-    end
     if (pop && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
       alt_d[head_entry.tag].done = alt_now[head_entry.tag].done + 2'd1;
     end
     if (rewind) begin
       for (int g = 0; g < 2; g++) begin
         alt_d[g].issued = alt_d[g].done;
+      end
+    end
+    if (issue && to_alt) begin
+      alt_d[fill_tag].issued = f0_slot + 2'd1;
+      if (btb_predict) begin
+        alt_d[fill_tag].words = f0_slot + 2'd1;
+        alt_d[fill_tag].after = btb_target;
       end
     end
     if (reuse) begin
