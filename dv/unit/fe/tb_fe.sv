@@ -829,7 +829,7 @@ module tb_fe;
             tag: tag,
             target: b.pred ? next : b.target,
             user: d_user,
-            spare: 1'b0
+            spare: alt_fill.spare
         };
         if (b.actual && b.pc > b.target && branch_runs[s] > 3) begin
           btb_taken_runs++;
@@ -953,6 +953,8 @@ module tb_fe;
 
     redirect = '0;
     alt_fill = '0;
+    // the D hold is not modelled, so a spare request is offered at random
+    alt_fill.spare = $urandom_range(3) == 0;
     alt_release = '0;
     consume = 1'b0;
     consume_len = 4'd1;
