@@ -216,7 +216,6 @@ module hii_fetch
   logic cache_busy;
   logic live_any;
   logic live_alt;
-  logic live_path;  // a live word for the queue, which cannot be fetched again
 
   always_comb begin
     flight_count = tail_q - head_q;
@@ -225,7 +224,6 @@ module hii_fetch
     cache_busy = 1'b0;
     live_any = 1'b0;
     live_alt = 1'b0;
-    live_path = 1'b0;
     queue_in_flight = '0;
     for (int e = 0; e < FlightDepth; e++) begin
       flight_rel   = flight_index_t'(e) - flight_index_t'(head_q);
@@ -243,7 +241,6 @@ module hii_fetch
           live_alt = 1'b1;
         end
         if (flight_q[e].live && !flight_q[e].to_alt) begin
-          live_path = 1'b1;
           queue_in_flight = queue_in_flight + QueueCountWidth'(1);
         end
       end
@@ -257,33 +254,30 @@ module hii_fetch
   localparam int unsigned PathWords = 4;
   localparam int unsigned PathCountWidth = $clog2(PathWords + 1);
 
-  logic [PathCountWidth-1:0] path_words_q;
-  logic [PathCountWidth-1:0] path_words_d;
-  logic                      fill_yield;
-
-  assign fill_yield = alt_fill_i.spare && running_q && 32'(path_words_q) < PathWords &&
-      iq_free > queue_in_flight && !cancel_stuck;
+  logic       [PathCountWidth-1:0] path_words_q;
+  logic       [PathCountWidth-1:0] path_words_d;
+  logic                            fill_yield;
 
   // F0 SELECTION
   // A redirect the queue misses restarts fetch first, then alternate fills, then the
   // sequential path. A use_alt redirect continues after the words its buffer fetched.
-  alt_state_t [1:0] alt_now;
-  logic       [1:0] fill_kill;
-  logic       [1:0] fill_pending;
-  logic             older_now;
-  logic             fill_tag;
-  logic             restart;
-  logic             alt_taken;
-  logic             use_alt;
-  logic             alt_tag;
-  logic             want;
-  logic             to_alt;
-  logic             f0_user;
-  logic       [1:0] f0_slot;
-  source_e          f0_source;
-  logic             blocked;
-  logic             granted;
-  logic             issue;
+  alt_state_t [               1:0] alt_now;
+  logic       [               1:0] fill_kill;
+  logic       [               1:0] fill_pending;
+  logic                            older_now;
+  logic                            fill_tag;
+  logic                            restart;
+  logic                            alt_taken;
+  logic                            use_alt;
+  logic                            alt_tag;
+  logic                            want;
+  logic                            to_alt;
+  logic                            f0_user;
+  logic       [               1:0] f0_slot;
+  source_e                         f0_source;
+  logic                            blocked;
+  logic                            granted;
+  logic                            issue;
 
   // KEPT WORDS
   // A buffer keeps its words after its branch has left. A new fill of the same path takes
@@ -295,15 +289,15 @@ module hii_fetch
   // drops them too, and no fill is kept that starts before a partial write has had time to
   // land, so that kept words are never older than the words a redirect outside the queue
   // fetches.
-  settle_t          quiet_q;
-  settle_t          quiet_d;
-  logic       [1:0] kept_q;
-  logic       [1:0] kept_d;
-  logic             quiet;
-  logic       [1:0] alt_keep;
-  logic       [1:0] alt_match;
-  logic             reuse;
-  logic             reuse_from;
+  settle_t                         quiet_q;
+  settle_t                         quiet_d;
+  logic       [               1:0] kept_q;
+  logic       [               1:0] kept_d;
+  logic                            quiet;
+  logic       [               1:0] alt_keep;
+  logic       [               1:0] alt_match;
+  logic                            reuse;
+  logic                            reuse_from;
 
   assign quiet = 32'(quiet_q) == WriteSettle && !itcm_ext_i;
 
@@ -398,16 +392,24 @@ module hii_fetch
 
   assign icache_cancel_o = cancel;
 
+  // A cancel cycle goes to the fill, because the sequential path waits for its rewind
+  assign fill_yield = alt_fill_i.spare && running_q && 32'(path_words_q) < PathWords &&
+      iq_free > queue_in_flight && !cancel_stuck;
+
   // Sequential words that a cancel without a restart drops
   logic [FlightDepth-1:0] path_dropped;
   logic path_rewind;
-  flight_t path_oldest;
+  pc_t path_pc;  // oldest dropped word and the state before it
+  logic [1:0] path_passed_last;
+  logic path_user;
   flight_ptr_t [1:0] loop_back_jumps;
   logic [1:0] loop_back_active;
   logic [1:0][1:0] fill_next;  // next word of each fill to request
 
   always_comb begin
-    path_oldest = head_entry;
+    path_pc = pc_q;
+    path_passed_last = passed_last_q;
+    path_user = user_q;
     path_rewind = 1'b0;
     loop_back_jumps = '0;
     loop_back_active = '0;
@@ -421,11 +423,22 @@ module hii_fetch
     end
     for (int k = FlightDepth - 1; k >= 0; k--) begin
       if (path_dropped[flight_index_t'(head_q)+flight_index_t'(k)]) begin
-        path_oldest = flight_q[flight_index_t'(head_q)+flight_index_t'(k)];
+        path_pc = {
+          flight_q[flight_index_t'(head_q)+flight_index_t'(k)].word,
+          flight_q[flight_index_t'(head_q)+flight_index_t'(k)].first
+        };
+        path_passed_last = flight_q[flight_index_t'(head_q)+flight_index_t'(k)].passed_last;
+        path_user = flight_q[flight_index_t'(head_q)+flight_index_t'(k)].user;
         path_rewind = 1'b1;
       end
     end
   end
+
+  // A rewind reads these fields of every entry, never through the head
+  logic unused_head_rewind;
+  assign unused_head_rewind = ^{
+      head_entry.passed_last, head_entry.loop_jumped, head_entry.loop_ended
+  };
 
   `HII_COVER(FetchRewindPath, path_rewind && !restart, clk_i, rst_ni)
   `HII_COVER(FetchRewindLoop, path_rewind && !restart && |loop_back_jumps, clk_i, rst_ni)
@@ -646,9 +659,9 @@ module hii_fetch
 
     // A rewind takes back what the dropped sequential words changed
     if (path_rewind && !restart) begin
-      pc_d = {path_oldest.word, path_oldest.first};
-      passed_last_d = path_oldest.passed_last;
-      user_d = path_oldest.user;
+      pc_d = path_pc;
+      passed_last_d = path_passed_last;
+      user_d = path_user;
       for (int l = 0; l < 2; l++) begin
         loop_d[l].count = loop_q[l].count + word_t'(loop_back_jumps[l]);
         if (loop_back_active[l]) begin
