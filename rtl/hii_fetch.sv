@@ -352,7 +352,12 @@ module hii_fetch
   logic restart_drop;
   logic [1:0] alt_drop;  // a restart continuing this buffer cancels
   logic cancel_dead;
-  logic fill_waiting;  // a fill has words left to request
+  localparam int unsigned LineOffsetWidth = 2;  // word offset in a cache line
+
+  logic [WordAddrWidth-1:LineOffsetWidth] wait_line;
+  word_addr_t [1:0] fill_word;  // last word of each fill
+  logic fill_waiting;  // a fill has words left to request in another line
+  logic alt_elsewhere;  // a live fill word in flight lies in another line
   logic cancel_stuck;  // the waiting word holds up a fill or is dead
   logic cancel_restart;
   logic cancel;
@@ -378,13 +383,24 @@ module hii_fetch
     for (int g = 0; g < 2; g++) begin
       alt_drop[g] = restart_drop && !(head_alt[g] && !answer);
     end
-    cancel_dead  = cache_busy && !live_any;
+    cancel_dead = cache_busy && !live_any;
+    // A fill with a word in the waiting word's line needs that refill too, and its path is
+    // the one fetched sequentially, as after the body of a kept loop
+    wait_line = head_entry.word[WordAddrWidth-1:LineOffsetWidth];
     fill_waiting = 1'b0;
     for (int g = 0; g < 2; g++) begin
-      fill_waiting |= alt_q[g].busy && alt_q[g].issued != alt_q[g].words;
+      fill_word[g] = alt_q[g].target[PcWidth-1:2] + word_addr_t'(2'(alt_q[g].words - 2'd1));
+      fill_waiting |= alt_q[g].busy && alt_q[g].issued != alt_q[g].words &&
+          alt_q[g].target[PcWidth-1:2+LineOffsetWidth] != wait_line &&
+          fill_word[g][WordAddrWidth-1:LineOffsetWidth] != wait_line;
+    end
+    alt_elsewhere = 1'b0;
+    for (int e = 0; e < FlightDepth; e++) begin
+      alt_elsewhere |= in_flight[e] && flight_q[e].live && flight_q[e].to_alt &&
+          flight_q[e].word[WordAddrWidth-1:LineOffsetWidth] != wait_line;
     end
     cancel_stuck = cache_busy && icache_wait_i && !head_alt[0] && !head_alt[1] &&
-        (fill_waiting || live_alt || !head_entry.live && live_any);
+        (fill_waiting || alt_elsewhere || !head_entry.live && live_any);
     cancel_restart = restart && (use_alt ? alt_drop[alt_tag] : restart_drop);
     cancel = cancel_dead || cancel_stuck || cancel_restart;
     rewind = cancel_stuck || cancel_restart;
