@@ -749,8 +749,8 @@ so sequential fetch takes the fetch cycle ahead of the fill in each cycle up to 
 the branch in which the D hold below leaves the fill a cycle to spare, no older fill has words
 left and the branch does not redirect fetch from D. The fill then still has one fetch cycle for
 each of its words by the time the branch resolves. When the oldest word fetched through the cache
-waits for a refill and is not a fill's own word, and a fill has words to read, fetch drops every
-word it has requested from the cache, requests the fill's first missing word in that cycle, and
+waits for a refill and is not a fill's own word, and a fill that reads no word of that line has
+words to read, fetch drops every word it has requested from the cache, requests the fill's first missing word in that cycle, and
 fetches the dropped sequential words again after the fill, so that the fill is not queued behind
 that refill. A mispredict restarts
 the queue from that buffer, unless the queue holds the three words at the target as well.
