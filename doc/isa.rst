@@ -742,18 +742,18 @@ when the target packet and the byte after it lie in the word at the target, 6 wh
 into the next word and 8 when they reach into the word after that.
 
 When a ``bcc`` to another address or a ``ccall`` reaches the head of the queue, fetch reads the
-first three words of the path that is not predicted into one of two alternate buffers, one word
-per cycle, ahead of sequential fetch and after the words of an older fill. While fewer than four
-words have been fetched since the last restart, the queue holds too little of the predicted path,
-so sequential fetch takes the fetch cycle ahead of the fill in each cycle up to the dispatch of
-the branch in which the D hold below leaves the fill a cycle to spare, no older fill has words
-left and the branch does not redirect fetch from D. The fill then still has one fetch cycle for
-each of its words by the time the branch resolves. When the oldest word fetched through the cache
-waits for a refill and is not a fill's own word, and a fill that reads no word of that line has
-words to read, fetch drops every word it has requested from the cache, requests the fill's first missing word in that cycle, and
-fetches the dropped sequential words again after the fill, so that the fill is not queued behind
-that refill. A mispredict restarts
-the queue from that buffer, unless the queue holds the three words at the target as well.
+first three words of the path that is not predicted into one of two alternate buffers, one word per
+cycle, ahead of sequential fetch and after the words of an older fill. While fewer than four words
+have been fetched since the last restart, the queue holds too little of the predicted path, so
+sequential fetch takes the fetch cycle ahead of the fill in each cycle up to the dispatch of the
+branch in which the D hold below leaves the fill a cycle to spare, no older fill has words left and
+the branch does not redirect fetch from D. The fill then still has one fetch cycle for each of its
+words by the time the branch resolves. When the oldest word fetched through the cache waits for a
+refill and is not a fill's own word, and a fill that reads no word of that line has words to read,
+fetch drops every word it has requested from the cache, requests the fill's first missing word in
+that cycle, and fetches the dropped sequential words again after the fill, so that the fill is not
+queued behind that refill. A mispredict restarts the queue from that buffer, unless the queue holds
+the three words at the target as well.
 A buffer keeps the words that have arrived after its branch has left, and a later fill of the
 same path, such as the exit of a loop, takes them, makes its first request and requests only
 the words it lacks.
