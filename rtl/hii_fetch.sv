@@ -87,6 +87,9 @@ module hii_fetch
     logic       taken;
     logic [1:0] taken_offset;
     logic       user;
+    logic [1:0] passed_last;   // loop-end state before the word, restored by a rewind
+    logic [1:0] loop_jumped;   // the word's loop jump decremented this level
+    logic [1:0] loop_ended;    // the word ended this level
   } flight_t;
 
   // A fill ends early at a word with a predicted-taken branch
@@ -221,7 +224,6 @@ module hii_fetch
   logic cache_busy;
   logic live_any;
   logic live_alt;
-  logic live_path;  // a live word for the queue, which cannot be fetched again
 
   always_comb begin
     flight_count = tail_q - head_q;
@@ -230,7 +232,6 @@ module hii_fetch
     cache_busy = 1'b0;
     live_any = 1'b0;
     live_alt = 1'b0;
-    live_path = 1'b0;
     queue_in_flight = '0;
     for (int e = 0; e < FlightDepth; e++) begin
       flight_rel   = flight_index_t'(e) - flight_index_t'(head_q);
@@ -248,7 +249,6 @@ module hii_fetch
           live_alt = 1'b1;
         end
         if (flight_q[e].live && !flight_q[e].to_alt) begin
-          live_path = 1'b1;
           queue_in_flight = queue_in_flight + QueueCountWidth'(1);
         end
       end
@@ -256,26 +256,36 @@ module hii_fetch
     head_entry = flight_q[flight_index_t'(head_q)];
   end
 
+  // The head's fill gives its request to the sequential path when it has one to spare and
+  // fewer than PathWords words have been requested since the last restart, because the queue
+  // then holds too little of the predicted path for the packets after the branch.
+  localparam int unsigned PathWords = 4;
+  localparam int unsigned PathCountWidth = $clog2(PathWords + 1);
+
+  logic       [PathCountWidth-1:0] path_words_q;
+  logic       [PathCountWidth-1:0] path_words_d;
+  logic                            fill_yield;
+
   // F0 SELECTION
   // A redirect the queue misses restarts fetch first, then alternate fills, then the
   // sequential path. A use_alt redirect continues after the words its buffer fetched.
-  alt_state_t [1:0] alt_now;
-  logic       [1:0] fill_kill;
-  logic       [1:0] fill_pending;
-  logic             older_now;
-  logic             fill_tag;
-  logic             restart;
-  logic             alt_taken;
-  logic             use_alt;
-  logic             alt_tag;
-  logic             want;
-  logic             to_alt;
-  logic             f0_user;
-  logic       [1:0] f0_slot;
-  source_e          f0_source;
-  logic             blocked;
-  logic             granted;
-  logic             issue;
+  alt_state_t [               1:0] alt_now;
+  logic       [               1:0] fill_kill;
+  logic       [               1:0] fill_pending;
+  logic                            older_now;
+  logic                            fill_tag;
+  logic                            restart;
+  logic                            alt_taken;
+  logic                            use_alt;
+  logic                            alt_tag;
+  logic                            want;
+  logic                            to_alt;
+  logic                            f0_user;
+  logic       [               1:0] f0_slot;
+  source_e                         f0_source;
+  logic                            blocked;
+  logic                            granted;
+  logic                            issue;
 
   // KEPT WORDS
   // A buffer keeps its words after its branch has left. A new fill of the same path takes
@@ -287,15 +297,15 @@ module hii_fetch
   // isync drops it. A slave or debug access to the ITCM drops it too, and no fill is kept that
   // starts before a partial write has had time to land, so that kept words are never older
   // than the words a redirect outside the queue fetches.
-  settle_t          quiet_q;
-  settle_t          quiet_d;
-  logic       [1:0] kept_q;
-  logic       [1:0] kept_d;
-  logic             quiet;
-  logic       [1:0] alt_keep;
-  logic       [1:0] alt_match;
-  logic             reuse;
-  logic             reuse_from;
+  settle_t                         quiet_q;
+  settle_t                         quiet_d;
+  logic       [               1:0] kept_q;
+  logic       [               1:0] kept_d;
+  logic                            quiet;
+  logic       [               1:0] alt_keep;
+  logic       [               1:0] alt_match;
+  logic                            reuse;
+  logic                            reuse_from;
 
   assign quiet = 32'(quiet_q) == WriteSettle && !itcm_ext_i;
 
@@ -334,12 +344,14 @@ module hii_fetch
 
   // CACHE CANCEL
   // Cache words are dropped all at once, so that a redirect never waits for a refill
-  // that nothing uses: when every word in flight is dead, when the cache waits on a dead
-  // head word with only alternate fills behind it, and at a restart that leaves a word in
-  // flight without a use or that the cache holds up. A restart does not cancel while the
-  // buffer it continues waits for its head word. The word answered in the cancel cycle is
-  // still taken, and dropped alternate fill words are fetched again from the buffer's first
-  // missing word. The condition leaves out the restart itself, which is late.
+  // that nothing uses: when every word in flight is dead, when the cache's oldest word
+  // waits for its refill and is dead or holds up an alternate fill, and at a restart that
+  // leaves a word in flight without a use or that the cache holds up. A restart does not
+  // cancel while the buffer it continues waits for its head word. The word answered in the
+  // cancel cycle is still taken, and dropped alternate fill words are fetched again from the
+  // buffer's first missing word, from the cancel cycle on. Dropped sequential words rewind
+  // the path to the oldest of them, which is fetched again after the fill. The condition
+  // leaves out the restart itself, which is late.
   logic answer;
   logic [1:0] head_alt;
   logic [1:0] restart_kill;  // a restart leaves this buffer's words without a use
@@ -347,7 +359,13 @@ module hii_fetch
   logic restart_drop;
   logic [1:0] alt_drop;  // a restart continuing this buffer cancels
   logic cancel_dead;
-  logic cancel_stuck;
+  localparam int unsigned LineOffsetWidth = 2;  // word offset in a cache line
+
+  logic [WordAddrWidth-1:LineOffsetWidth] wait_line;
+  word_addr_t [1:0] fill_word;  // last word of each fill
+  logic fill_waiting;  // a fill has words left to request in another line
+  logic alt_elsewhere;  // a live fill word in flight lies in another line
+  logic cancel_stuck;  // the waiting word holds up a fill or is dead
   logic cancel_restart;
   logic cancel;
   logic rewind;
@@ -373,13 +391,81 @@ module hii_fetch
       alt_drop[g] = restart_drop && !(head_alt[g] && !answer);
     end
     cancel_dead = cache_busy && !live_any;
-    cancel_stuck = cache_busy && icache_wait_i && !head_entry.live && !live_path && live_any;
+    // A fill with a word in the waiting word's line needs that refill too, and its path is
+    // the one fetched sequentially, as after the body of a kept loop
+    wait_line = head_entry.word[WordAddrWidth-1:LineOffsetWidth];
+    fill_waiting = 1'b0;
+    for (int g = 0; g < 2; g++) begin
+      fill_word[g] = alt_q[g].target[PcWidth-1:2] + word_addr_t'(2'(alt_q[g].words - 2'd1));
+      fill_waiting |= alt_q[g].busy && alt_q[g].issued != alt_q[g].words &&
+          alt_q[g].target[PcWidth-1:2+LineOffsetWidth] != wait_line &&
+          fill_word[g][WordAddrWidth-1:LineOffsetWidth] != wait_line;
+    end
+    alt_elsewhere = 1'b0;
+    for (int e = 0; e < FlightDepth; e++) begin
+      alt_elsewhere |= in_flight[e] && flight_q[e].live && flight_q[e].to_alt &&
+          flight_q[e].word[WordAddrWidth-1:LineOffsetWidth] != wait_line;
+    end
+    cancel_stuck = cache_busy && icache_wait_i && !head_alt[0] && !head_alt[1] &&
+        (fill_waiting || alt_elsewhere || !head_entry.live && live_any);
     cancel_restart = restart && (use_alt ? alt_drop[alt_tag] : restart_drop);
     cancel = cancel_dead || cancel_stuck || cancel_restart;
     rewind = cancel_stuck || cancel_restart;
   end
 
   assign icache_cancel_o = cancel;
+
+  // A cancel cycle goes to the fill, because the sequential path waits for its rewind
+  assign fill_yield = alt_fill_i.spare && running_q && 32'(path_words_q) < PathWords &&
+      iq_free > queue_in_flight && !cancel_stuck;
+
+  // Sequential words that a cancel without a restart drops
+  logic [FlightDepth-1:0] path_dropped;
+  logic path_rewind;
+  pc_t path_pc;  // oldest dropped word and the state before it
+  logic [1:0] path_passed_last;
+  logic path_user;
+  flight_ptr_t [1:0] loop_back_jumps;
+  logic [1:0] loop_back_active;
+  logic [1:0][1:0] fill_next;  // next word of each fill to request
+
+  always_comb begin
+    path_pc = pc_q;
+    path_passed_last = passed_last_q;
+    path_user = user_q;
+    path_rewind = 1'b0;
+    loop_back_jumps = '0;
+    loop_back_active = '0;
+    for (int e = 0; e < FlightDepth; e++) begin
+      path_dropped[e] = cancel_stuck && in_flight[e] && flight_q[e].live && !flight_q[e].to_alt &&
+          !(flight_index_t'(e) == flight_index_t'(head_q) && answer);
+      for (int l = 0; l < 2; l++) begin
+        loop_back_jumps[l] += flight_ptr_t'(path_dropped[e] && flight_q[e].loop_jumped[l]);
+        loop_back_active[l] |= path_dropped[e] && flight_q[e].loop_ended[l];
+      end
+    end
+    for (int k = FlightDepth - 1; k >= 0; k--) begin
+      if (path_dropped[flight_index_t'(head_q)+flight_index_t'(k)]) begin
+        path_pc = {
+          flight_q[flight_index_t'(head_q)+flight_index_t'(k)].word,
+          flight_q[flight_index_t'(head_q)+flight_index_t'(k)].first
+        };
+        path_passed_last = flight_q[flight_index_t'(head_q)+flight_index_t'(k)].passed_last;
+        path_user = flight_q[flight_index_t'(head_q)+flight_index_t'(k)].user;
+        path_rewind = 1'b1;
+      end
+    end
+  end
+
+  // A rewind reads these fields of every entry, never through the head
+  logic unused_head_rewind;
+  assign unused_head_rewind = ^{
+      head_entry.passed_last, head_entry.loop_jumped, head_entry.loop_ended
+  };
+
+  `HII_COVER(FetchRewindPath, path_rewind && !restart, clk_i, rst_ni)
+  `HII_COVER(FetchRewindLoop, path_rewind && !restart && |loop_back_jumps, clk_i, rst_ni)
+  `HII_COVER(FetchCancelFillIssue, cancel_stuck && !restart && to_alt && issue, clk_i, rst_ni)
 
   // A restart that cancels fetches the buffer's dropped words again
   logic [1:0][1:0] alt_resume;
@@ -428,7 +514,8 @@ module hii_fetch
       end
     end
     for (int g = 0; g < 2; g++) begin
-      fill_pending[g] = alt_now[g].busy && alt_now[g].issued != alt_now[g].words;
+      fill_next[g] = cancel_stuck ? alt_now[g].done : alt_now[g].issued;
+      fill_pending[g] = alt_now[g].busy && fill_next[g] != alt_now[g].words;
     end
     if (alt_fill_i.valid) begin
       older_now = fill_pending[!alt_fill_i.tag] ? !alt_fill_i.tag : alt_fill_i.tag;
@@ -450,14 +537,14 @@ module hii_fetch
       end else begin
         f0_pc = redirect_i.target;
       end
-    end else if (|fill_pending) begin
+    end else if (|fill_pending && !fill_yield) begin
       want = 1'b1;
       to_alt = 1'b1;
       f0_user = alt_now[fill_tag].user;
-      f0_slot = alt_now[fill_tag].issued;
+      f0_slot = fill_next[fill_tag];
       f0_pc = {
-        alt_now[fill_tag].target[PcWidth-1:2] + word_addr_t'(alt_now[fill_tag].issued),
-        alt_now[fill_tag].issued == 2'd0 ? alt_now[fill_tag].target[1:0] : 2'd0
+        alt_now[fill_tag].target[PcWidth-1:2] + word_addr_t'(fill_next[fill_tag]),
+        fill_next[fill_tag] == 2'd0 ? alt_now[fill_tag].target[1:0] : 2'd0
       };
     end else begin
       want = running_q;
@@ -473,10 +560,13 @@ module hii_fetch
       f0_source = SrcHole;
     end
 
-    // Latency classes never share the flight buffer, so responses stay in order. A
-    // cancel without a restart waits a cycle for its rewind.
-    blocked = flight_full || (f0_source == SrcCache ? fixed_busy : cache_busy) ||
-        (cancel_stuck && !restart) || (!to_alt && !restart && iq_free <= queue_in_flight);
+    // Latency classes never share the flight buffer, so responses stay in order. Every cache
+    // word is dropped in a cancel cycle, so a fill can go to either memory then. The
+    // sequential path waits a cycle for its rewind.
+    blocked = (flight_full && !cancel_stuck) ||
+        (f0_source == SrcCache ? fixed_busy : cache_busy && !cancel_stuck) ||
+        (cancel_stuck && !restart && !to_alt) ||
+        (!to_alt && !restart && iq_free <= queue_in_flight);
 
     unique case (f0_source)
       SrcItcm:  granted = itcm_gnt_i;
@@ -542,7 +632,10 @@ module hii_fetch
         first: f0_pc[1:0],
         taken: 1'b0,
         taken_offset: 2'd0,
-        user: f0_user
+        user: f0_user,
+        passed_last: f0_passed_last,
+        loop_jumped: '0,
+        loop_ended: '0
     };
 
     if (issue && to_alt && btb_predict) begin
@@ -570,12 +663,32 @@ module hii_fetch
       end
     end
 
+    path_words_d = restart ? '0 : path_words_q;
+    if (issue && !to_alt && 32'(path_words_d) < PathWords) begin
+      path_words_d = path_words_d + PathCountWidth'(1);
+    end
+
     if (issue && !to_alt && !btb_predict) begin
       for (int l = 0; l < 2; l++) begin
         if (loop_jump[l]) begin
           loop_d[l].count = loop_q[l].count - word_t'(1);
+          issued_entry.loop_jumped[l] = 1'b1;
         end else if (loop_end_hit[l] && loop_q[l].count == '0) begin
           loop_d[l].active = 1'b0;
+          issued_entry.loop_ended[l] = 1'b1;
+        end
+      end
+    end
+
+    // A rewind takes back what the dropped sequential words changed
+    if (path_rewind && !restart) begin
+      pc_d = path_pc;
+      passed_last_d = path_passed_last;
+      user_d = path_user;
+      for (int l = 0; l < 2; l++) begin
+        loop_d[l].count = loop_q[l].count + word_t'(loop_back_jumps[l]);
+        if (loop_back_active[l]) begin
+          loop_d[l].active = 1'b1;
         end
       end
     end
@@ -605,6 +718,16 @@ module hii_fetch
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_words_q <= '0;
+    end else begin
+      path_words_q <= path_words_d;
+    end
+  end
+
+  `HII_COVER(FetchFillYield, fill_yield && |fill_pending && !restart && issue, clk_i, rst_ni)
 
   // F2 RESPONSE
   logic pop;
@@ -699,19 +822,19 @@ module hii_fetch
       end
     end
 
-    if (issue && to_alt) begin
-      alt_d[fill_tag].issued = alt_now[fill_tag].issued + 2'd1;
-      if (btb_predict) begin
-        alt_d[fill_tag].words = alt_now[fill_tag].issued + 2'd1;
-        alt_d[fill_tag].after = btb_target;
-      end
-    end
     if (pop && head_entry.live && head_entry.to_alt && !fill_kill[head_entry.tag]) begin
       alt_d[head_entry.tag].done = alt_now[head_entry.tag].done + 2'd1;
     end
     if (rewind) begin
       for (int g = 0; g < 2; g++) begin
         alt_d[g].issued = alt_d[g].done;
+      end
+    end
+    if (issue && to_alt) begin
+      alt_d[fill_tag].issued = f0_slot + 2'd1;
+      if (btb_predict) begin
+        alt_d[fill_tag].words = f0_slot + 2'd1;
+        alt_d[fill_tag].after = btb_target;
       end
     end
     if (reuse) begin

@@ -303,7 +303,7 @@ def nested_branches(labels):
     return routines
 
 
-def nested(run, external):
+def nested(run, external, outer_only=False):
     # A taken pass loses no cycle up to the second packet at its target once the BTB has seen
     # the branch taken. Every taken pass of an outer branch after its first is measured, and of
     # an inner branch those whose last resolution was taken, because how soon the BTB forgets a
@@ -319,6 +319,8 @@ def nested(run, external):
         if len(entries) != 2:
             return False, f"{routine} entered {len(entries)} times, expected 2"
         for level, (branch, target) in enumerate(branches):
+            if outer_only and level > 0:
+                continue
             target_pc = run.labels[target]
             resolved = run.indices(branch)
             taken = [run.retired[i + 1][1] == target_pc for i in resolved]
@@ -587,6 +589,14 @@ def sweep_case(name, calls, external, again_counts=False):
     return name, lambda run: nest_timing(run, name, calls, external, again_counts)
 
 
+def bcc_deep_outer(run):
+    # The outer branch at 0x42a, two packets after the middle branch's mispredict
+    first = run.labels.get("b1_0_1")
+    if first != 0x42A:
+        return False, f"b1_0_1 at {first}, expected 0x42a"
+    return nested(run, False, outer_only=True)
+
+
 CASES = [
     ("rpt_nested", rpt_nested),
     ("rptb_lda", rptb_lda),
@@ -621,6 +631,7 @@ CASES = [
     sweep_case("bcc_reentry3_ext", 2, True, True),
     ("bcc_nest_marks", bcc_nest_marks),
     ("bcc_nest_fills", bcc_nest_fills),
+    ("bcc_deep_outer", bcc_deep_outer),
 ]
 
 

@@ -2,8 +2,10 @@
 """Writes the nested bcc.nz loop programs of dv/tests/cases/cycles: bcc_nests.s (ITCM) and
 bcc_nests_ext.s (external memory with the cache enabled), one routine per variant, each called
 twice; bcc_sweep2, bcc_sweep3 and their _ext forms, a sweep of two- and three-level nests;
-bcc_nest2_408 and bcc_nest3_408_N, single nests at 0x408 in the ITCM; and bcc_nest_marks.s
-(ITCM), two-level nests whose inner exit fill holds a branch that the BTB learns and forgets.
+bcc_nest2_408 and bcc_nest3_408_N, single nests at 0x408 in the ITCM; bcc_nest_marks.s (ITCM),
+two-level nests whose inner exit fill holds a branch that the BTB learns and forgets; and
+bcc_deep_outer.s, three-deep nests without a packet between each sub and its branch, the first
+placed at 0x408.
 With --check it only compares the committed programs with what it would write."""
 
 import argparse
@@ -33,6 +35,7 @@ LEAVE_CALLS = 4
 ROUTINE_ALIGN = 0x40
 ENTRY_OFFSET = 8  # first packet 8 bytes into its line, as at 0x408
 EXT_BASE = 0x100000
+DEEP_OUTER_BASE = 0x400
 
 
 def two_level():
@@ -174,6 +177,29 @@ def routines():
         yield "nest_" + name, routine_two(name, gap, inner)
     for name, gap, inner in three_level():
         yield "deep_" + name, routine_three(name, gap, inner)
+
+
+def deep_outer_program():
+    text = [
+        "; Three-deep nests of %d, %d and 1 to 3 passes closed by bcc.nz, with no packet between\n"
+        % (DEEP_OUTER, DEEP_MIDDLE),
+        "; each sub and its branch, run from the ITCM. The outer branch follows a mispredict of\n",
+        "; the middle one two packets before it. Each routine is called twice.\n",
+        "        ld #DTCM_WORDS - 0x100, sp\n",
+    ]
+    names = [name for name, gap, _ in three_level() if gap == 0]
+    for name in names:
+        text += ["        call deep_%s\n" % name] * 2
+    text.append("halt:   b halt\n")
+    text.append("\n")
+    text.append("        .org 0x%x\n" % DEEP_OUTER_BASE)
+    for name, gap, inner in three_level():
+        if gap != 0:
+            continue
+        text.append("        .align 0x%x\n" % ROUTINE_ALIGN)
+        text += ["        nop\n"] * ENTRY_OFFSET
+        text += [line + "\n" for line in routine_three(name, gap, inner)]
+    return "".join(text)
 
 
 def program(external):
@@ -326,6 +352,7 @@ def programs():
     for inner in (1, 2, 3):
         yield "bcc_nest3_408_%d.s" % inner, nest_408((8, 3, inner), (0, 0, 1), (4, 4, 1))
     yield "bcc_nest_marks.s", marks_program()
+    yield "bcc_deep_outer.s", deep_outer_program()
 
 
 def main():

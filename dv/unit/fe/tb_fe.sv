@@ -824,7 +824,13 @@ module tb_fe;
         b.user = d_user;
         branches.push_back(b);
         owned[tag] = 1'b1;
-        alt_fill   = '{valid: 1'b1, tag: tag, target: b.pred ? next : b.target, user: d_user};
+        alt_fill   = '{
+            valid: 1'b1,
+            tag: tag,
+            target: b.pred ? next : b.target,
+            user: d_user,
+            spare: alt_fill.spare
+        };
         if (b.actual && b.pc > b.target && branch_runs[s] > 3) begin
           btb_taken_runs++;
           if (marked) btb_marked_runs++;
@@ -947,6 +953,8 @@ module tb_fe;
 
     redirect = '0;
     alt_fill = '0;
+    // the D hold is not modelled, so a spare request is offered at random
+    alt_fill.spare = $urandom_range(3) == 0;
     alt_release = '0;
     consume = 1'b0;
     consume_len = 4'd1;
