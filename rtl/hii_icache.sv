@@ -68,8 +68,15 @@ module hii_icache
   typedef enum logic [1:0] {
     StSweep,  // invalidating every set, no lookups
     StRun,
-    StRefill  // a missed word on the bus, then the line written in
+    StRefill  // a line on the bus, then written in free cycles
   } state_e;
+
+  // What the oldest word waiting behind a refill is held for
+  typedef enum logic [1:0] {
+    HoldNone,  // only an older word
+    HoldData,  // a beat of the line being refilled
+    HoldWrite  // the line written
+  } hold_e;
 
   localparam int unsigned ReplayDepth = 2;
 
@@ -138,11 +145,13 @@ module hii_icache
   // lookup pipeline
   logic lookup_open_q, lookup_open_d;  // lookups may be granted
   logic s1_valid_q;
+  logic s1_replay_q;  // the lookup is a waiting word made again
   word_addr_t s1_addr_q;
   logic s1_user_q;
   logic [ReplayDepth-1:0] replay_valid_q, replay_valid_d;  // entry 0 oldest
   word_addr_t [ReplayDepth-1:0] replay_addr_q, replay_addr_d;
   logic [ReplayDepth-1:0] replay_user_q, replay_user_d;
+  hold_e replay_hold_q, replay_hold_d;  // of entry 0
   ifetch_rsp_t rsp_q, rsp_d;
   err_event_t event_q, event_d;
 
@@ -150,8 +159,7 @@ module hii_icache
   word_addr_t miss_addr_q, miss_addr_d;
   logic miss_user_q, miss_user_d;
   logic victim_q, victim_d;
-  logic owed_q, owed_d;  // the missed word is still to be answered
-  logic background_q, background_d;  // the missed word was cancelled, lookups go on
+  logic owed_q, owed_d;  // the missed word is to be answered from the first beat
   entry_code_t [Ways-1:0] clean_code_q, clean_code_d;  // entries as read, broken ones invalid
   logic install_q, install_d;
   logic req_pending_q, req_pending_d;
@@ -159,39 +167,49 @@ module hii_icache
   logic [LineWords-1:0] word_pending_q, word_pending_d;
   logic [LineWords-1:0][31:0] line_q, line_d;
   logic line_err_q, line_err_d;
+  logic victim_last_q, victim_last_d;  // the refilled line is the latest use of its set
   logic [Sets-1:0] lru_q, lru_d;  // way to replace next
 
   // ---------------------------------------------------------------------------
   // LOOKUP ISSUE
   // ---------------------------------------------------------------------------
-  // Words that wait behind a refill are replayed in grant order before fetch is granted
-  // again. A cancel drops the replays and every answer still due, and a cancelled word that
-  // misses starts no refill. Once the missed word is cancelled the refill goes on in the
-  // background and lookups are granted until its line is written.
+  // Words that wait beside a refill are made again in grant order before fetch is granted
+  // again, each once the cause of its wait is gone. A cancel drops them and every answer
+  // still due, and a cancelled word that misses starts no refill. Fetch is granted beside a
+  // refill whenever its missed word is not owed.
+  logic held_free;
+  logic replay_ready;
   logic issue_fetch;
   logic issue_replay;
   logic lookup;
   word_addr_t lookup_addr;
   logic lookup_user;
   logic sweep_start;
-  logic line_write_q, line_write_d;  // the line is written, both arrays held
 
+  always_comb begin
+    unique case (replay_hold_q)
+      HoldNone: held_free = 1'b1;
+      HoldData: held_free = beats_q == 2'd2;
+      default:  held_free = 1'b0;
+    endcase
+  end
+
+  assign replay_ready = replay_valid_q[0] && !s1_valid_q &&
+      (state_q == StRun || state_q == StRefill && !owed_q && held_free);
   assign fetch_gnt_o = lookup_open_q && !replay_valid_q[0] && !inval_pending_q && !inval_i;
   assign issue_fetch = fetch_gnt_o && fetch_req_i.valid;
-  assign issue_replay = state_q == StRun && replay_valid_q[0] && !s1_valid_q && !fetch_cancel_i;
+  assign issue_replay = replay_ready && !fetch_cancel_i;
   assign lookup = issue_fetch || issue_replay;
   assign lookup_addr = issue_replay ? replay_addr_q[0] : fetch_req_i.addr[PcWidth-1:2];
   assign lookup_user = issue_replay ? replay_user_q[0] : fetch_user_i;
   assign sweep_start = state_q == StRun && inval_pending_q && !s1_valid_q && !replay_valid_q[0];
-  assign fetch_wait_o = state_q == StRefill && (owed_q || background_q && replay_valid_q[0]);
+  assign fetch_wait_o = state_q == StRefill && (owed_q || replay_valid_q[0]);
 
-  index_t lookup_index;
   index_t s1_index;
   tag_t   s1_tag;
   index_t miss_index;
   tag_t   miss_tag;
 
-  assign lookup_index = lookup_addr[OffsetWidth+:IndexWidth];
   assign s1_index = s1_addr_q[OffsetWidth+:IndexWidth];
   assign s1_tag = s1_addr_q[WordAddrWidth-1-:TagWidth];
   assign miss_index = miss_addr_q[OffsetWidth+:IndexWidth];
@@ -207,8 +225,9 @@ module hii_icache
 
   always_ff @(posedge clk_i) begin
     if (lookup) begin
-      s1_addr_q <= lookup_addr;
-      s1_user_q <= lookup_user;
+      s1_addr_q   <= lookup_addr;
+      s1_user_q   <= lookup_user;
+      s1_replay_q <= issue_replay;
     end
   end
 
@@ -271,7 +290,6 @@ module hii_icache
   logic lookup_hit;
   logic code_error;
   logic evaluate;
-  logic background_evaluate;
   logic victim;
   logic [SyndromeWidth-1:0] tag_syndrome;
   logic [SyndromeWidth-1:0] data_syndrome;
@@ -301,7 +319,6 @@ module hii_icache
   end
 
   assign evaluate = s1_valid_q && state_q == StRun;
-  assign background_evaluate = s1_valid_q && state_q == StRefill && background_q;
   assign hit_way = match[1];
   assign data_fault = |(match & data_bad);
   assign lookup_hit = enable && |match && !(|tag_bad) && !data_fault;
@@ -336,14 +353,57 @@ module hii_icache
   end
 
   // ---------------------------------------------------------------------------
+  // LOOKUP BESIDE A REFILL
+  // ---------------------------------------------------------------------------
+  // A word of the line is answered from the refill's own data once its beat has arrived and
+  // every beat so far answered OKAY. The missed word looked up again before the first beat
+  // is owed once more. A hit in the victim way of the set may read a half-written line, so
+  // it waits for the line like a miss or a code error, and only a lookup in the run state
+  // reports a code error or starts a refill.
+  logic beside;
+  logic s1_in_line;
+  logic s1_arrived;
+  logic older_waits;
+  logic claim;
+  logic from_line;
+  logic victim_hit;
+  logic beside_hit;
+
+  assign beside = s1_valid_q && state_q == StRefill;
+  assign s1_in_line = s1_addr_q[WordAddrWidth-1:OffsetWidth] ==
+      miss_addr_q[WordAddrWidth-1:OffsetWidth];
+  assign s1_arrived = s1_addr_q[1] == miss_addr_q[1] ? beats_q != 2'd0 : beats_q == 2'd2;
+  assign older_waits = owed_q || !s1_replay_q && replay_valid_q[0];
+  assign claim = beside && s1_addr_q == miss_addr_q && beats_q == 2'd0 && !older_waits &&
+      !fetch_cancel_i;
+  assign from_line = beside && s1_in_line && s1_arrived && install_q && enable && !line_err_q &&
+      !older_waits;
+  assign victim_hit = s1_index == miss_index && match[victim_q];
+  assign beside_hit = beside && !s1_in_line && lookup_hit && !victim_hit && !older_waits;
+
+  hold_e s1_hold;
+
+  always_comb begin
+    if (older_waits) begin
+      s1_hold = HoldNone;
+    end else if (s1_in_line && !s1_arrived && install_q && enable && !line_err_q) begin
+      s1_hold = HoldData;
+    end else begin
+      s1_hold = HoldWrite;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // REFILL
   // ---------------------------------------------------------------------------
-  // The burst starts at the half holding the missed word, which is answered from the
-  // first beat. A line without error responses is written one word per cycle, then its
-  // tag. After an error the row is written back as read, with broken entries invalid.
+  // The burst starts at the half holding the missed word. A line without error responses
+  // is written one word per free cycle once both beats are in, then its tag. After an error
+  // the row is written back as read, with broken entries invalid. Until the tag is written
+  // the line answers from its own data.
   logic beat;
   logic first_beat;
   logic beat_half;
+  logic array_free;
   logic data_write;
   offset_t write_word;
   logic line_done;
@@ -354,8 +414,9 @@ module hii_icache
   assign beat = refill_rsp_i.valid;
   assign first_beat = beats_q == 2'd0;
   assign beat_half = first_beat ? miss_addr_q[1] : !miss_addr_q[1];
-  assign data_write = state_q == StRefill && |word_pending_q;
-  assign line_done = state_q == StRefill && beats_q == 2'd2 && word_pending_q == '0;
+  assign array_free = !issue_fetch && !replay_ready;
+  assign data_write = state_q == StRefill && |word_pending_q && array_free;
+  assign line_done = state_q == StRefill && beats_q == 2'd2 && word_pending_q == '0 && array_free;
   assign tag_install = line_done && install_q;
 
   always_comb begin
@@ -402,17 +463,27 @@ module hii_icache
   // ---------------------------------------------------------------------------
   // ARRAY PORTS
   // ---------------------------------------------------------------------------
+  // Only the grant and the request valid steer the fetch address onto the arrays. Writes take
+  // the cycles that no lookup uses.
+  index_t held_index;
+  logic [RowWidth-1:0] held_row;
+
+  always_comb begin
+    held_index = miss_index;
+    held_row   = {miss_index, write_word};
+    if (replay_ready) begin
+      held_index = replay_addr_q[0][OffsetWidth+:IndexWidth];
+      held_row   = replay_addr_q[0][RowWidth-1:0];
+    end else if (state_q == StSweep) begin
+      held_index = sweep_index_q;
+    end
+  end
+
   always_comb begin
     tag_req   = lookup || state_q == StSweep || tag_install;
     tag_we    = state_q == StSweep || tag_install;
-    tag_addr  = lookup_index;
-    data_addr = {lookup_index, lookup_addr[OffsetWidth-1:0]};
-    if (state_q == StSweep) begin
-      tag_addr = sweep_index_q;
-    end else if (line_write_q) begin
-      tag_addr  = miss_index;
-      data_addr = {miss_index, write_word};
-    end
+    tag_addr  = issue_fetch ? fetch_req_i.addr[2+OffsetWidth+:IndexWidth] : held_index;
+    data_addr = issue_fetch ? fetch_req_i.addr[2+:RowWidth] : held_row;
     for (int way = 0; way < Ways; way++) begin
       data_we[way]  = data_write && victim_q == 1'(way);
       data_req[way] = lookup || data_we[way];
@@ -429,13 +500,13 @@ module hii_icache
     replay_valid_d  = fetch_cancel_i ? '0 : replay_valid_q;
     replay_addr_d   = replay_addr_q;
     replay_user_d   = replay_user_q;
+    replay_hold_d   = fetch_cancel_i ? HoldNone : replay_hold_q;
     rsp_d           = '0;
     event_d         = '0;
     miss_addr_d     = miss_addr_q;
     miss_user_d     = miss_user_q;
     victim_d        = victim_q;
     owed_d          = owed_q && !fetch_cancel_i;
-    background_d    = background_q;
     clean_code_d    = clean_code_q;
     install_d       = install_q;
     req_pending_d   = req_pending_q;
@@ -443,7 +514,15 @@ module hii_icache
     word_pending_d  = word_pending_q;
     line_d          = line_q;
     line_err_d      = line_err_q;
+    victim_last_d   = victim_last_q;
     lru_d           = lru_q;
+
+    if (issue_replay) begin
+      replay_valid_d   = {1'b0, replay_valid_q[ReplayDepth-1:1]};
+      replay_addr_d[0] = replay_addr_q[1];
+      replay_user_d[0] = replay_user_q[1];
+      replay_hold_d    = HoldNone;
+    end
 
     unique case (state_q)
       StSweep: begin
@@ -454,11 +533,6 @@ module hii_icache
       end
 
       StRun: begin
-        if (issue_replay) begin
-          replay_valid_d   = {1'b0, replay_valid_q[ReplayDepth-1:1]};
-          replay_addr_d[0] = replay_addr_q[1];
-          replay_user_d[0] = replay_user_q[1];
-        end
         if (sweep_start) begin
           state_d = StSweep;
           sweep_index_d = '0;
@@ -475,12 +549,12 @@ module hii_icache
             clean_code_d[way] = tag_bad[way] ? '0 : tag_rdata[way];
           end
           owed_d         = !fetch_cancel_i;
-          background_d   = fetch_cancel_i;
           install_d      = enable;
           req_pending_d  = 1'b1;
           beats_d        = '0;
           word_pending_d = '0;
           line_err_d     = 1'b0;
+          victim_last_d  = 1'b1;
         end
         if (evaluate && enable && |tag_bad) begin
           event_d = '{
@@ -504,19 +578,37 @@ module hii_icache
       end
 
       StRefill: begin
-        // A lookup beside a background refill is answered only when it hits with no older
-        // word waiting. Any other lookup waits for the line and is made again, so that only
-        // a lookup in the run state reports a code error or starts a refill.
-        if (background_evaluate && lookup_hit && !replay_valid_q[0]) begin
+        // a waiting word made again goes back to the head, a new one to the tail
+        if (from_line) begin
+          rsp_d = '{
+              valid: !fetch_cancel_i,
+              data: line_q[s1_addr_q[OffsetWidth-1:0]],
+              err: FetchOk
+          };
+          victim_last_d = 1'b1;
+        end else if (beside_hit) begin
           rsp_d = '{valid: !fetch_cancel_i, data: data_rdata[hit_way][31:0], err: FetchOk};
           lru_d[s1_index] = !hit_way;
-        end else if (s1_valid_q && !fetch_cancel_i) begin
+          if (s1_index == miss_index) begin
+            victim_last_d = 1'b0;
+          end
+        end else if (claim) begin
+          owed_d = 1'b1;
+          victim_last_d = 1'b1;
+        end else if (beside && !fetch_cancel_i && s1_replay_q) begin
+          replay_valid_d   = {replay_valid_q[0], 1'b1};
+          replay_addr_d[1] = replay_addr_q[0];
+          replay_user_d[1] = replay_user_q[0];
+          replay_addr_d[0] = s1_addr_q;
+          replay_user_d[0] = s1_user_q;
+          replay_hold_d    = s1_hold;
+        end else if (beside && !fetch_cancel_i) begin
           replay_valid_d[replay_valid_q[0]] = 1'b1;
           replay_addr_d[replay_valid_q[0]]  = s1_addr_q;
           replay_user_d[replay_valid_q[0]]  = s1_user_q;
-        end
-        if (fetch_cancel_i) begin
-          background_d = 1'b1;
+          if (!replay_valid_q[0]) begin
+            replay_hold_d = s1_hold;
+          end
         end
         if (refill_req_o.valid && refill_ready_i) begin
           req_pending_d = 1'b0;
@@ -536,17 +628,16 @@ module hii_icache
         if (beat && first_beat) begin
           owed_d = 1'b0;
         end
-        if (beat && first_beat && owed_q) begin
+        if (beat && first_beat && (owed_q || claim)) begin
           rsp_d = '{
-              valid: owed_q && !fetch_cancel_i,
+              valid: !fetch_cancel_i,
               data: miss_addr_q[0] ? refill_rsp_i.data[63:32] : refill_rsp_i.data[31:0],
               err: refill_rsp_i.err ? FetchBus : FetchOk
           };
         end
         if (line_done) begin
           state_d = StRun;
-          background_d = 1'b0;
-          if (install_q && !line_err_q) begin
+          if (install_q && !line_err_q && victim_last_d) begin
             lru_d[miss_index] = !victim_q;
           end
         end
@@ -555,9 +646,7 @@ module hii_icache
       default: state_d = StSweep;
     endcase
 
-    // no lookup may meet the line write
-    line_write_d  = state_d == StRefill && beats_d == 2'd2;
-    lookup_open_d = state_d == StRun || (state_d == StRefill && background_d && !line_write_d);
+    lookup_open_d = state_d == StRun || state_d == StRefill && !owed_d;
   end
 
   // ---------------------------------------------------------------------------
@@ -569,34 +658,34 @@ module hii_icache
       sweep_index_q   <= '0;
       inval_pending_q <= 1'b0;
       lookup_open_q   <= 1'b0;
-      line_write_q    <= 1'b0;
       replay_valid_q  <= '0;
+      replay_hold_q   <= HoldNone;
       rsp_q           <= '0;
       event_q         <= '0;
       owed_q          <= 1'b0;
-      background_q    <= 1'b0;
       install_q       <= 1'b0;
       req_pending_q   <= 1'b0;
       beats_q         <= '0;
       word_pending_q  <= '0;
       line_err_q      <= 1'b0;
+      victim_last_q   <= 1'b0;
       lru_q           <= '0;
     end else begin
       state_q         <= state_d;
       sweep_index_q   <= sweep_index_d;
       inval_pending_q <= inval_pending_d;
       lookup_open_q   <= lookup_open_d;
-      line_write_q    <= line_write_d;
       replay_valid_q  <= replay_valid_d;
+      replay_hold_q   <= replay_hold_d;
       rsp_q           <= rsp_d;
       event_q         <= event_d;
       owed_q          <= owed_d;
-      background_q    <= background_d;
       install_q       <= install_d;
       req_pending_q   <= req_pending_d;
       beats_q         <= beats_d;
       word_pending_q  <= word_pending_d;
       line_err_q      <= line_err_d;
+      victim_last_q   <= victim_last_d;
       lru_q           <= lru_d;
     end
   end
@@ -624,25 +713,29 @@ module hii_icache
   `HII_ASSERT_INIT(SizeSupported_A,
                    ICACHE_KB >= 4 && ICACHE_KB <= 16 && (ICACHE_KB & (ICACHE_KB - 1)) == 0)
   `HII_ASSERT(FetchInRange_A, issue_fetch |-> fetch_req_i.addr >= ExtProgBase, clk_i, rst_ni)
-  `HII_ASSERT(OneMatch_A, evaluate || background_evaluate |-> $onehot0(match), clk_i, rst_ni)
-  `HII_ASSERT(NoLookupOutsideRun_A,
-              lookup |-> state_q == StRun || state_q == StRefill && background_q && !line_write_q,
+  `HII_ASSERT(OneMatch_A, s1_valid_q |-> $onehot0(match), clk_i, rst_ni)
+  `HII_ASSERT(NoLookupOutsideRun_A, lookup |-> state_q == StRun || state_q == StRefill && !owed_q,
               clk_i, rst_ni)
-  `HII_ASSERT(NoLookupInWrite_A, line_write_q && s1_valid_q |-> $past(!line_write_q), clk_i, rst_ni)
-  `HII_ASSERT(LineWrite_A, line_write_q == (state_q == StRefill && beats_q == 2'd2), clk_i, rst_ni)
+  `HII_ASSERT(WriteInFreeCycle_A, data_write || tag_install |-> !lookup, clk_i, rst_ni)
+  `HII_ASSERT(WriteAfterLine_A, |word_pending_q |-> beats_q == 2'd2 && install_q && !line_err_q,
+              clk_i, rst_ni)
+  `HII_ASSERT(OwedBeforeBeat_A, owed_q |-> state_q == StRefill && beats_q == 2'd0, clk_i, rst_ni)
+  `HII_ASSERT(RunLookupFresh_A, evaluate |-> !replay_valid_q[0] || s1_replay_q, clk_i, rst_ni)
   `HII_ASSERT(ReplayOrder_A, replay_valid_q[1] |-> replay_valid_q[0], clk_i, rst_ni)
-  `HII_ASSERT(BackgroundNotOwed_A, background_q |-> !owed_q && state_q == StRefill, clk_i, rst_ni)
   `HII_ASSERT(NoLookupBehindReplay_A, issue_replay |-> !s1_valid_q, clk_i, rst_ni)
   `HII_ASSERT(BeatExpected_A, beat |-> state_q == StRefill && !req_pending_q && beats_q < 2'd2,
               clk_i, rst_ni)
   `HII_ASSERT(BeatLast_A, beat |-> refill_rsp_i.last == (beats_q == 2'd1), clk_i, rst_ni)
   `HII_ASSERT(RefillHold_A, refill_req_o.valid && !refill_ready_i |=> refill_req_o.valid && $stable
                             (refill_req_o), clk_i, rst_ni)
-  `HII_ASSERT(OneReplay_A,
-              state_q == StRefill && !background_q && s1_valid_q |-> !replay_valid_q[0], clk_i,
-              rst_ni)
+  `HII_ASSERT(OneAnswer_A, $onehot0({from_line, beside_hit, beat && first_beat && owed_q, claim}),
+              clk_i, rst_ni)
   `HII_ASSERT(ReplayRoom_A, s1_valid_q && state_q == StRefill |-> !replay_valid_q[1], clk_i, rst_ni)
   `HII_ASSERT(NoGrantWhileSweeping_A, state_q == StSweep |-> !fetch_gnt_o, clk_i, rst_ni)
+  `HII_ASSERT(WriteProgress_A,
+              state_q == StRefill && replay_valid_q[0] && replay_hold_q == HoldWrite |-> array_free,
+              clk_i, rst_ni)
+  `HII_ASSERT(InvalNoGrant_A, inval_pending_q |-> !issue_fetch, clk_i, rst_ni)
   `HII_ASSERT_KNOWN(GrantKnown_A, {fetch_gnt_o, fetch_rsp_o.valid, refill_req_o.valid}, clk_i,
                     rst_ni)
   `HII_COVER(Replay_C, issue_replay, clk_i, rst_ni)
@@ -651,9 +744,11 @@ module hii_icache
   `HII_COVER(RefillError_C, line_done && line_err_q, clk_i, rst_ni)
   `HII_COVER(InvalDuringRefill_C, inval_i && state_q == StRefill, clk_i, rst_ni)
   `HII_COVER(CancelOwed_C, fetch_cancel_i && fetch_wait_o, clk_i, rst_ni)
-  `HII_COVER(BackgroundHit_C, background_evaluate && rsp_d.valid, clk_i, rst_ni)
-  `HII_COVER(BackgroundWait_C, background_evaluate && !rsp_d.valid && !fetch_cancel_i, clk_i,
-             rst_ni)
+  `HII_COVER(BesideHit_C, beside_hit && !fetch_cancel_i, clk_i, rst_ni)
+  `HII_COVER(FromLine_C, from_line && !fetch_cancel_i, clk_i, rst_ni)
+  `HII_COVER(Claim_C, claim, clk_i, rst_ni)
+  `HII_COVER(VictimWait_C, beside && victim_hit && !s1_in_line, clk_i, rst_ni)
+  `HII_COVER(WriteDeferred_C, data_write && $past(lookup), clk_i, rst_ni)
   `HII_COVER(TwoReplays_C, replay_valid_q[1], clk_i, rst_ni)
 
 endmodule

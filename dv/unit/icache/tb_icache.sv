@@ -197,8 +197,11 @@ module tb_icache #(
   // REFERENCE MODEL
   // ---------------------------------------------------------------------------
   // Lookups take effect in grant order. A miss installs its line, or cleans its row after
-  // an error response, before the next lookup, so the model applies an install when the
-  // next answer arrives. Refill beats and their responses come from the memory's beat log.
+  // an error response, before the next lookup, so the model applies an install at the first
+  // answer that finds both beats in the memory's beat log. A word of the line answered
+  // before that comes from the refill's own data. Whether a word of a line that is not
+  // installed was answered from that data or from a new refill depends on when its lookup
+  // met the beats, so the model reads it from the refills on the bus.
   typedef struct {
     bit          valid;
     int unsigned tag;
@@ -211,8 +214,10 @@ module tb_icache #(
     int unsigned victim;
     int unsigned tag;
     pc_t         line;
-    pc_t         critical;  // half of the line the burst starts with
+    pc_t         critical;     // half of the line the burst starts with
+    pc_t         missed;
     bit          enable;
+    bit          victim_last;  // the refilled line is the latest use of its set
   } ref_install_t;
 
   ref_entry_t ref_entry[Sets][2];
@@ -283,6 +288,37 @@ module tb_icache #(
     end
   endfunction
 
+  // Refill beats of the pending install in the memory's beat log so far
+  function automatic int unsigned fill_beats(output logic [1:0] first_resp,
+                                             output logic [1:0] second_resp);
+    int unsigned found;
+    found = 0;
+    first_resp = 2'b00;
+    second_resp = 2'b00;
+    for (int unsigned index = beat_next; index < u_mem.beat_log.size() && found < 2; index++) begin
+      if (u_mem.beat_log[index].id == IdRefill) begin
+        if (found == 0) first_resp = u_mem.beat_log[index].resp;
+        else second_resp = u_mem.beat_log[index].resp;
+        found++;
+      end
+    end
+    return found;
+  endfunction
+
+  // A refill on the bus that the model has not asked for yet
+  function automatic bit new_refill_seen();
+    int unsigned seen;
+    seen = 0;
+    for (int unsigned index = ar_next; index < u_mem.read_log.size(); index++) begin
+      if (u_mem.read_log[index].id == IdRefill) seen++;
+    end
+    return seen > exp_refills.size();
+  endfunction
+
+  function automatic bit in_fill_line(pc_t addr);
+    return ref_install.pending && addr[PcWidth-1:4] == ref_install.line[PcWidth-1:4];
+  endfunction
+
   function automatic void ref_finish_install();
     ref_install_t fill;
     logic [1:0] first_resp, second_resp;
@@ -298,7 +334,7 @@ module tb_icache #(
         ref_data[fill.index][fill.victim][word] = u_mem.read_word(bus_addr(fill.line + 4 * word));
         ref_bad[fill.index][fill.victim][word]  = 0;
       end
-      ref_lru[fill.index] = !fill.victim;
+      if (fill.victim_last) ref_lru[fill.index] = !fill.victim;
     end
     for (int unsigned way = 0; way < 2; way++) begin
       if (ref_entry[fill.index][way].broken) begin
@@ -353,9 +389,68 @@ module tb_icache #(
         tag: tag,
         line: {addr[PcWidth-1:4], 4'h0},
         critical: {addr[PcWidth-1:3], 3'b000},
-        enable: ref_enable
+        missed: {addr[PcWidth-1:2], 2'b00},
+        enable: ref_enable,
+        victim_last: 1
     };
     exp_refills.push_back('{addr: bus_addr({addr[PcWidth-1:3], 3'b000}), user: user});
+  endfunction
+
+  // Expected answer of one word, beside or after the pending install
+  function automatic void ref_answer(pc_t addr, logic user, output logic [31:0] data,
+                                     output fetch_err_e err, output string source);
+    logic [1:0] first_resp, second_resp;
+    int unsigned beats, index, tag, way;
+    bit installs;
+    bit from_bus;
+    if (ref_install.pending) begin
+      beats = fill_beats(first_resp, second_resp);
+      installs = beats == 2 && first_resp == 2'b00 && second_resp == 2'b00 && ref_install.enable;
+      if (in_fill_line(addr) && !installs && !new_refill_seen()) begin
+        bit second_half;
+        logic [1:0] resp;
+        second_half = addr[3] != ref_install.critical[3];
+        resp = second_half ? second_resp : first_resp;
+        check(beats > 32'(second_half), $sformatf("%h answered before its beat", addr));
+        check(addr == ref_install.missed || ref_install.enable && ref_enable &&
+                first_resp == 2'b00 && resp == 2'b00, $sformatf(
+              "%h answered from a refill that does not install its line", addr));
+        ref_install.victim_last = 1;
+        hits++;
+        data = u_mem.read_word(bus_addr({addr[PcWidth-1:2], 2'b00}));
+        err = resp == 2'b00 ? FetchOk : FetchBus;
+        source = "refill data";
+        return;
+      end
+      if (beats == 2 || in_fill_line(addr)) begin
+        ref_finish_install();
+      end
+    end
+    if (ref_install.pending) begin
+      // beside the line: only a hit outside its victim way can be answered
+      index = index_of(addr);
+      tag = tag_of(addr);
+      way = 2;
+      for (int unsigned candidate = 0; candidate < 2; candidate++) begin
+        if (ref_entry[index][candidate].valid && !ref_entry[index][candidate].broken &&
+            ref_entry[index][candidate].tag == tag) begin
+          way = candidate;
+        end
+      end
+      check(way < 2 && !(index == ref_install.index && way == ref_install.victim), $sformatf(
+            "%h answered beside a refill, expected it to wait", addr));
+      if (index == ref_install.index && way < 2 && way != ref_install.victim) begin
+        ref_install.victim_last = 0;
+      end
+      if (way >= 2) begin
+        data = 'x;
+        err = FetchOk;
+        source = "wrong wait";
+        return;
+      end
+    end
+    ref_lookup(addr, user, data, err, from_bus);
+    source = from_bus ? "miss" : "hit";
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -447,7 +542,9 @@ module tb_icache #(
       // next request
       next = '0;
       isync_now = drive && script.size() == 0 && $urandom_range(999) < p_isync;
-      if (script.size() != 0) begin
+      if (script.size() != 0 && script[0] == '0) begin
+        void'(script.pop_front());
+      end else if (script.size() != 0) begin
         if (outstanding < FlightDepth) next = '{valid: 1'b1, addr: script[0]};
       end else if (drive) begin
         if (isync_now || run_left == 0 || chance(p_jump)) begin
@@ -473,16 +570,15 @@ module tb_icache #(
       bit from_bus;
       string source;
 
-      ref_finish_install();
       while (exp_q.size() != 0 && exp_q[0].marker) begin
         void'(exp_q.pop_front());
+        ref_finish_install();
         ref_invalidate();
       end
       check(exp_q.size() != 0, "answer without an expected word");
       if (exp_q.size() != 0) begin
         entry = exp_q.pop_front();
-        ref_lookup(entry.addr, entry.user, data, err, from_bus);
-        source = from_bus ? "miss" : "hit";
+        ref_answer(entry.addr, entry.user, data, err, source);
         check(fetch_rsp.err == err, $sformatf(
               "%s %h: err %s, expected %s", source, entry.addr, fetch_rsp.err.name(), err.name()));
         if (err == FetchOk) begin
@@ -500,6 +596,9 @@ module tb_icache #(
   int unsigned data_events = 0;
   int unsigned replays = 0;
   int unsigned isync_in_refill = 0;
+  int unsigned victim_waits = 0;  // half-written victim hit
+  int unsigned claims = 0;
+  int unsigned line_answers = 0;
   bit refill_open = 0;  // refill on the bus
 
   always @(posedge clk) begin
@@ -509,6 +608,12 @@ module tb_icache #(
       if (cache_event.array == ArrData) data_events++;
     end
     if (rst_n && u_dut.issue_replay) replays++;
+    if (rst_n && u_dut.beside && u_dut.victim_hit && !u_dut.s1_in_line &&
+        u_dut.word_pending_q != '1 && u_dut.beats_q == 2'd2) begin
+      victim_waits++;
+    end
+    if (rst_n && u_dut.claim) claims++;
+    if (rst_n && u_dut.from_line && !fetch_cancel) line_answers++;
     if (rst_n && inval && (refill_req.valid || refill_open)) isync_in_refill++;
     if (!rst_n || (refill_rsp.valid && refill_rsp.last)) refill_open = 0;
     else if (refill_req.valid && refill_ready) refill_open = 1;
@@ -550,13 +655,14 @@ module tb_icache #(
     int unsigned waited;
     drive  = 0;
     waited = 0;
-    while ((outstanding != 0 || script.size() != 0 || fetch_req.valid || inval || !fetch_gnt)
-           && waited < 20000) begin
+    while ((outstanding != 0 || script.size() != 0 || fetch_req.valid || inval || !fetch_gnt ||
+            refill_req.valid || refill_open) && waited < 20000) begin
       @(posedge clk);
       waited++;
     end
     check(waited < 20000, $sformatf("%s: fetch did not drain (%0d in flight)", where, outstanding));
-    repeat (2) @(posedge clk);
+    // the line is written in the free cycles that follow
+    repeat (8) @(posedge clk);
     ref_finish_install();
     while (exp_q.size() != 0 && exp_q[0].marker) begin
       void'(exp_q.pop_front());
@@ -617,9 +723,13 @@ module tb_icache #(
 
   // Refills on the bus so far
   int unsigned refill_ars = 0;
+  longint beat_cycles[$];
+  longint request_cycles[$];
 
   always @(posedge clk) begin
     if (rst_n && arvalid && arready && arid == IdRefill) refill_ars++;
+    if (rst_n && measuring && refill_rsp.valid) beat_cycles.push_back(cycle);
+    if (rst_n && measuring && refill_req.valid && refill_ready) request_cycles.push_back(cycle);
   end
 
   function automatic int unsigned refill_count();
@@ -1017,17 +1127,8 @@ module tb_icache #(
     check(u_mem.beat_log.size() == beats, "resident words answered before the refill data");
     check(refill_count() == count + 1, "the cancelled miss refills its line");
 
-    // the cancelled refill installs its line, and a word of it waits for the line
-    ref_install = '{
-        pending: 1,
-        index: index_of(missed),
-        victim: 0,
-        tag: tag_of(missed),
-        line: {missed[PcWidth-1:4], 4'h0},
-        critical: {missed[PcWidth-1:3], 3'b000},
-        enable: 1
-    };
-    exp_refills.push_back('{addr: bus_addr({missed[PcWidth-1:3], 3'b000}), user: 0});
+    // the cancelled refill installs its line
+    expect_refill(missed, 0);
     refilled.push_back(missed + 4);
     refilled.push_back(missed - 4);
     refilled.push_back(resident[0]);
@@ -1035,6 +1136,368 @@ module tb_icache #(
     check(refill_count() == count + 1, "the words of the cancelled refill hit");
     u_mem.latency_min = 1;
     u_mem.latency_max = 12;
+  endtask
+
+  // The model learns of a refill whose missed word was cancelled here, because no answer
+  // tells it. Its set must have no lines, so that the victim is way 0.
+  function automatic void expect_refill(pc_t missed, int unsigned victim);
+    ref_install = '{
+        pending: 1,
+        index: index_of(missed),
+        victim: victim,
+        tag: tag_of(missed),
+        line: {missed[PcWidth-1:4], 4'h0},
+        critical: {missed[PcWidth-1:3], 3'b000},
+        missed: missed,
+        enable: ref_enable,
+        victim_last: 1
+    };
+    exp_refills.push_back('{addr: bus_addr({missed[PcWidth-1:3], 3'b000}), user: 0});
+  endfunction
+
+  // Request a word that misses, and cancel it once it waits for its refill
+  task automatic cancel_miss(pc_t missed);
+    int unsigned waited;
+    script.push_back(missed);
+    waited = 0;
+    while (!fetch_wait && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(fetch_wait, $sformatf("%h waits for its refill", missed));
+    @(negedge clk);
+    fetch_cancel = 1'b1;
+    @(negedge clk);
+    fetch_cancel = 1'b0;
+    expect_refill(missed, 0);
+  endtask
+
+  task automatic wait_beats(int unsigned count);
+    int unsigned seen, waited;
+    seen = 0;
+    waited = 0;
+    while (seen < count && waited < 400) begin
+      @(posedge clk);
+      if (refill_rsp.valid) seen++;
+      waited++;
+    end
+    check(seen == count, $sformatf("%0d of %0d refill beats arrived", seen, count));
+  endtask
+
+  task automatic start_measure();
+    measuring = 1;
+    grant_log.delete();
+    answer_log.delete();
+    beat_cycles.delete();
+    request_cycles.delete();
+  endtask
+
+  // Every answer from first to last (all when last is 0) two cycles after its grant
+  function automatic bit answers_steady(int unsigned first, int unsigned last = 0);
+    if (grant_log.size() != answer_log.size()) return 0;
+    if (last == 0) last = answer_log.size() - 1;
+    for (int unsigned index = first; index <= last; index++) begin
+      if (answer_log[index] - grant_log[index] != 2) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic fill_resident(ref pc_t resident[$], input pc_t base, input int unsigned lines);
+    resident.delete();
+    for (int unsigned line = 0; line < lines; line++) add_line(resident, base + 16 * line);
+    fetch_words(resident);
+  endtask
+
+  task automatic fixed_bus(int unsigned latency);
+    u_mem.latency_min = latency;
+    u_mem.latency_max = latency;
+    u_mem.r_valid_pct = 100;
+  endtask
+
+  task automatic default_bus();
+    u_mem.latency_min = 1;
+    u_mem.latency_max = 12;
+    u_mem.r_valid_pct = 80;
+  endtask
+
+  // After the missed word's answer, resident words are granted beside the rest of the
+  // refill and answered two cycles after their grants, while the line is written in the
+  // cycles they leave free or after them
+  task automatic test_beside_refill();
+    pc_t resident[$];
+    pc_t words[$];
+    pc_t missed;
+    int unsigned count;
+    begin_test("hits beside the rest of a refill and its line write");
+    write_ctrl(2'b10);
+    isync();
+    fill_resident(resident, CodeBase + 24'hF_0000, 4);
+    fixed_bus(10);
+    for (int unsigned round = 0; round < 2; round++) begin
+      missed = CodeBase + 24'hF_1000 + pc_t'(round * 16 + 4);
+      words.delete();
+      words.push_back(missed);
+      foreach (resident[index]) begin
+        words.push_back(resident[index]);
+        if (round == 1 && index % 3 == 2) words.push_back('0);
+      end
+      count = refill_count();
+      start_measure();
+      fetch_words(words);
+      measuring = 0;
+      check(answer_log.size() == 17 && grant_log.size() == 17, $sformatf(
+            "%0d of 17 words answered", answer_log.size()));
+      if (answer_log.size() == 17) begin
+        check(answer_log[1] - answer_log[0] <= 2, $sformatf(
+              "first resident word answered %0d cycles after the missed word",
+              answer_log[1] - answer_log[0]));
+        check(answers_steady(2), "resident words beside the refill answered 2 cycles after grant");
+        $display("round %0d: first resident word answered %0d cycles after the missed word",
+                 round, answer_log[1] - answer_log[0]);
+      end
+      check(refill_count() == count + 1, "one refill for the missed line");
+      words.delete();
+      add_line(words, {missed[PcWidth-1:4], 4'h0});
+      count = refill_count();
+      fetch_words(words);
+      check(refill_count() == count, "the line written beside the hits hits");
+    end
+
+    // a miss behind the hits closes the grant, the line is written, then its refill starts
+    begin_test("a miss waits for the line write");
+    missed = CodeBase + 24'hF_2000 + 4;
+    words.delete();
+    words.push_back(missed);
+    for (int unsigned index = 0; index < 8; index++) words.push_back(resident[index]);
+    words.push_back(CodeBase + 24'hF_3000);
+    count = refill_count();
+    start_measure();
+    fetch_words(words);
+    measuring = 0;
+    check(refill_count() == count + 2 && request_cycles.size() == 2 && grant_log.size() == 10,
+          "two refills");
+    if (request_cycles.size() == 2 && grant_log.size() == 10) begin
+      check(request_cycles[1] - grant_log[9] <= 10, $sformatf(
+            "refill requested %0d cycles after the grant of its word",
+            request_cycles[1] - grant_log[9]));
+      $display("miss behind a written line: refill requested %0d cycles after its grant",
+               request_cycles[1] - grant_log[9]);
+    end
+    default_bus();
+  endtask
+
+  // A line of the set being refilled that sits in the victim way is never answered from a
+  // half-written line: it waits, and misses once the new line is in
+  task automatic test_victim_write();
+    pc_t resident[$];
+    pc_t words[$];
+    pc_t set_base;
+    int unsigned count;
+    begin_test("no answer from a half-written victim");
+    write_ctrl(2'b10);
+    isync();
+    fill_resident(resident, CodeBase + 24'hF_4100, 2);
+    set_base = CodeBase + 24'hF_4000;
+    words.delete();
+    add_line(words, set_base);
+    add_line(words, set_base + pc_t'(WayBytes));
+    fetch_words(words);
+    check(way_holding(set_base) == 0 && way_holding(set_base + pc_t'(WayBytes)) == 1,
+          "two lines in the set");
+    fixed_bus(10);
+    for (int unsigned word = 0; word < 4; word++) begin
+      words.delete();
+      words.push_back(set_base + pc_t'(2 * WayBytes) + pc_t'(4 * word));
+      foreach (resident[index]) if (index < 4) words.push_back(resident[index]);
+      repeat (word) words.push_back('0);
+      // the victim's words, the first ones already overwritten
+      words.push_back(set_base + pc_t'(4 * word));
+      words.push_back(set_base + pc_t'(WayBytes) + pc_t'(4 * word));
+      count = refill_count();
+      start_measure();
+      fetch_words(words);
+      measuring = 0;
+      if (answer_log.size() == 7) begin
+        check(answer_log[1] - answer_log[0] <= 2, $sformatf(
+              "first hit answered %0d cycles after the missed word", answer_log[1] - answer_log[0]));
+      end
+      check(answer_log.size() == 7 && answers_steady(2, 4), $sformatf(
+            "%0d of 7 answered, hits beside the refill 2 cycles after grant", answer_log.size()));
+      check(refill_count() >= count + 2, "the evicted line refetched");
+      // rebuild the set: the two lines back in ways 0 and 1
+      isync();
+      fill_resident(resident, CodeBase + 24'hF_4100, 2);
+      words.delete();
+      add_line(words, set_base);
+      add_line(words, set_base + pc_t'(WayBytes));
+      fetch_words(words);
+    end
+    default_bus();
+  endtask
+
+  // The missed word cancelled and requested again takes over the refill's answer before the
+  // first beat, and is answered from the line's data after it
+  task automatic test_missed_again();
+    pc_t resident[$];
+    pc_t words[$];
+    pc_t missed;
+    int unsigned count;
+    begin_test("missed word requested again before its beat");
+    write_ctrl(2'b10);
+    isync();
+    fill_resident(resident, CodeBase + 24'hF_5100, 2);
+    fixed_bus(30);
+    missed = CodeBase + 24'hF_5000 + 8;
+    count = refill_count();
+    cancel_miss(missed);
+    start_measure();
+    words.delete();
+    for (int unsigned index = 0; index < 4; index++) words.push_back(resident[index]);
+    words.push_back(missed);
+    words.push_back(missed + 4);
+    words.push_back(resident[4]);
+    fetch_words(words);
+    measuring = 0;
+    check(refill_count() == count + 1, "no refill for the word requested again");
+    check(answer_log.size() == 7 && beat_cycles.size() == 2, "every word answered");
+    if (answer_log.size() == 7 && beat_cycles.size() == 2) begin
+      check(answer_log[4] == beat_cycles[0] + 1, $sformatf(
+            "missed word answered %0d cycles after the first beat", answer_log[4] - beat_cycles[0]));
+      check(answer_log[3] - grant_log[3] == 2, "resident words before it at full rate");
+    end
+
+    begin_test("missed word requested again after its beat");
+    missed = CodeBase + 24'hF_6000 + 4;
+    count = refill_count();
+    cancel_miss(missed);
+    wait_beats(1);
+    start_measure();
+    words.delete();
+    words.push_back(missed);
+    words.push_back(missed + 4);
+    words.push_back(missed + 8);
+    words.push_back(missed - 4);
+    words.push_back(resident[0]);
+    fetch_words(words);
+    measuring = 0;
+    check(refill_count() == count + 1, "no refill for the words of the refilled line");
+    check(answer_log.size() == 5 && answers_steady(0), $sformatf(
+          "%0d of 5 words of the refilled line answered 2 cycles after grant", answer_log.size()));
+    default_bus();
+  endtask
+
+  // Error responses beside a cancelled refill and in the second beat of an owed one
+  task automatic test_refill_error_beside();
+    pc_t words[$];
+    pc_t line;
+    int unsigned count;
+    begin_test("bus error beat of a refill requested again");
+    write_ctrl(2'b10);
+    isync();
+    fixed_bus(20);
+    line = CodeBase + 24'hF_7000;
+    u_mem.add_error_range(bus_addr(line), bus_addr(line + 63), 2'b10);
+    // before the error beat: answered with the refill's error
+    count = refill_count();
+    cancel_miss(line + 4);
+    words.delete();
+    words.push_back(line + 4);
+    fetch_words(words);
+    check(refill_count() == count + 1, "missed word requested again shares its refill");
+    // after it: made again once the line is done, and refilled again
+    count = refill_count();
+    cancel_miss(line + 20);
+    wait_beats(2);
+    words.delete();
+    words.push_back(line + 20);
+    words.push_back(line + 16);
+    fetch_words(words);
+    check(refill_count() == count + 3, "words of a line with an error response refilled");
+    // error in the second beat of an owed refill
+    u_mem.clear_error_ranges();
+    u_mem.add_error_range(bus_addr(line + 40), bus_addr(line + 47), 2'b11);
+    words.delete();
+    add_line(words, line + 32);
+    count = refill_count();
+    fetch_words(words);
+    check(refill_count() >= count + 3, "second half with an error response refetched");
+    count = refill_count();
+    fetch_words(words);
+    check(refill_count() >= count + 3, "the line with an error response was not installed");
+    u_mem.clear_error_ranges();
+    default_bus();
+  endtask
+
+  // A code error found beside a refill is reported by the lookup made after the line
+  task automatic test_code_error_beside();
+    pc_t resident[$];
+    pc_t words[$];
+    int unsigned count, events;
+    begin_test("code error beside a refill");
+    write_ctrl(2'b10);
+    isync();
+    fill_resident(resident, CodeBase + 24'hF_8000, 2);
+    flip_data(resident[2], way_holding(resident[2]), 1);
+    fixed_bus(30);
+    count = refill_count();
+    events = data_events;
+    cancel_miss(CodeBase + 24'hF_9100 + 4);
+    start_measure();
+    words.delete();
+    for (int unsigned index = 0; index < 6; index++) words.push_back(resident[index]);
+    fetch_words(words);
+    measuring = 0;
+    check(data_events == events + 1, "one data event");
+    check(refill_count() == count + 2, "the broken line refetched after the refill");
+    check(answer_log.size() == 6 && answer_log[1] - grant_log[1] == 2, "hits before it at full rate");
+    default_bus();
+  endtask
+
+  // isync and a cancel while the line waits to be written
+  task automatic test_write_interrupted();
+    pc_t resident[$];
+    pc_t words[$];
+    pc_t missed;
+    int unsigned count;
+    begin_test("isync while the line waits to be written");
+    write_ctrl(2'b10);
+    isync();
+    fill_resident(resident, CodeBase + 24'hF_A000, 4);
+    fixed_bus(10);
+    missed = CodeBase + 24'hF_B000 + 4;
+    script.push_back(missed);
+    foreach (resident[index]) script.push_back(resident[index]);
+    wait_beats(2);
+    @(posedge clk);
+    @(negedge clk);
+    inval = 1'b1;
+    drain(test_name);
+    words.delete();
+    add_line(words, {missed[PcWidth-1:4], 4'h0});
+    count = refill_count();
+    fetch_words(words);
+    check(refill_count() == count + 1, "the line written before the sweep is swept");
+
+    begin_test("cancel while the line waits to be written");
+    isync();
+    fill_resident(resident, CodeBase + 24'hF_A000, 4);
+    missed = CodeBase + 24'hF_C000 + 8;
+    script.push_back(missed);
+    foreach (resident[index]) script.push_back(resident[index]);
+    wait_beats(2);
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    fetch_cancel = 1'b1;
+    @(negedge clk);
+    fetch_cancel = 1'b0;
+    drain(test_name);
+    words.delete();
+    add_line(words, {missed[PcWidth-1:4], 4'h0});
+    words.push_back(resident[0]);
+    count = refill_count();
+    fetch_words(words);
+    check(refill_count() == count, "the line is written after the cancel");
+    default_bus();
   endtask
 
   task automatic test_bus_errors(int unsigned cycles);
@@ -1189,6 +1652,12 @@ module tb_icache #(
     test_stale_code();
     test_isync_in_flight(3000);
     test_cancel_background();
+    test_beside_refill();
+    test_victim_write();
+    test_missed_again();
+    test_refill_error_beside();
+    test_code_error_beside();
+    test_write_interrupted();
 
     begin_test("background loads on ID 1 and heavy backpressure");
     p_load = 40;
@@ -1216,8 +1685,13 @@ module tb_icache #(
           "%0d tag and %0d data error events", tag_events, data_events));
     check(replays > 100, $sformatf("%0d words replayed behind a miss", replays));
     check(isync_in_refill > 0, "isync during a refill");
+    check(victim_waits > 0 && claims > 0 && line_answers > 100, $sformatf(
+          "%0d half-written victim hits, %0d words owed again, %0d answers from refill data",
+          victim_waits, claims, line_answers));
     $display("hits %0d, misses %0d, bus faults %0d, loads %0d, replays %0d, isync in refill %0d",
              hits, misses, bus_faults, loads_done, replays, isync_in_refill);
+    $display("half-written victim hits %0d, words owed again %0d, answers from refill data %0d",
+             victim_waits, claims, line_answers);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_icache failed");
     $finish;
