@@ -834,15 +834,37 @@ Fetch cancels every word the cache has granted and not yet answered when none of
 needed, and at a restart of fetch when one of them is left without a use or the cache waits for a
 refill. Fetch takes the word answered in the cancel cycle and requests the alternate fill words
 that the cancel dropped again. A cancelled word is not answered, and one that misses starts no
-refill unless its lookup found a code error, which refetches the line without an answer. A refill
-that has begun runs to its end and installs its line as described above. While its missed word is
-still owed, the cache grants no fetch until the line is written. Once fetch cancels during the
-refill, or when the refill was started by a cancelled lookup, the refill goes on in the background
-and fetch is granted again from the next cycle, except in the cycles that write the line (four
-words, then the tag). A lookup made beside such a refill is answered when it hits and no older word
-waits. Any other lookup, among them those of the line being refilled, waits until the line is
-written and is then made again, and only that second lookup reports a code error or starts a
-refill, so one refill runs at a time.
+refill unless its lookup found a code error, which refetches the line without an answer. One refill
+runs at a time, and a refill that has begun runs to its end and installs its line as described
+above. Its missed word is answered from the first beat, and until then no fetch is granted, except
+when fetch has cancelled that word or the refill was started by a cancelled lookup. Otherwise fetch
+is granted beside every phase of the refill. A lookup made beside it is answered two cycles after
+its grant, in grant order, when no older word waits and either of these holds:
+
+- it hits a line outside the victim way of the set being refilled,
+- it is a word of the line being refilled whose beat has arrived, the cache is enabled and every
+  beat so far answered OKAY. The answer comes from the refill's data with FetchOk, also when the
+  later beat has an error response and the line is not installed.
+
+The missed word looked up again before the first beat is owed once more and is answered from that
+beat, with FetchBus when the beat has an error response, and no fetch is granted until then. Any
+other lookup beside the refill waits, and so does every younger word. No fetch is granted while a
+word waits. A word that waits for an older word or for a beat of the line is made again once that
+word is answered or the line's second beat has arrived. A word that misses, finds a code error, hits
+the victim way of the set being refilled, or belongs to the line being refilled while the cache is
+disabled or after an error response, is made again after the line is written, and only that second
+lookup reports a code error or starts a refill.
+
+An installed line's way becomes the most recently used of its set when the missed word is answered,
+and again whenever a word of the line is answered from the refill's data. A hit in the other way of
+the set beside the refill is a later use.
+
+The line's four words and then its tag are written once both beats have arrived, each in a cycle in
+which no lookup is made. While fetch is granted a word every cycle the write waits, and the line's
+words are answered from the refill's data meanwhile. From the cycle in which the grant closes
+because a word waits for the line, the write takes at most five cycles (four words, then the tag),
+and the waiting word is looked up again in the cycle after. A pending ``isync`` closes the grant in
+the same way. Reset ends a refill at once.
 
 AXI4 slave
 ----------
