@@ -859,12 +859,12 @@ An installed line's way becomes the most recently used of its set when the misse
 and again whenever a word of the line is answered from the refill's data. A hit in the other way of
 the set beside the refill is a later use.
 
-The line's four words and then its tag are written once both beats have arrived, each in a cycle in
-which no lookup is made. While fetch is granted a word every cycle the write waits, and the line's
-words are answered from the refill's data meanwhile. From the cycle in which the grant closes
-because a word waits for the line, the write takes at most five cycles (four words, then the tag),
-and the waiting word is looked up again in the cycle after. A pending ``isync`` closes the grant in
-the same way. Reset ends a refill at once.
+The line's four words are written once both beats have arrived, one in each cycle in which no lookup
+is made, and its tag with the last word. While fetch is granted a word every cycle the write waits,
+and the line's words are answered from the refill's data meanwhile. From the cycle in which the
+grant closes because a word waits for the line, the write takes at most four cycles, and the waiting
+word is looked up again in the cycle after. A pending ``isync`` closes the grant in the same way.
+Reset ends a refill at once.
 
 AXI4 slave
 ----------

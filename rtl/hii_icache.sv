@@ -217,17 +217,18 @@ module hii_icache
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
+      s1_valid_q  <= 1'b0;
+      s1_replay_q <= 1'b0;
     end else begin
-      s1_valid_q <= lookup;
+      s1_valid_q  <= lookup;
+      s1_replay_q <= issue_replay;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lookup) begin
-      s1_addr_q   <= lookup_addr;
-      s1_user_q   <= lookup_user;
-      s1_replay_q <= issue_replay;
+      s1_addr_q <= lookup_addr;
+      s1_user_q <= lookup_user;
     end
   end
 
@@ -397,14 +398,16 @@ module hii_icache
   // REFILL
   // ---------------------------------------------------------------------------
   // The burst starts at the half holding the missed word. A line without error responses
-  // is written one word per free cycle once both beats are in, then its tag. After an error
-  // the row is written back as read, with broken entries invalid. Until the tag is written
-  // the line answers from its own data.
+  // is written one word per free cycle once both beats are in, and its tag with the last
+  // word. After an error the row is written back as read, with broken entries invalid. No
+  // lookup beside the refill reads the victim way of the set, so the order of these writes
+  // is free, and until they are done the line answers from its own data.
   logic beat;
   logic first_beat;
   logic beat_half;
   logic array_free;
   logic data_write;
+  logic last_write;  // no word or one word left to write
   offset_t write_word;
   logic line_done;
   logic tag_install;
@@ -416,7 +419,8 @@ module hii_icache
   assign beat_half = first_beat ? miss_addr_q[1] : !miss_addr_q[1];
   assign array_free = !issue_fetch && !replay_ready;
   assign data_write = state_q == StRefill && |word_pending_q && array_free;
-  assign line_done = state_q == StRefill && beats_q == 2'd2 && word_pending_q == '0 && array_free;
+  assign last_write = word_pending_q == '0 || $onehot(word_pending_q);
+  assign line_done = state_q == StRefill && beats_q == 2'd2 && last_write && array_free;
   assign tag_install = line_done && install_q;
 
   always_comb begin
