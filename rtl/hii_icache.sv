@@ -369,6 +369,7 @@ module hii_icache
   logic from_line;
   logic victim_hit;
   logic beside_hit;
+  logic array_hit;  // answered from the arrays
 
   assign beside = s1_valid_q && state_q == StRefill;
   assign s1_in_line = s1_addr_q[WordAddrWidth-1:OffsetWidth] ==
@@ -381,6 +382,7 @@ module hii_icache
       !older_waits;
   assign victim_hit = s1_index == miss_index && match[victim_q];
   assign beside_hit = beside && !s1_in_line && lookup_hit && !victim_hit && !older_waits;
+  assign array_hit = evaluate && lookup_hit || beside_hit;
 
   hold_e s1_hold;
 
@@ -420,7 +422,8 @@ module hii_icache
   assign array_free = !issue_fetch && !replay_ready;
   assign data_write = state_q == StRefill && |word_pending_q && array_free;
   assign last_write = word_pending_q == '0 || $onehot(word_pending_q);
-  assign line_done = state_q == StRefill && beats_q == 2'd2 && last_write && array_free;
+  assign line_done = state_q == StRefill && beats_q == 2'd2 && last_write && array_free &&
+      !s1_valid_q;
   assign tag_install = line_done && install_q;
 
   always_comb begin
@@ -541,10 +544,7 @@ module hii_icache
           state_d = StSweep;
           sweep_index_d = '0;
         end
-        if (evaluate && lookup_hit) begin
-          rsp_d = '{valid: !fetch_cancel_i, data: data_rdata[hit_way][31:0], err: FetchOk};
-          lru_d[s1_index] = !hit_way;
-        end else if (evaluate && (!fetch_cancel_i || code_error)) begin
+        if (evaluate && !lookup_hit && (!fetch_cancel_i || code_error)) begin
           state_d     = StRefill;
           miss_addr_d = s1_addr_q;
           miss_user_d = s1_user_q;
@@ -591,8 +591,6 @@ module hii_icache
           };
           victim_last_d = 1'b1;
         end else if (beside_hit) begin
-          rsp_d = '{valid: !fetch_cancel_i, data: data_rdata[hit_way][31:0], err: FetchOk};
-          lru_d[s1_index] = !hit_way;
           if (s1_index == miss_index) begin
             victim_last_d = 1'b0;
           end
@@ -641,7 +639,7 @@ module hii_icache
         end
         if (line_done) begin
           state_d = StRun;
-          if (install_q && !line_err_q && victim_last_d) begin
+          if (install_q && !line_err_q && victim_last_q) begin
             lru_d[miss_index] = !victim_q;
           end
         end
@@ -649,6 +647,11 @@ module hii_icache
 
       default: state_d = StSweep;
     endcase
+
+    if (array_hit) begin
+      rsp_d = '{valid: !fetch_cancel_i, data: data_rdata[hit_way][31:0], err: FetchOk};
+      lru_d[s1_index] = !hit_way;
+    end
 
     lookup_open_d = state_d == StRun || state_d == StRefill && !owed_d;
   end
