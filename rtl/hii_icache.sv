@@ -146,11 +146,13 @@ module hii_icache
   logic lookup_open_q, lookup_open_d;  // lookups may be granted
   logic s1_valid_q;
   logic s1_replay_q;  // the lookup is a waiting word made again
+  logic s1_reported_q;  // and it has reported a code error already
   word_addr_t s1_addr_q;
   logic s1_user_q;
   logic [ReplayDepth-1:0] replay_valid_q, replay_valid_d;  // entry 0 oldest
   word_addr_t [ReplayDepth-1:0] replay_addr_q, replay_addr_d;
   logic [ReplayDepth-1:0] replay_user_q, replay_user_d;
+  logic [ReplayDepth-1:0] replay_reported_q, replay_reported_d;  // its code error reported
   hold_e replay_hold_q, replay_hold_d;  // of entry 0
   ifetch_rsp_t rsp_q, rsp_d;
   err_event_t event_q, event_d;
@@ -168,6 +170,7 @@ module hii_icache
   logic [LineWords-1:0][31:0] line_q, line_d;
   logic line_err_q, line_err_d;
   logic victim_last_q, victim_last_d;  // the refilled line is the latest use of its set
+  logic [Ways-1:0] miss_tag_bad_q, miss_tag_bad_d;  // tag errors of the set already reported
   logic [Sets-1:0] lru_q, lru_d;  // way to replace next
 
   // ---------------------------------------------------------------------------
@@ -217,11 +220,13 @@ module hii_icache
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q  <= 1'b0;
-      s1_replay_q <= 1'b0;
+      s1_valid_q    <= 1'b0;
+      s1_replay_q   <= 1'b0;
+      s1_reported_q <= 1'b0;
     end else begin
-      s1_valid_q  <= lookup;
-      s1_replay_q <= issue_replay;
+      s1_valid_q    <= lookup;
+      s1_replay_q   <= issue_replay;
+      s1_reported_q <= issue_replay && replay_reported_q[0];
     end
   end
 
@@ -327,7 +332,6 @@ module hii_icache
   // A cancelled lookup that found a code error still refetches its line without an answer, so
   // that the broken entry is replaced and no later lookup reports the same upset again.
   assign code_error = enable && (|tag_bad || data_fault);
-
   always_comb begin
     logic bad_way;
     bad_way = !tag_bad[0];
@@ -358,9 +362,8 @@ module hii_icache
   // ---------------------------------------------------------------------------
   // A word of the line is answered from the refill's own data once its beat has arrived and
   // every beat so far answered OKAY. The missed word looked up again before the first beat
-  // is owed once more. A hit in the victim way of the set may read a half-written line, so
-  // it waits for the line like a miss or a code error, and only a lookup in the run state
-  // reports a code error or starts a refill.
+  // is owed once more. A hit in the victim way of the set may read a half-written line, so  // it waits for the line like a miss or a code error, and only a lookup in the run state
+  // starts a refill.
   logic beside;
   logic s1_in_line;
   logic s1_arrived;
@@ -382,7 +385,22 @@ module hii_icache
       !older_waits;
   assign victim_hit = s1_index == miss_index && match[victim_q];
   assign beside_hit = beside && !s1_in_line && lookup_hit && !victim_hit && !older_waits;
-  assign array_hit = evaluate && lookup_hit || beside_hit;
+  assign array_hit = evaluate && lookup_hit || beside_hit;  // A lookup reports its code error in the run state. Beside a refill it waits and reports
+  // on its second lookup, except for an error that the line write would overwrite first: a
+  // tag error in the set being refilled that its own lookup did not see, or a data error in
+  // that set's victim way. Such an error is reported at once, and the word made again does
+  // not report it a second time.
+  logic in_miss_set;
+  logic [Ways-1:0] new_tag_bad;
+  logic report_tag;
+  logic report_data;
+
+  assign in_miss_set = s1_index == miss_index;
+  assign new_tag_bad = tag_bad & ~miss_tag_bad_q;
+  assign report_tag = enable && !s1_reported_q && (evaluate && |tag_bad ||
+      beside && in_miss_set && |new_tag_bad);
+  assign report_data = enable && !s1_reported_q && !(|tag_bad) && (evaluate && data_fault ||
+      beside && in_miss_set && !s1_in_line && match[victim_q] && data_bad[victim_q]);
 
   hold_e s1_hold;
 
@@ -501,33 +519,36 @@ module hii_icache
   // NEXT STATE
   // ---------------------------------------------------------------------------
   always_comb begin
-    state_d         = state_q;
-    sweep_index_d   = sweep_index_q;
-    inval_pending_d = state_q != StSweep && !sweep_start && (inval_pending_q || inval_i);
-    replay_valid_d  = fetch_cancel_i ? '0 : replay_valid_q;
-    replay_addr_d   = replay_addr_q;
-    replay_user_d   = replay_user_q;
-    replay_hold_d   = fetch_cancel_i ? HoldNone : replay_hold_q;
-    rsp_d           = '0;
-    event_d         = '0;
-    miss_addr_d     = miss_addr_q;
-    miss_user_d     = miss_user_q;
-    victim_d        = victim_q;
-    owed_d          = owed_q && !fetch_cancel_i;
-    clean_code_d    = clean_code_q;
-    install_d       = install_q;
-    req_pending_d   = req_pending_q;
-    beats_d         = beats_q;
-    word_pending_d  = word_pending_q;
-    line_d          = line_q;
-    line_err_d      = line_err_q;
-    victim_last_d   = victim_last_q;
-    lru_d           = lru_q;
+    state_d           = state_q;
+    sweep_index_d     = sweep_index_q;
+    inval_pending_d   = state_q != StSweep && !sweep_start && (inval_pending_q || inval_i);
+    replay_valid_d    = fetch_cancel_i ? '0 : replay_valid_q;
+    replay_addr_d     = replay_addr_q;
+    replay_user_d     = replay_user_q;
+    replay_reported_d = replay_reported_q;
+    replay_hold_d     = fetch_cancel_i ? HoldNone : replay_hold_q;
+    rsp_d             = '0;
+    event_d           = '0;
+    miss_addr_d       = miss_addr_q;
+    miss_user_d       = miss_user_q;
+    victim_d          = victim_q;
+    owed_d            = owed_q && !fetch_cancel_i;
+    clean_code_d      = clean_code_q;
+    install_d         = install_q;
+    req_pending_d     = req_pending_q;
+    beats_d           = beats_q;
+    word_pending_d    = word_pending_q;
+    line_d            = line_q;
+    line_err_d        = line_err_q;
+    victim_last_d     = victim_last_q;
+    miss_tag_bad_d    = miss_tag_bad_q;
+    lru_d             = lru_q;
 
     if (issue_replay) begin
       replay_valid_d   = {1'b0, replay_valid_q[ReplayDepth-1:1]};
       replay_addr_d[0] = replay_addr_q[1];
       replay_user_d[0] = replay_user_q[1];
+      replay_reported_d[0] = replay_reported_q[1];
       replay_hold_d    = HoldNone;
     end
 
@@ -559,29 +580,13 @@ module hii_icache
           word_pending_d = '0;
           line_err_d     = 1'b0;
           victim_last_d  = 1'b1;
-        end
-        if (evaluate && enable && |tag_bad) begin
-          event_d = '{
-              valid: 1'b1,
-              array: ArrTag,
-              kind: ErrCorrected,
-              bank: '0,
-              addr: {s1_addr_q, 2'b00},
-              syndrome: tag_syndrome
-          };
-        end else if (evaluate && enable && data_fault) begin
-          event_d = '{
-              valid: 1'b1,
-              array: ArrData,
-              kind: ErrCorrected,
-              bank: '0,
-              addr: {s1_addr_q, 2'b00},
-              syndrome: data_syndrome
-          };
+          miss_tag_bad_d = tag_bad;
         end
       end
-
       StRefill: begin
+        if (beside && in_miss_set) begin
+          miss_tag_bad_d = miss_tag_bad_q | tag_bad;
+        end
         // a waiting word made again goes back to the head, a new one to the tail
         if (from_line) begin
           rsp_d = '{
@@ -601,13 +606,16 @@ module hii_icache
           replay_valid_d   = {replay_valid_q[0], 1'b1};
           replay_addr_d[1] = replay_addr_q[0];
           replay_user_d[1] = replay_user_q[0];
+          replay_reported_d[1] = replay_reported_q[0];
           replay_addr_d[0] = s1_addr_q;
           replay_user_d[0] = s1_user_q;
+          replay_reported_d[0] = s1_reported_q || report_tag || report_data;
           replay_hold_d    = s1_hold;
         end else if (beside && !fetch_cancel_i) begin
           replay_valid_d[replay_valid_q[0]] = 1'b1;
-          replay_addr_d[replay_valid_q[0]]  = s1_addr_q;
-          replay_user_d[replay_valid_q[0]]  = s1_user_q;
+          replay_addr_d[replay_valid_q[0]] = s1_addr_q;
+          replay_user_d[replay_valid_q[0]] = s1_user_q;
+          replay_reported_d[replay_valid_q[0]] = s1_reported_q || report_tag || report_data;
           if (!replay_valid_q[0]) begin
             replay_hold_d = s1_hold;
           end
@@ -652,6 +660,25 @@ module hii_icache
       rsp_d = '{valid: !fetch_cancel_i, data: data_rdata[hit_way][31:0], err: FetchOk};
       lru_d[s1_index] = !hit_way;
     end
+    if (report_tag) begin
+      event_d = '{
+          valid: 1'b1,
+          array: ArrTag,
+          kind: ErrCorrected,
+          bank: '0,
+          addr: {s1_addr_q, 2'b00},
+          syndrome: tag_syndrome
+      };
+    end else if (report_data) begin
+      event_d = '{
+          valid: 1'b1,
+          array: ArrData,
+          kind: ErrCorrected,
+          bank: '0,
+          addr: {s1_addr_q, 2'b00},
+          syndrome: data_syndrome
+      };
+    end
 
     lookup_open_d = state_d == StRun || state_d == StRefill && !owed_d;
   end
@@ -661,39 +688,43 @@ module hii_icache
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= StSweep;
-      sweep_index_q   <= '0;
-      inval_pending_q <= 1'b0;
-      lookup_open_q   <= 1'b0;
-      replay_valid_q  <= '0;
-      replay_hold_q   <= HoldNone;
-      rsp_q           <= '0;
-      event_q         <= '0;
-      owed_q          <= 1'b0;
-      install_q       <= 1'b0;
-      req_pending_q   <= 1'b0;
-      beats_q         <= '0;
-      word_pending_q  <= '0;
-      line_err_q      <= 1'b0;
-      victim_last_q   <= 1'b0;
-      lru_q           <= '0;
+      state_q           <= StSweep;
+      sweep_index_q     <= '0;
+      inval_pending_q   <= 1'b0;
+      lookup_open_q     <= 1'b0;
+      replay_valid_q    <= '0;
+      replay_reported_q <= '0;
+      replay_hold_q     <= HoldNone;
+      rsp_q             <= '0;
+      event_q           <= '0;
+      owed_q            <= 1'b0;
+      install_q         <= 1'b0;
+      req_pending_q     <= 1'b0;
+      beats_q           <= '0;
+      word_pending_q    <= '0;
+      line_err_q        <= 1'b0;
+      victim_last_q     <= 1'b0;
+      miss_tag_bad_q    <= '0;
+      lru_q             <= '0;
     end else begin
-      state_q         <= state_d;
-      sweep_index_q   <= sweep_index_d;
-      inval_pending_q <= inval_pending_d;
-      lookup_open_q   <= lookup_open_d;
-      replay_valid_q  <= replay_valid_d;
-      replay_hold_q   <= replay_hold_d;
-      rsp_q           <= rsp_d;
-      event_q         <= event_d;
-      owed_q          <= owed_d;
-      install_q       <= install_d;
-      req_pending_q   <= req_pending_d;
-      beats_q         <= beats_d;
-      word_pending_q  <= word_pending_d;
-      line_err_q      <= line_err_d;
-      victim_last_q   <= victim_last_d;
-      lru_q           <= lru_d;
+      state_q           <= state_d;
+      sweep_index_q     <= sweep_index_d;
+      inval_pending_q   <= inval_pending_d;
+      lookup_open_q     <= lookup_open_d;
+      replay_valid_q    <= replay_valid_d;
+      replay_reported_q <= replay_reported_d;
+      replay_hold_q     <= replay_hold_d;
+      rsp_q             <= rsp_d;
+      event_q           <= event_d;
+      owed_q            <= owed_d;
+      install_q         <= install_d;
+      req_pending_q     <= req_pending_d;
+      beats_q           <= beats_d;
+      word_pending_q    <= word_pending_d;
+      line_err_q        <= line_err_d;
+      victim_last_q     <= victim_last_d;
+      miss_tag_bad_q    <= miss_tag_bad_d;
+      lru_q             <= lru_d;
     end
   end
 

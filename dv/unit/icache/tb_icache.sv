@@ -1139,7 +1139,7 @@ module tb_icache #(
   endtask
 
   // The model learns of a refill whose missed word was cancelled here, because no answer
-  // tells it. Its set must have no lines, so that the victim is way 0.
+  // tells it, with the victim way that the set's lines give.
   function automatic void expect_refill(pc_t missed, int unsigned victim);
     ref_install = '{
         pending: 1,
@@ -1156,7 +1156,7 @@ module tb_icache #(
   endfunction
 
   // Request a word that misses, and cancel it once it waits for its refill
-  task automatic cancel_miss(pc_t missed);
+  task automatic cancel_miss(pc_t missed, int unsigned victim = 0);
     int unsigned waited;
     script.push_back(missed);
     waited = 0;
@@ -1169,7 +1169,7 @@ module tb_icache #(
     fetch_cancel = 1'b1;
     @(negedge clk);
     fetch_cancel = 1'b0;
-    expect_refill(missed, 0);
+    expect_refill(missed, victim);
   endtask
 
   task automatic wait_beats(int unsigned count);
@@ -1453,6 +1453,34 @@ module tb_icache #(
     default_bus();
   endtask
 
+  // A tag upset in the set being refilled, read beside the refill, is reported at once,
+  // because the line's tag write restores the entry before the word is made again
+  task automatic test_upset_in_refilled_set();
+    pc_t words[$];
+    pc_t line;
+    int unsigned events;
+    begin_test("tag upset in the set being refilled");
+    write_ctrl(2'b10);
+    isync();
+    line = CodeBase + 24'hF_D000;
+    words.delete();
+    add_line(words, line);
+    fetch_words(words);
+    fixed_bus(30);
+    events = tag_events;
+    cancel_miss(line + pc_t'(WayBytes) + 4, 1);
+    flip_tag(line, 0, 1);
+    ref_entry[index_of(line)][0].broken = 0;
+    exp_events.push_back('{valid: 1'b1, array: ArrTag, kind: ErrCorrected, bank: '0, addr: line,
+                         syndrome: '0});
+    words.delete();
+    words.push_back(line);
+    words.push_back(line + 4);
+    fetch_words(words);
+    check(tag_events == events + 1, $sformatf("%0d tag events, expected 1", tag_events - events));
+    default_bus();
+  endtask
+
   // isync and a cancel while the line waits to be written
   task automatic test_write_interrupted();
     pc_t resident[$];
@@ -1658,6 +1686,7 @@ module tb_icache #(
     test_refill_error_beside();
     test_code_error_beside();
     test_write_interrupted();
+    test_upset_in_refilled_set();
 
     begin_test("background loads on ID 1 and heavy backpressure");
     p_load = 40;
