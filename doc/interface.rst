@@ -853,10 +853,11 @@ word waits. A word that waits for an older word or for a beat of the line is mad
 word is answered or the line's second beat has arrived. A word that misses, finds a code error, hits
 the victim way of the set being refilled, or belongs to the line being refilled while the cache is
 disabled or after an error response, is made again after the line is written, and only that second
-lookup starts a refill. A code error found beside the refill is reported by the second lookup,
-except a tag error in the set being refilled that the refill's own lookup did not find and a data
-error in that set's victim way. These are reported at once, because the line write can overwrite
-them first, and the second lookup of the word does not report them again.
+lookup starts a refill. A word that waits for the line reports the code error it finds at once,
+because fetch can cancel it or the line write can overwrite the entry before it is made again, and
+its second lookup does not report it again. A word that waits only behind an older word reports on
+its second lookup, except a tag error in the set being refilled that no earlier lookup of the refill
+found, which is reported at once.
 
 An installed line's way becomes the most recently used of its set when the missed word is answered,
 and again whenever a word of the line is answered from the refill's data. A hit in the other way of

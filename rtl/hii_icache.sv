@@ -385,22 +385,23 @@ module hii_icache
       !older_waits;
   assign victim_hit = s1_index == miss_index && match[victim_q];
   assign beside_hit = beside && !s1_in_line && lookup_hit && !victim_hit && !older_waits;
-  assign array_hit = evaluate && lookup_hit || beside_hit;  // A lookup reports its code error in the run state. Beside a refill it waits and reports
-  // on its second lookup, except for an error that the line write would overwrite first: a
-  // tag error in the set being refilled that its own lookup did not see, or a data error in
-  // that set's victim way. Such an error is reported at once, and the word made again does
-  // not report it a second time.
+  assign array_hit = evaluate && lookup_hit || beside_hit;  // Every lookup reports the code error it finds, also one beside a refill that waits for the
+  // line, which may be cancelled or find its entry overwritten by the line write before it is
+  // made again. The word made again does not report it a second time. A word that waits only
+  // behind an older one reports on its second lookup, after the older word has refetched the
+  // line, except for a tag error of the set being refilled, which the line write overwrites
+  // and which is reported once per refill.
   logic in_miss_set;
   logic [Ways-1:0] new_tag_bad;
   logic report_tag;
   logic report_data;
 
   assign in_miss_set = s1_index == miss_index;
-  assign new_tag_bad = tag_bad & ~miss_tag_bad_q;
+  assign new_tag_bad = tag_bad & ~(in_miss_set ? miss_tag_bad_q : '0);
   assign report_tag = enable && !s1_reported_q && (evaluate && |tag_bad ||
-      beside && in_miss_set && |new_tag_bad);
-  assign report_data = enable && !s1_reported_q && !(|tag_bad) && (evaluate && data_fault ||
-      beside && in_miss_set && !s1_in_line && match[victim_q] && data_bad[victim_q]);
+      beside && |new_tag_bad && (in_miss_set || !older_waits));
+  assign report_data = enable && !s1_reported_q && !(|tag_bad) && data_fault &&
+      (evaluate || beside && !s1_in_line && !older_waits);
 
   hold_e s1_hold;
 
