@@ -362,7 +362,8 @@ module hii_icache
   // ---------------------------------------------------------------------------
   // A word of the line is answered from the refill's own data once its beat has arrived and
   // every beat so far answered OKAY. The missed word looked up again before the first beat
-  // is owed once more. A hit in the victim way of the set may read a half-written line, so  // it waits for the line like a miss or a code error, and only a lookup in the run state
+  // is owed once more. A hit in the victim way of the set may read a half-written line, so
+  // it waits for the line like a miss or a code error, and only a lookup in the run state
   // starts a refill.
   logic beside;
   logic s1_in_line;
@@ -385,7 +386,9 @@ module hii_icache
       !older_waits;
   assign victim_hit = s1_index == miss_index && match[victim_q];
   assign beside_hit = beside && !s1_in_line && lookup_hit && !victim_hit && !older_waits;
-  assign array_hit = evaluate && lookup_hit || beside_hit;  // Every lookup reports the code error it finds, also one beside a refill that waits for the
+  assign array_hit = evaluate && lookup_hit || beside_hit;
+
+  // Every lookup reports the code error it finds, also one beside a refill that waits for the
   // line, which may be cancelled or find its entry overwritten by the line write before it is
   // made again. The word made again does not report it a second time. A word that waits only
   // behind an older one reports on its second lookup, after the older word has refetched the
