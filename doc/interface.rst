@@ -859,6 +859,14 @@ its second lookup does not report it again. A word that waits only behind an old
 its second lookup, except a tag error in the set being refilled that no earlier lookup of the refill
 found, which is reported at once.
 
+A code error reported beside the refill is held, except a tag error in the set being refilled,
+which the line's tag write mends. Once the refill has ended and its waiting words have been made
+again, the held error is looked up once more without an answer, and that lookup refetches the line
+if the error is still there, so that a word cancelled after its report is refetched too. No fetch
+is granted in the cycle of that lookup. One error is held at a time. While one is held, a word
+beside the refill that finds another code error reports it on its second lookup, unless the line
+write overwrites its entry, and no lookup reports the held error again.
+
 An installed line's way becomes the most recently used of its set when the missed word is answered,
 and again whenever a word of the line is answered from the refill's data. A hit in the other way of
 the set beside the refill is a later use.

@@ -147,6 +147,7 @@ module hii_icache
   logic s1_valid_q;
   logic s1_replay_q;  // the lookup is a waiting word made again
   logic s1_reported_q;  // and it has reported a code error already
+  logic s1_redo_q;  // the lookup refetches a reported code error, no answer
   word_addr_t s1_addr_q;
   logic s1_user_q;
   logic [ReplayDepth-1:0] replay_valid_q, replay_valid_d;  // entry 0 oldest
@@ -173,6 +174,12 @@ module hii_icache
   logic [Ways-1:0] miss_tag_bad_q, miss_tag_bad_d;  // tag errors of the set already reported
   logic [Sets-1:0] lru_q, lru_d;  // way to replace next
 
+  // code error reported beside a refill, still to be refetched
+  logic redo_valid_q, redo_valid_d;
+  logic redo_tag_q, redo_tag_d;  // a tag error, held by the whole set
+  word_addr_t redo_addr_q, redo_addr_d;
+  logic redo_user_q, redo_user_d;
+
   // ---------------------------------------------------------------------------
   // LOOKUP ISSUE
   // ---------------------------------------------------------------------------
@@ -180,8 +187,13 @@ module hii_icache
   // again, each once the cause of its wait is gone. A cancel drops them and every answer
   // still due, and a cancelled word that misses starts no refill. Fetch is granted beside a
   // refill whenever its missed word is not owed.
+  //
+  // A code error reported beside a refill is looked up once more in the run state after the
+  // replays, without an answer, because fetch may cancel the word that found it. That lookup
+  // refetches the line if the error is still there.
   logic held_free;
   logic replay_ready;
+  logic issue_redo;
   logic issue_fetch;
   logic issue_replay;
   logic lookup;
@@ -199,14 +211,27 @@ module hii_icache
 
   assign replay_ready = replay_valid_q[0] && !s1_valid_q &&
       (state_q == StRun || state_q == StRefill && !owed_q && held_free);
-  assign fetch_gnt_o = lookup_open_q && !replay_valid_q[0] && !inval_pending_q && !inval_i;
+  assign issue_redo = state_q == StRun && redo_valid_q && !s1_redo_q && !replay_valid_q[0] &&
+      !inval_pending_q;
+  assign fetch_gnt_o = lookup_open_q && !replay_valid_q[0] && !issue_redo && !inval_pending_q &&
+      !inval_i;
   assign issue_fetch = fetch_gnt_o && fetch_req_i.valid;
   assign issue_replay = replay_ready && !fetch_cancel_i;
-  assign lookup = issue_fetch || issue_replay;
-  assign lookup_addr = issue_replay ? replay_addr_q[0] : fetch_req_i.addr[PcWidth-1:2];
-  assign lookup_user = issue_replay ? replay_user_q[0] : fetch_user_i;
+  assign lookup = issue_fetch || issue_replay || issue_redo;
   assign sweep_start = state_q == StRun && inval_pending_q && !s1_valid_q && !replay_valid_q[0];
   assign fetch_wait_o = state_q == StRefill && (owed_q || replay_valid_q[0]);
+
+  always_comb begin
+    lookup_addr = fetch_req_i.addr[PcWidth-1:2];
+    lookup_user = fetch_user_i;
+    if (issue_replay) begin
+      lookup_addr = replay_addr_q[0];
+      lookup_user = replay_user_q[0];
+    end else if (issue_redo) begin
+      lookup_addr = redo_addr_q;
+      lookup_user = redo_user_q;
+    end
+  end
 
   index_t s1_index;
   tag_t   s1_tag;
@@ -223,10 +248,12 @@ module hii_icache
       s1_valid_q    <= 1'b0;
       s1_replay_q   <= 1'b0;
       s1_reported_q <= 1'b0;
+      s1_redo_q     <= 1'b0;
     end else begin
       s1_valid_q    <= lookup;
       s1_replay_q   <= issue_replay;
       s1_reported_q <= issue_replay && replay_reported_q[0];
+      s1_redo_q     <= issue_redo;
     end
   end
 
@@ -375,7 +402,7 @@ module hii_icache
   logic beside_hit;
   logic array_hit;  // answered from the arrays
 
-  assign beside = s1_valid_q && state_q == StRefill;
+  assign beside = s1_valid_q && !s1_redo_q && state_q == StRefill;
   assign s1_in_line = s1_addr_q[WordAddrWidth-1:OffsetWidth] ==
       miss_addr_q[WordAddrWidth-1:OffsetWidth];
   assign s1_arrived = s1_addr_q[1] == miss_addr_q[1] ? beats_q != 2'd0 : beats_q == 2'd2;
@@ -394,17 +421,35 @@ module hii_icache
   // behind an older one reports on its second lookup, after the older word has refetched the
   // line, except for a tag error of the set being refilled, which the line write overwrites
   // and which is reported once per refill.
+  //
+  // An error that the line write does not mend is held for the lookup after the refill, one
+  // at a time. While one is held, a word beside the refill that finds another error waits
+  // unreported and reports on its second lookup, and every lookup of the held error reports
+  // nothing.
   logic in_miss_set;
   logic [Ways-1:0] new_tag_bad;
+  logic redo_match;
+  logic overwritten;
+  logic redo_room;
   logic report_tag;
   logic report_data;
+  logic hold_redo;
 
   assign in_miss_set = s1_index == miss_index;
   assign new_tag_bad = tag_bad & ~(in_miss_set ? miss_tag_bad_q : '0);
-  assign report_tag = enable && !s1_reported_q && (evaluate && |tag_bad ||
-      beside && |new_tag_bad && (in_miss_set || !older_waits));
-  assign report_data = enable && !s1_reported_q && !(|tag_bad) && data_fault &&
-      (evaluate || beside && !s1_in_line && !older_waits);
+  assign redo_match = redo_valid_q && (redo_tag_q ?
+      s1_index == redo_addr_q[OffsetWidth+:IndexWidth] : s1_addr_q == redo_addr_q);
+  assign overwritten = install_q && in_miss_set && (|tag_bad || match[victim_q]);
+  assign redo_room = !redo_valid_q || overwritten;
+  assign report_tag = enable && !s1_reported_q && !redo_match && (evaluate && |tag_bad ||
+      beside && |new_tag_bad && (in_miss_set || !older_waits && redo_room));
+  assign report_data = enable && !s1_reported_q && !redo_match && !(|tag_bad) && data_fault &&
+      (evaluate || beside && !s1_in_line && !older_waits && redo_room);
+
+  // The tag write mends a tag error of its set even after an error response, the line write
+  // a victim word only when the line is installed.
+  assign hold_redo = beside && (report_tag || report_data) && !redo_valid_q &&
+      !(install_q && in_miss_set && |tag_bad);
 
   hold_e s1_hold;
 
@@ -503,6 +548,9 @@ module hii_icache
     if (replay_ready) begin
       held_index = replay_addr_q[0][OffsetWidth+:IndexWidth];
       held_row   = replay_addr_q[0][RowWidth-1:0];
+    end else if (issue_redo) begin
+      held_index = redo_addr_q[OffsetWidth+:IndexWidth];
+      held_row   = redo_addr_q[RowWidth-1:0];
     end else if (state_q == StSweep) begin
       held_index = sweep_index_q;
     end
@@ -547,6 +595,10 @@ module hii_icache
     victim_last_d     = victim_last_q;
     miss_tag_bad_d    = miss_tag_bad_q;
     lru_d             = lru_q;
+    redo_valid_d      = redo_valid_q;
+    redo_tag_d        = redo_tag_q;
+    redo_addr_d       = redo_addr_q;
+    redo_user_d       = redo_user_q;
 
     if (issue_replay) begin
       replay_valid_d   = {1'b0, replay_valid_q[ReplayDepth-1:1]};
@@ -569,7 +621,7 @@ module hii_icache
           state_d = StSweep;
           sweep_index_d = '0;
         end
-        if (evaluate && !lookup_hit && (!fetch_cancel_i || code_error)) begin
+        if (evaluate && !lookup_hit && (!fetch_cancel_i && !s1_redo_q || code_error)) begin
           state_d     = StRefill;
           miss_addr_d = s1_addr_q;
           miss_user_d = s1_user_q;
@@ -577,7 +629,7 @@ module hii_icache
           for (int way = 0; way < Ways; way++) begin
             clean_code_d[way] = tag_bad[way] ? '0 : tag_rdata[way];
           end
-          owed_d         = !fetch_cancel_i;
+          owed_d         = !fetch_cancel_i && !s1_redo_q;
           install_d      = enable;
           req_pending_d  = 1'b1;
           beats_d        = '0;
@@ -660,9 +712,19 @@ module hii_icache
       default: state_d = StSweep;
     endcase
 
-    if (array_hit) begin
+    if (array_hit && !s1_redo_q) begin
       rsp_d = '{valid: !fetch_cancel_i, data: data_rdata[hit_way][31:0], err: FetchOk};
       lru_d[s1_index] = !hit_way;
+    end
+
+    // a lookup of the held error in the run state refetches it if it is still there
+    if (hold_redo) begin
+      redo_valid_d = 1'b1;
+      redo_tag_d   = report_tag;
+      redo_addr_d  = s1_addr_q;
+      redo_user_d  = s1_user_q;
+    end else if (evaluate && redo_match || sweep_start) begin
+      redo_valid_d = 1'b0;
     end
     if (report_tag) begin
       event_d = '{
@@ -710,6 +772,7 @@ module hii_icache
       victim_last_q     <= 1'b0;
       miss_tag_bad_q    <= '0;
       lru_q             <= '0;
+      redo_valid_q      <= 1'b0;
     end else begin
       state_q           <= state_d;
       sweep_index_q     <= sweep_index_d;
@@ -729,6 +792,7 @@ module hii_icache
       victim_last_q     <= victim_last_d;
       miss_tag_bad_q    <= miss_tag_bad_d;
       lru_q             <= lru_d;
+      redo_valid_q      <= redo_valid_d;
     end
   end
 
@@ -740,6 +804,9 @@ module hii_icache
     victim_q      <= victim_d;
     clean_code_q  <= clean_code_d;
     line_q        <= line_d;
+    redo_tag_q    <= redo_tag_d;
+    redo_addr_q   <= redo_addr_d;
+    redo_user_q   <= redo_user_d;
   end
 
   assign fetch_rsp_o = rsp_q;
@@ -778,6 +845,10 @@ module hii_icache
               state_q == StRefill && replay_valid_q[0] && replay_hold_q == HoldWrite |-> array_free,
               clk_i, rst_ni)
   `HII_ASSERT(InvalNoGrant_A, inval_pending_q |-> !issue_fetch, clk_i, rst_ni)
+  `HII_ASSERT(RedoAlone_A, issue_redo |-> !issue_fetch && !issue_replay, clk_i, rst_ni)
+  `HII_ASSERT(RedoSilent_A,
+              s1_redo_q && state_q == StRun |=> !fetch_rsp_o.valid && !err_event_o.valid, clk_i,
+              rst_ni)
   `HII_ASSERT_KNOWN(GrantKnown_A, {fetch_gnt_o, fetch_rsp_o.valid, refill_req_o.valid}, clk_i,
                     rst_ni)
   `HII_COVER(Replay_C, issue_replay, clk_i, rst_ni)
@@ -792,5 +863,7 @@ module hii_icache
   `HII_COVER(VictimWait_C, beside && victim_hit && !s1_in_line, clk_i, rst_ni)
   `HII_COVER(WriteDeferred_C, data_write && $past(lookup), clk_i, rst_ni)
   `HII_COVER(TwoReplays_C, replay_valid_q[1], clk_i, rst_ni)
+  `HII_COVER(RedoRefill_C, evaluate && s1_redo_q && code_error, clk_i, rst_ni)
+  `HII_COVER(RedoFull_C, beside && code_error && redo_valid_q && !redo_match, clk_i, rst_ni)
 
 endmodule

@@ -1453,6 +1453,56 @@ module tb_icache #(
     default_bus();
   endtask
 
+  // A word beside a refill reports its code error and is cancelled before it is made again.
+  // The line is refetched without an answer after the refill, and the word then hits with
+  // no second event.
+  task automatic test_code_error_cancelled();
+    pc_t resident[$];
+    pc_t words[$];
+    pc_t broken;
+    int unsigned count, events, way, waited;
+    begin_test("cancelled code error beside a refill");
+    write_ctrl(2'b10);
+    isync();
+    fill_resident(resident, CodeBase + 24'hF_E000, 2);
+    broken = resident[6];
+    way = way_holding(broken);
+    flip_data(broken, way, 1);
+    fixed_bus(30);
+    count = refill_count();
+    events = data_events;
+    cancel_miss(CodeBase + 24'hF_E100 + 4);
+    script.push_back(broken);
+    waited = 0;
+    while (data_events == events && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(data_events == events + 1, "the word beside the refill reports its code error");
+    @(negedge clk);
+    fetch_cancel = 1'b1;
+    @(negedge clk);
+    fetch_cancel = 1'b0;
+    exp_events.push_back('{valid: 1'b1, array: ArrData, kind: ErrCorrected, bank: '0, addr: broken,
+                         syndrome: '0});
+    wait_beats(2);
+    repeat (20) @(posedge clk);
+    check(refill_count() == count + 2, "the cancelled word's line refetched after the refill");
+    ref_finish_install();
+    expect_refill(broken, way);
+    words.delete();
+    words.push_back(broken);
+    words.push_back(broken + 4);
+    fetch_words(words);
+    words.delete();
+    words.push_back(broken);
+    fetch_words(words);
+    check(refill_count() == count + 2, "the refetched line hits");
+    check(data_events == events + 1, $sformatf("%0d data events, expected 1",
+                                               data_events - events));
+    default_bus();
+  endtask
+
   // A tag upset in the set being refilled, read beside the refill, is reported at once,
   // because the line's tag write restores the entry before the word is made again
   task automatic test_upset_in_refilled_set();
@@ -1685,6 +1735,7 @@ module tb_icache #(
     test_missed_again();
     test_refill_error_beside();
     test_code_error_beside();
+    test_code_error_cancelled();
     test_write_interrupted();
     test_upset_in_refilled_set();
 
