@@ -52,6 +52,7 @@ hii_sys_slave_wr.sv
 hii_sys_slave.sv
 hii_err_unit.sv
 hii_mpu.sv
+hii_icache_check.sv
 hii_icache.sv
 hii_axi_master.sv
 hii_jtag_tap.sv

@@ -60,11 +60,6 @@ module hii_icache
   typedef logic [EntryCodeWidth-1:0] entry_code_t;
   typedef logic [DataCodeWidth-1:0] data_code_t;
 
-  typedef struct packed {
-    logic valid;
-    tag_t tag;
-  } entry_t;
-
   typedef enum logic [1:0] {
     StSweep,  // invalidating every set, no lookups
     StRun,
@@ -310,13 +305,7 @@ module hii_icache
   // ---------------------------------------------------------------------------
   // LOOKUP CHECK
   // ---------------------------------------------------------------------------
-  // A code is checked by encoding its data again, so any non-zero syndrome is a mismatch
-  entry_code_t [Ways-1:0] tag_recode;
-  data_code_t [Ways-1:0] data_recode;
-  entry_t [Ways-1:0] entry;
   logic [Ways-1:0] tag_bad;
-  logic [Ways-1:0] data_bad;
-  logic [Ways-1:0] usable;
   logic [Ways-1:0] match;
   logic hit_way;
   logic data_fault;
@@ -327,62 +316,33 @@ module hii_icache
   logic [SyndromeWidth-1:0] tag_syndrome;
   logic [SyndromeWidth-1:0] data_syndrome;
 
-  for (genvar way = 0; way < Ways; way++) begin : gen_check
-    hii_secded_enc #(
-        .DATA_WIDTH (EntryWidth),
-        .CHECK_WIDTH(EntryCheckWidth)
-    ) u_tag_enc (
-        .data_i(tag_rdata[way][EntryWidth-1:0]),
-        .code_o(tag_recode[way])
-    );
-
-    hii_secded_enc #(
-        .DATA_WIDTH (32),
-        .CHECK_WIDTH(DataCheckWidth)
-    ) u_data_enc (
-        .data_i(data_rdata[way][31:0]),
-        .code_o(data_recode[way])
-    );
-
-    assign entry[way]    = tag_rdata[way][EntryWidth-1:0];
-    assign tag_bad[way]  = tag_recode[way] != tag_rdata[way];
-    assign data_bad[way] = data_recode[way] != data_rdata[way];
-    assign usable[way]   = !tag_bad[way] && entry[way].valid;
-    assign match[way]    = usable[way] && entry[way].tag == s1_tag;
-  end
+  hii_icache_check #(
+      .TAG_WIDTH        (TagWidth),
+      .ENTRY_CHECK_WIDTH(EntryCheckWidth),
+      .DATA_CHECK_WIDTH (DataCheckWidth),
+      .SYNDROME_WIDTH   (SyndromeWidth)
+  ) u_lookup_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (s1_valid_q),
+      .tag_rdata_i    (tag_rdata),
+      .data_rdata_i   (data_rdata),
+      .tag_i          (s1_tag),
+      .enable_i       (enable),
+      .lock_i         (lock),
+      .lru_i          (lru_q[s1_index]),
+      .tag_bad_o      (tag_bad),
+      .match_o        (match),
+      .hit_way_o      (hit_way),
+      .data_fault_o   (data_fault),
+      .lookup_hit_o   (lookup_hit),
+      .code_error_o   (code_error),
+      .victim_o       (victim),
+      .tag_syndrome_o (tag_syndrome),
+      .data_syndrome_o(data_syndrome)
+  );
 
   assign evaluate = s1_valid_q && state_q == StRun;
-  assign hit_way = match[1];
-  assign data_fault = |(match & data_bad);
-  assign lookup_hit = enable && |match && !(|tag_bad) && !data_fault;
-
-  // A cancelled lookup that found a code error still refetches its line without an answer, so
-  // that the broken entry is replaced and no later lookup reports the same upset again.
-  assign code_error = enable && (|tag_bad || data_fault);
-  always_comb begin
-    logic bad_way;
-    bad_way = !tag_bad[0];
-    tag_syndrome = SyndromeWidth'(tag_recode[bad_way][EntryCodeWidth-1-:EntryCheckWidth] ^
-                                  tag_rdata[bad_way][EntryCodeWidth-1-:EntryCheckWidth]);
-    data_syndrome = data_recode[hit_way][DataCodeWidth-1-:DataCheckWidth] ^
-        data_rdata[hit_way][DataCodeWidth-1-:DataCheckWidth];
-  end
-
-  // A way holding the line is refetched in place, also when locked. Otherwise the lock
-  // leaves way 1, and without it an invalid or broken entry goes before the LRU way.
-  always_comb begin
-    if (|match) begin
-      victim = hit_way;
-    end else if (lock) begin
-      victim = 1'b1;
-    end else if (!usable[0]) begin
-      victim = 1'b0;
-    end else if (!usable[1]) begin
-      victim = 1'b1;
-    end else begin
-      victim = lru_q[s1_index];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // LOOKUP BESIDE A REFILL
@@ -822,7 +782,6 @@ module hii_icache
   `HII_ASSERT_INIT(SizeSupported_A,
                    ICACHE_KB >= 4 && ICACHE_KB <= 16 && (ICACHE_KB & (ICACHE_KB - 1)) == 0)
   `HII_ASSERT(FetchInRange_A, issue_fetch |-> fetch_req_i.addr >= ExtProgBase, clk_i, rst_ni)
-  `HII_ASSERT(OneMatch_A, s1_valid_q |-> $onehot0(match), clk_i, rst_ni)
   `HII_ASSERT(NoLookupOutsideRun_A, lookup |-> state_q == StRun || state_q == StRefill && !owed_q,
               clk_i, rst_ni)
   `HII_ASSERT(WriteInFreeCycle_A, data_write || tag_install |-> !lookup, clk_i, rst_ni)
