@@ -849,15 +849,17 @@ its grant, in grant order, when no older word waits and either of these holds:
 The missed word looked up again before the first beat is owed once more and is answered from that
 beat, with FetchBus when the beat has an error response, and no fetch is granted until then. Any
 other lookup beside the refill waits, and so does every younger word. No fetch is granted while a
-word waits. A word that waits for an older word or for a beat of the line is made again once that
-word is answered or the line's second beat has arrived. A word that misses, finds a code error, hits
-the victim way of the set being refilled, or belongs to the line being refilled while the cache is
-disabled or after an error response, is made again after the line is written, and only that second
-lookup starts a refill. A word that waits for the line reports the code error it finds at once,
-because fetch can cancel it or the line write can overwrite the entry before it is made again, and
-its second lookup does not report it again. A word that waits only behind an older word reports on
-its second lookup, except a tag error in the set being refilled that no earlier lookup of the refill
-found, which is reported at once.
+word waits, and fetch is told that the oldest word waits while the missed word is owed and while any
+word is still to be made again, also after the line is written until that word's second lookup, so
+that fetch can cancel it there. A word that waits for an older word or for a beat of the line is
+made again once that word is answered or the line's second beat has arrived. A word that misses,
+finds a code error, hits the victim way of the set being refilled, or belongs to the line being
+refilled while the cache is disabled or after an error response, is made again after the line is
+written, and only that second lookup starts a refill. A word that waits for the line reports the
+code error it finds at once, because fetch can cancel it or the line write can overwrite the entry
+before it is made again, and its second lookup does not report it again. A word that waits only
+behind an older word reports on its second lookup, except a tag error in the set being refilled that
+no earlier lookup of the refill found, which is reported at once.
 
 A code error reported beside the refill is held, except a tag error in the set being refilled,
 which the line's tag write mends. Once the refill has ended and its waiting words have been made

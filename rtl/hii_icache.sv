@@ -214,7 +214,9 @@ module hii_icache
   assign issue_replay = replay_ready && !fetch_cancel_i;
   assign lookup = issue_fetch || issue_replay || issue_redo;
   assign sweep_start = state_q == StRun && inval_pending_q && !s1_valid_q && !replay_valid_q[0];
-  assign fetch_wait_o = state_q == StRefill && (owed_q || replay_valid_q[0]);
+  // A word left to be made again after the line write still holds up every younger one, so
+  // fetch is told until its lookup, also in the run state
+  assign fetch_wait_o = state_q == StRefill && owed_q || replay_valid_q[0];
 
   always_comb begin
     lookup_addr = fetch_req_i.addr[PcWidth-1:2];
