@@ -769,7 +769,8 @@ is one lower when the branch itself redirects fetch from D (a backward branch wi
 entry), and one lower again when a slave or debug access to the ITCM was present in the cycle
 before, because each can take one of those fetch cycles. A ``b``, ``bcc``, ``call`` or ``ret``
 behind the branch waits in D in the same way while the branch is in AD or AC1 and its fill has
-no fetch cycle to spare, because its redirect would restart fetch ahead of the fill. A
+no fetch cycle to spare, because its redirect would restart fetch ahead of the fill. A ``b``,
+``bcc`` or ``call`` with a BTB mark does not wait, because D does not redirect fetch for it. A
 conditional branch that reaches the head while both buffers belong to older branches waits in D
 until one of them resolves. The second of two adjacent conditional branches therefore waits 1
 cycle, or 2 when it is a backward branch without a BTB entry, and none when one packet lies

@@ -168,9 +168,20 @@ module hii_pfu_alt
 
   // A redirect from D restarts fetch in the next cycle, ahead of the fill of a
   // branch in AD or AC1. A jump waits while that fill has no request to spare,
-  // judged by its kind alone to keep the target adder off the hold.
+  // judged by its kind alone to keep the target adder off the hold. D never
+  // redirects for a b, bcc or call with a BTB mark on its last byte, so that one
+  // goes on. A ret waits either way, because D can correct its mark.
   logic   [2:1] flight_late;
   words_t       flight_left;
+  logic         jump_marked;
+
+  always_comb begin
+    unique case (head_opcode)
+      OpB, OpCall:          jump_marked = window_i.bytes[2].valid && window_i.bytes[2].btb_taken;
+      OpBl, OpCalll, OpBcc: jump_marked = window_i.bytes[3].valid && window_i.bytes[3].btb_taken;
+      default:              jump_marked = 1'b0;
+    endcase
+  end
 
   always_comb begin
     flight_late = '0;
@@ -185,7 +196,7 @@ module hii_pfu_alt
   end
 
   assign block_o = cand_valid_i && (cand_alt_i && (!fill_own && !fill_new || late) ||
-                                    cand_jump_i && |flight_late);
+                                    cand_jump_i && !jump_marked && |flight_late);
 
   // ---------------------------------------------------------------------------
   // OUTPUTS
