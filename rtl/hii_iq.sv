@@ -310,14 +310,17 @@ module hii_iq
   // on the head returns to the mark as D consumes the branch, in the same cycle, and D makes
   // no redirect for it. Fetch meanwhile fills the queue and then waits. The retention ends
   // when the head leaves the body, when a block-repeat level is active, or on the same
-  // full-queue condition as a block-repeat body.
+  // full-queue condition as a block-repeat body. A loop whose branch the head follows inside
+  // a kept body takes the retention over, because fetch alone cannot keep up with an inner
+  // body that spans more words than it has packets.
   logic branch_arm;
   logic branch_ready;
   logic branch_back;
   logic branch_release;
 
   always_comb begin
-    branch_arm = jump_q && !retain_q && !branch_q && !(|level_active) && !pending_q &&
+    branch_arm = jump_q && !retain_q && (!branch_q || jump_pc_q != branch_pc_q) &&
+        !(|level_active) && !pending_q &&
         !overrun_q && window_o.bytes[0].valid && window_o.bytes[0].err == FetchOk &&
         pc_q <= jump_pc_q && jump_pc_q - pc_q <= RetainSpan;
     branch_ready = branch_q && branch_predict_q && !(|level_active) && pc_q == branch_pc_q &&
