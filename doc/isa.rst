@@ -721,7 +721,9 @@ branch, the queue keeps the loop from the first word at its target, once that wo
 arrived. From the next pass on, the queue head returns to the loop's start in the cycle D
 dispatches the branch, and fetch stops once the queue is full. The retention ends when the head
 leaves the loop, when a block-repeat level becomes active, or at a redirect the queue does not
-hold. A loop closed by a backward branch without a BTB entry is kept in the same way from the
+hold. When the head follows another such branch inside a kept loop, such as the inner branch of
+a nest, the inner loop is kept from then on in place of the outer one, because fetch alone cannot
+keep up with a body that spans more words than it has packets. A loop closed by a backward branch without a BTB entry is kept in the same way from the
 pass on which D finds the loop's start in the queue (below), so that its branch costs 1 cycle on
 that pass and none on the passes after it.
 
