@@ -830,11 +830,18 @@ module hii_fetch
         alt_d[g].issued = alt_d[g].done;
       end
     end
+    // A word fetched again after a cancel can lose the mark that ended the fill, and the fill
+    // then goes on to its full length
     if (issue && to_alt) begin
       alt_d[fill_tag].issued = f0_slot + 2'd1;
       if (btb_predict) begin
         alt_d[fill_tag].words = f0_slot + 2'd1;
         alt_d[fill_tag].after = btb_target;
+      end else if (f0_slot + 2'd1 == alt_now[fill_tag].words) begin
+        alt_d[fill_tag].words = 2'(AltWords);
+        alt_d[fill_tag].after = {
+          alt_now[fill_tag].target[PcWidth-1:2] + word_addr_t'(AltWords), 2'b00
+        };
       end
     end
     if (reuse) begin
