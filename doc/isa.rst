@@ -721,7 +721,9 @@ branch, the queue keeps the loop from the first word at its target, once that wo
 arrived. From the next pass on, the queue head returns to the loop's start in the cycle D
 dispatches the branch, and fetch stops once the queue is full. The retention ends when the head
 leaves the loop, when a block-repeat level becomes active, or at a redirect the queue does not
-hold. A loop closed by a backward branch without a BTB entry is kept in the same way from the
+hold. When the head follows another such branch inside a kept loop, such as the inner branch of
+a nest, the inner loop is kept from then on in place of the outer one, because fetch alone cannot
+keep up with a body that spans more words than it has packets. A loop closed by a backward branch without a BTB entry is kept in the same way from the
 pass on which D finds the loop's start in the queue (below), so that its branch costs 1 cycle on
 that pass and none on the passes after it.
 
@@ -769,7 +771,8 @@ is one lower when the branch itself redirects fetch from D (a backward branch wi
 entry), and one lower again when a slave or debug access to the ITCM was present in the cycle
 before, because each can take one of those fetch cycles. A ``b``, ``bcc``, ``call`` or ``ret``
 behind the branch waits in D in the same way while the branch is in AD or AC1 and its fill has
-no fetch cycle to spare, because its redirect would restart fetch ahead of the fill. A
+no fetch cycle to spare, because its redirect would restart fetch ahead of the fill. A ``b``,
+``bcc`` or ``call`` with a BTB mark does not wait, because D does not redirect fetch for it. A
 conditional branch that reaches the head while both buffers belong to older branches waits in D
 until one of them resolves. The second of two adjacent conditional branches therefore waits 1
 cycle, or 2 when it is a backward branch without a BTB entry, and none when one packet lies
