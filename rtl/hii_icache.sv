@@ -450,7 +450,7 @@ module hii_icache
   assign beat_half = first_beat ? miss_addr_q[1] : !miss_addr_q[1];
   assign array_free = !issue_fetch && !replay_ready;
   assign data_write = state_q == StRefill && |word_pending_q && array_free;
-  assign last_write = word_pending_q == '0 || $onehot(word_pending_q);
+  assign last_write = (word_pending_q & (word_pending_q - LineWords'(1))) == '0;
   assign line_done = state_q == StRefill && beats_q == 2'd2 && last_write && array_free &&
       !s1_valid_q;
   assign tag_install = line_done && install_q;
