@@ -831,9 +831,11 @@ ICACHE_KB x 32 cycles, and no fetch through the cache is granted meanwhile, whil
 ITCM goes on. A refill in flight at ``isync`` finishes first, then its line is swept.
 
 Fetch cancels every word the cache has granted and not yet answered when none of them is still
-needed, and at a restart of fetch when one of them is left without a use or the cache waits for a
-refill. Fetch takes the word answered in the cancel cycle and requests the alternate fill words
-that the cancel dropped again. A cancelled word is not answered, and one that misses starts no
+needed, at a restart of fetch when one of them is left without a use or the cache waits for a
+refill, and when the oldest word waits for a refill while an alternate fill that reads another
+line has words left (Timing in the instruction set gives the rule). Fetch takes the word answered
+in the cancel cycle, may make a new request in that cycle, and requests the alternate fill words
+and sequential words that the cancel dropped again. A cancelled word is not answered, and one that misses starts no
 refill unless its lookup found a code error, which refetches the line without an answer. One refill
 runs at a time, and a refill that has begun runs to its end and installs its line as described
 above. Its missed word is answered from the first beat, and until then no fetch is granted, except

@@ -402,6 +402,16 @@ second packet at its target, and a forward branch that the counter does not pred
 none when it falls through. ``bcc_nest_fills`` measures in the same way the taken passes of the
 inner branch of the nest with the forward ``bcc``, where three alternate fills share the two
 buffers on every outer pass.
+``bcc_deep_outer`` runs three-deep nests with no packet between each ``sub`` and its branch, the
+first placed at 0x408, and measures the outer branch, which dispatches two packets after the middle
+branch's mispredict. ``bcc_nest2_408`` and ``bcc_nest3_408_N`` are single nests at 0x408 reached by
+straight code from reset. ``bcc_sweep2`` and ``bcc_sweep3`` (and their ``_ext`` forms from external
+memory) hold 64 nests each, drawn from a fixed seed: 0 to 3 packets between each ``sub`` and its
+branch, inner loops of 1 to 4 passes, outer loops of 8 to 24, target packets of 1 to 6 bytes and
+entry offsets 0 to 15, every nest called twice. A taken pass behind a taken pass of the same branch
+may lose no cycle up to the second packet at its target, straight code behind a trained taken
+branch may lose none, and every fall-through costs at most a mispredict. ``bcc_reentry*`` measure
+the same runs on the first taken pass behind a fall-through.
 
 ``make test-adc`` streams echo blocks from an ADC model through the slave into a DTCM ring with
 a flag and an acknowledge per block. The firmware runs the correlation kernel on each block,

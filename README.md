@@ -101,12 +101,14 @@ run under the top-level bench and started from unknown values (see `syn/README.r
   no request named. A structural check of the RTL and the netlist keeps that order. The debug registers enter and leave reset in step with clk_i, and
   a debug register write lands whole or not at all. The JTAG port constraints time TMS and TDI
   from the falling edge of TCK and TDO from the rising edge.
-- Fetch cancels cache words that nothing uses, so a redirect to the ITCM never waits for a
-  refill, and the cache answers lookups beside a refill whose missed word fetch has cancelled. A
-  taken BTB update inside a kept alternate fill ends its keep, so the fill is fetched again with
-  the BTB's mark. A mispredict takes a whole alternate buffer before an incomplete queue copy, an
-  incomplete alternate fill is kept for reuse, and a branch loop is kept once its target word
-  has arrived.
+- Fetch cancels cache words that nothing uses, and the cache words that hold up an alternate fill
+  while they wait for a refill, fetching the sequential ones again after the fill, so a mispredict
+  between resident lines never waits for a refill. The cache answers lookups beside every phase of
+  a refill, writes the line in free cycles and answers the line's words from the refill's data.
+  A kept alternate fill keeps its BTB marks, and a change of the BTB's prediction for a branch in
+  it ends the keep. After a restart the predicted path takes a fetch cycle that a fill can spare.
+  A mispredict takes a whole alternate buffer before an incomplete queue copy, an incomplete
+  alternate fill is kept for reuse, and a branch loop is kept once its target word has arrived.
 - An uncorrectable ITCM word is counted and captured only for the packet that uses it, and that
   packet waits in W until the event is in the error unit.
 
@@ -176,7 +178,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines while no refill runs; missed while the cache refills a line that neither path needs: 9 cycles in `cache_penalty_refill` (20 before the cache answered lookups beside a cancelled refill) and 8 to 14 cycles in the `cache_penalty_dead_*` programs, because a branch's alternate fill requested behind a miss that fetch still counts as live is granted only after the branch resolves (known issue `weak-alt-hold-cache`; two attempts in earlier work and one here); a mispredict into a missing cache line costs 5 to 77 cycles and is printed, not bounded | `make test-penalty` |
+| conditional branch mispredict penalty, every target offset and length | at most 5 cycles | 5 cycles worst in the ITCM and from resident cache lines, also while the cache refills a line that neither path needs, at every phase of that refill (306 resident mispredicts in the penalty programs, 9 to 14 cycles before the fetch and cache mends); missed by a mispredicted loop exit whose next packet is a `ret`: 6 cycles (known issue `cycles/bcc_exit_ret`, `make test-cycles`); a mispredict into a missing cache line costs 5 to 29 cycles and is printed, not bounded | `make test-penalty` |
 | mispredict with a delayed alternate fill (branches back to back, DMA on the ITCM port) | at most 5 cycles | 5 cycles | `make test-cycles` |
 | 64-tap FIR over 256 samples, MACs per cycle in the loop | at least 1.9 | 1.939 (16,384 MACs in 8,449 cycles), this RTL and release RTL | `make test-kernels` |
 | FIR, radix-2 FFT and correlation against NumPy integer models | bit-exact | bit-exact, release RTL | `make test-kernels` |
@@ -186,7 +188,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | random programs against the model, 200 from the ITCM and 100 from external memory, 800 packets each, with every directed program | pass | 528 of 528, release RTL (`xmem_call_frame` as its then known issue of the model, since mended) | `make top-long` |
 | random programs with random interrupt lines against the model | pass | 100 of 100, this RTL and release RTL | `make irq-random` |
 | `rpt 63` in two `rptb` levels, `rptb \|\| lda` then an access through the pointer, back-to-back MACs | no lost cycle | none lost | `make test-cycles` |
-| a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost in a single loop and at the outer branch of a two-level nest (`bcc_nested`, 5 or 6 cycles on every pass before); missed in `bcc_nests`: the outer branch of a three-level nest loses 3 cycles on every pass, and an inner loop of 3 passes whose exit fill holds a trained outer branch loses up to 3 cycles once per outer pass (known issues `cycles/bcc_nests`, `weak-fe-kept-mark`) | `make test-cycles` |
+| a `bcc.nz` loop once the BTB predicts it | no lost cycle | none lost up to the second packet at the target of every branch of `bcc_nested`, `bcc_nests` (1,185 trained passes), `bcc_nests_ext`, `bcc_deep_outer`, `bcc_nest_marks` and `bcc_nest_fills`; missed in the sweeps of 64 two- and three-level nests: 30 of 3,016 and 72 of 7,586 trained passes lose 4 cycles at the second packet, and straight code behind trained branches loses cycles in most nests (1,903 and 6,089 cycles), because a branch that dispatches within a few packets of a restart has its alternate fill take three of the four fetch cycles up to its resolution and because three exit fills share two buffers; after two attempts listed as `cycles/bcc_sweep*`, `cycles/bcc_nest3_408_*` and `cycles/bcc_nest2_408` (one pass of 46, a pass D predicts before R has written the BTB entry); first taken passes behind a fall-through, for which the instruction set gives no rule, are listed as `cycles/bcc_reentry*` | `make test-cycles` |
 | a `bcc` to the next packet, taken or not | no lost cycle | none lost | `make test-cycles` |
 | a `ccall` that falls through, in a loop | no lost cycle | none lost (5 cycles on every pass in release 1.0) | `make test-cycles` |
 | a `bcc` without a BTB entry that D predicts taken (backward) | below the mispredict penalty of 5 cycles | 1 cycle when the queue still holds its target (`bcc_back_queued`, first pass of `bcc_loop`, 6 in release 1.0); 3, 6 or 8 cycles when the target is fetched (6 in `bcc_back_fetched`), missed after two attempts and listed as `perf-static-taken` | `make test-cycles` |
