@@ -28,6 +28,9 @@ export ADDITIONAL_GDS = $(foreach name,$(HII_SRAM_NAMES),$(HII_SRAM_DIR)/gds/$(n
 # one (1.32 V)
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+# Repair after clock tree and global route aims 0.5 ns above the clock, because
+# detailed routing took back up to 0.75 ns on the X-stage paths of the data unit
+export SETUP_SLACK_MARGIN = 0.5
 
 # FLOORPLAN
 # Six 1024x64 banks fit across a shelf at this width, so the default top puts
