@@ -13,8 +13,9 @@ import re
 import sys
 from collections import deque
 
-# Sequential cells of Yosys and of the IHP library, and the SRAM macros
-SEQUENTIAL = re.compile(r"^(\$(.*dff.*|.*dlatch.*|sr|ff|mem.*)|sg13g2_(s?df|dl|s?lgcp).*"
+# Sequential cells of Yosys and of the IHP library, and the SRAM macros; the library's delay
+# cells (sg13g2_dlygate*) are combinational
+SEQUENTIAL = re.compile(r"^(\$(.*dff.*|.*dlatch.*|sr|ff|mem.*)|sg13g2_(s?df|dl(?!y)|s?lgcp).*"
                         r"|RM_IHPSG13_.*)$")
 ASYNC_PINS = {"ARST", "AD", "ALOAD", "SET", "CLR", "RESET_B", "SET_B"}
 ENABLE_PINS = {"A_MEN", "A_WEN", "A_REN"}
