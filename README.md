@@ -202,7 +202,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | double-bit TCM upsets detected | all | 1,000 of 1,000 read after the upset and 100 of 100 never read (found by the scrubber), release RTL | `make upset`, `make test-upset-double` |
 | register and configuration register upsets detected | all | 1,000 of 1,000, release RTL, with the MPU regions, ICFG, XPAGE, ICCTRL, watchdog, scrub and debug setup among the flipped bits (180 of them reported as configuration events) | `make upset`, `make test-upset-reg` |
 | single- and double-bit cache tag and data upsets | results bit-exact, every read upset counted | 2,000 of 2,000 single-bit and 500 of 500 double-bit, release RTL; 65 data upsets read in programs where the bench cannot tell a hit are not checked for their event | `make upset`, `make test-upset-cache` |
-| RTL line and branch coverage of the CI runs | 90 %, every uncovered item with its reason | this RTL: lines 96.2 % (1,433 of 1,490), branches 96.5 % (2,118 of 2,194), functional bins 89.3 % (293 of 328); every uncovered item has its reason in `dv/coverage/unreached.txt`; the two-core top-level bench is not a coverage run | `make coverage`, `make ci` |
+| RTL line and branch coverage of the CI runs | 90 %, every uncovered item with its reason | this RTL: lines 96.2 % (1,464 of 1,522), branches 96.6 % (2,159 of 2,236), functional bins 89.3 % (293 of 328); every uncovered item has its reason in `dv/coverage/unreached.txt`; the two-core top-level bench is not a coverage run | `make coverage`, `make ci` |
 | interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven, each proof within five minutes | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; in the CI rehearsal (four at a time, load average about 12) the longest took 155 s (`dmem_progress_ecc`) and every restore part at most 86 s; `dmem_progress_ecc` took 324 s at a load average of 8 to 15 elsewhere (known issue `weak-formal-dmem-ecc-time`); `make formal-planted` fails every split proof on a planted fault; on this RTL the proofs that the hold and take change touches (`hazard`, `hazard_covers`, `repeat_pfu`, every restore proof and `restore_covers`) were run again and pass, and `make formal-planted` fails every split proof and `restore_mispredict` (a mispredict that drops the repeat-state changes of a packet that W holds) on its planted faults | `make formal`, `make formal-planted` |
 | deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 130 rows on this RTL: 121 killed; 60, 72 and 91 proven equal on earlier RTL (72 run again on the RTL before the reset order, replay, cache and fetch mends), 50 waived as not visible in simulation, 82, 127 and 143 equal by reading (127 and 143 with one step proven), and 123 and 126 survive as missing tests (listed in `dv/known_issues.txt`), so the target is missed; the logic those mends added has no rows of its own | `make mutants` |
 | `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | this RTL: passed in 75 minutes on 8 cores with an empty HOME and an empty compiler cache: lint and elaboration beside `make ci` (73 tests and 57 coverage runs, 129 passed, 2 known) in 42 minutes, then the mutants in 33 minutes (121 killed, 9 known survivors; row 143 alone 927 s, as it rebuilds the two-core bench); the run before it stopped at a mutant row whose table line no longer named its statement, since mended; the half-hour aim is missed (known issue `ci-time-cluster`) | `bash .ci/run` |
