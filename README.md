@@ -205,7 +205,7 @@ its run, and without the three directed register cases that `test-upset-reg` run
 | RTL line and branch coverage of the CI runs | 90 %, every uncovered item with its reason | this RTL: lines 96.2 % (1,464 of 1,522), branches 96.6 % (2,159 of 2,236), functional bins 89.3 % (293 of 328); every uncovered item has its reason in `dv/coverage/unreached.txt`; the two-core top-level bench is not a coverage run | `make coverage`, `make ci` |
 | interlocks, repeat counters, repeat-state restores and bank-arbiter progress proven at small sizes | proven, each proof within five minutes | 29 runs pass (table in `doc/test_plan.rst`); the restores on faults, mispredicts, entries and returns are bounded at 13 to 16 cycles, and those on faults, entries and returns are split by check cycle; in the CI rehearsal (four at a time, load average about 12) the longest took 155 s (`dmem_progress_ecc`) and every restore part at most 86 s; `dmem_progress_ecc` took 324 s at a load average of 8 to 15 elsewhere (known issue `weak-formal-dmem-ecc-time`); `make formal-planted` fails every split proof on a planted fault; on this RTL the proofs that the hold and take change touches (`hazard`, `hazard_covers`, `repeat_pfu`, every restore proof and `restore_covers`) were run again and pass, and `make formal-planted` fails every split proof and `restore_mispredict` (a mispredict that drops the repeat-state changes of a packet that W holds) on its planted faults | `make formal`, `make formal-planted` |
 | deliberate test bugs (mutants) | every survivor killed, proven equal or waived (at most two) | 130 rows on this RTL: 121 killed; 60, 72 and 91 proven equal on earlier RTL (72 run again on the RTL before the reset order, replay, cache and fetch mends), 50 waived as not visible in simulation, 82, 127 and 143 equal by reading (127 and 143 with one step proven), and 123 and 126 survive as missing tests (listed in `dv/known_issues.txt`), so the target is missed; the logic those mends added has no rows of its own | `make mutants` |
-| `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | this RTL: passed in 75 minutes on 8 cores with an empty HOME and an empty compiler cache: lint and elaboration beside `make ci` (73 tests and 57 coverage runs, 129 passed, 2 known) in 42 minutes, then the mutants in 33 minutes (121 killed, 9 known survivors; row 143 alone 927 s, as it rebuilds the two-core bench); the run before it stopped at a mutant row whose table line no longer named its statement, since mended; the half-hour aim is missed (known issue `ci-time-cluster`) | `bash .ci/run` |
+| `.ci/run` on a clean clone | at most 30 minutes once every unit runs at the top | this RTL: passed in 52 minutes on 8 cores with an empty HOME and an empty compiler cache: lint and elaboration beside `make ci` (73 tests and 57 coverage runs, 129 passed, 2 known) in 25 minutes, then the mutants in 27 minutes (121 killed, 9 known survivors; the longest rows 650 to 657 s, row 143 among them as it rebuilds the two-core bench); the rehearsal before it, stopped in its mutants, had failed the coverage report on two items of the new rewind that had no reason, since given; the half-hour aim is missed (known issue `ci-time-cluster`) | `bash .ci/run` |
 | core clock at the IHP SG13G2 slow corner, synthesis estimate | 64 MHz (15.625 ns) | this RTL: the default top meets by 0.21 ns (227,886 cells, the netlist that was laid out, latest path in the core from the packet register into the retirement trace); the cluster build was not synthesized on this RTL; the estimate of one RTL moves by up to 0.7 ns between runs (known issue `timing-top-estimate-margin`); release RTL: the top met by 0.02 ns and every unit but `hii_core` alone, which misses on a port-to-port path that the unit build gives 40 % of the period (known issue `timing-core-unit-idle`) | `make synth-hii_dsp_top`, `make synth` |
 | core clock after layout, setup at the slow corner and hold at the fast corner, routed | 64 MHz, no negative slack, every net routed, no router DRC violation | this RTL: met, setup 0.148 ns at the slow corner and 1.648 ns at the fast one, hold 0.155 ns at the fast corner and 0.204 ns at the slow one, 0 of 281,319 nets unrouted, 0 DRC and 0 antenna violations, 280,192 cells, shortest period 15.48 ns, the JTAG ports on the TCK edges the host uses with 18.87 ns of slack at `tdo_o`, 13 minutes on 5 cores with setup repair aimed 0.5 ns above the clock (the first layout of this RTL, repaired to the clock itself, missed by 0.378 ns after detailed routing on a data-unit X-stage path that met by 0.37 ns after global route); the latest path runs from the data unit's X/W register into the alternate buffers of fetch; the reset order check passes on the routed netlist (66 SRAM enable pins on the early reset, 14,691 reset pins on the late one, with six delay cells of hold repair among the gates); release RTL: setup 0.381 ns, hold 0.159 ns, shortest period 15.24 ns | `make pnr`, `make reset-order-netlist` |
 | synthesized netlist of `hii_dsp_top` against its RTL | proven equal | this RTL: equivalent, exit 0, on the netlist that was laid out (222 seconds on three threads, 6,527 compare points), with glitches, the `clk_i`/`tck_i` crossing and the RTL's x values left out of the proof; release RTL: equivalent (30 minutes on two threads) with the same limits | `make equiv` |
